@@ -1,0 +1,103 @@
+// One-read one-write RAM wrapper, read data one cycle after the read enable.
+module elk_ram_1r1w #(
+  parameter int unsigned DEPTH = 64,
+  parameter int unsigned WIDTH = 64,
+  localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+) (
+  input  logic              clk_i,
+  input  logic              re_i,
+  input  logic [ADDR_W-1:0] raddr_i,
+  output logic [WIDTH-1:0]  rdata_o,
+  input  logic              we_i,
+  input  logic [ADDR_W-1:0] waddr_i,
+  input  logic [WIDTH-1:0]  wdata_i
+);
+
+`ifdef ELK_ASAP7_MACROS
+  // MACRO TILING
+  // Arrays of 4,096 bits or less stay in flops. Larger ones are tiled from the platform's
+  // two-port register files, 64 bits wide, stacked in depth.
+  localparam int unsigned MACRO_BITS = 64;
+  localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
+  localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
+  localparam int unsigned COLS = (WIDTH + MACRO_BITS - 1) / MACRO_BITS;
+  localparam int unsigned ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
+  localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
+
+  if (DEPTH * WIDTH > 4096) begin : g_macro
+    logic [ROWS-1:0][COLS*MACRO_BITS-1:0] row_rdata;
+    logic [COLS*MACRO_BITS-1:0]           wdata_padded;
+    logic [ROW_W-1:0]                     rrow_q;
+
+    assign wdata_padded = (COLS * MACRO_BITS)'(wdata_i);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic row_we;
+      logic row_re;
+
+      assign row_we = we_i && (ROWS == 1 || waddr_i[ADDR_W-1:MACRO_AW] == row);
+      assign row_re = re_i && (ROWS == 1 || raddr_i[ADDR_W-1:MACRO_AW] == row);
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (MACRO_DEPTH == 64) begin : g_64
+          fakeregfile_64x64 u_macro (
+            .rclk      (clk_i),
+            .ren_in    (row_re),
+            .raddr_in  (raddr_i[MACRO_AW-1:0]),
+            .rdata_out (row_rdata[row][col*MACRO_BITS+:MACRO_BITS]),
+            .wclk      (clk_i),
+            .wen_in    (row_we),
+            .waddr_in  (waddr_i[MACRO_AW-1:0]),
+            .wdata_in  (wdata_padded[col*MACRO_BITS+:MACRO_BITS]),
+            .wmask_in  ({MACRO_BITS{1'b1}})
+          );
+        end else begin : g_128
+          fakeregfile_128x64 u_macro (
+            .rclk      (clk_i),
+            .ren_in    (row_re),
+            .raddr_in  (raddr_i[MACRO_AW-1:0]),
+            .rdata_out (row_rdata[row][col*MACRO_BITS+:MACRO_BITS]),
+            .wclk      (clk_i),
+            .wen_in    (row_we),
+            .waddr_in  (waddr_i[MACRO_AW-1:0]),
+            .wdata_in  (wdata_padded[col*MACRO_BITS+:MACRO_BITS]),
+            .wmask_in  ({MACRO_BITS{1'b1}})
+          );
+        end
+      end
+    end
+
+    if (ROWS > 1) begin : g_rsel
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          rrow_q <= raddr_i[ADDR_W-1:MACRO_AW];
+        end
+      end
+    end else begin : g_rsel_one
+      assign rrow_q = '0;
+    end
+
+    assign rdata_o = row_rdata[rrow_q][WIDTH-1:0];
+  end else begin : g_flops
+`endif
+
+    // BEHAVIOURAL ARRAY
+    logic [WIDTH-1:0] mem_q [DEPTH];
+
+    always_ff @(posedge clk_i) begin
+      if (we_i) begin
+        mem_q[waddr_i] <= wdata_i;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_o <= mem_q[raddr_i];
+      end
+    end
+
+`ifdef ELK_ASAP7_MACROS
+  end
+`endif
+
+endmodule
