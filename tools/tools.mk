@@ -1,0 +1,11 @@
+# Commands of the simulator, synthesis, the router and the equivalence checker.
+
+SIM        := poppy sim
+SIM_FLAGS  :=
+
+ELAB       := gatesyn lint
+ELAB_FLAGS := --rules chip --no-latches --blackbox elk_clock_gate --threads 4
+
+SYNTH      := gatesyn
+ROUTER     := laypnr
+EQUIV      := eqcheck
