@@ -1,0 +1,185 @@
+// Two-level arbitration table of the QoS scheduler.
+module elk_qos_table
+  import elk_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 64,
+    parameter int unsigned BYTES_W = 9    // burst bytes
+) (
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       enable_i,
+    input  logic                       wr_valid_i,
+    input  logic                       wr_high_i,
+    input  logic [$clog2(ENTRIES)-1:0] wr_index_i,
+    input  logic [        CLASS_W-1:0] wr_class_i,
+    input  logic [                7:0] wr_weight_i,
+    input  logic                       rd_high_i,
+    input  logic [$clog2(ENTRIES)-1:0] rd_index_i,
+    output logic [        CLASS_W-1:0] rd_class_o,
+    output logic [                7:0] rd_weight_o,
+    input  logic [                7:0] hp_limit_i,
+    input  logic [    NUM_CLASSES-1:0] elig_i,
+    output logic                       pick_valid_o,
+    output logic [        CLASS_W-1:0] pick_class_o,
+    input  logic                       grant_i,
+    input  logic [        BYTES_W-1:0] grant_bytes_i
+);
+
+  `include "elk_assert.svh"
+
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned REMAIN_W = 16;  // signed bytes left in the current entry
+  localparam int unsigned HP_W = 21;  // high-priority bytes since the last low burst
+  localparam int unsigned LEVELS = 2;
+  localparam int unsigned HIGH = 1;
+  localparam int unsigned LOW = 0;
+
+  // TABLE STORAGE AND CLASS MASKS
+  logic [LEVELS-1:0][    ENTRIES-1:0][CLASS_W-1:0] class_q;
+  logic [LEVELS-1:0][    ENTRIES-1:0][        7:0] weight_q;
+  logic [LEVELS-1:0][NUM_CLASSES-1:0][ENTRIES-1:0] mask_q;  // entries of class c with weight
+  logic [LEVELS-1:0][NUM_CLASSES-1:0]              present;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      class_q  <= '0;
+      weight_q <= '0;
+      mask_q   <= '0;
+    end else if (wr_valid_i) begin
+      class_q[wr_high_i][wr_index_i]  <= wr_class_i;
+      weight_q[wr_high_i][wr_index_i] <= wr_weight_i;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        mask_q[wr_high_i][c][wr_index_i] <= (wr_class_i == CLASS_W'(c)) && (wr_weight_i != '0);
+      end
+    end
+  end
+
+  assign rd_class_o  = class_q[rd_high_i][rd_index_i];
+  assign rd_weight_o = weight_q[rd_high_i][rd_index_i];
+
+  always_comb begin
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        present[l][c] = |mask_q[l][c];
+      end
+    end
+  end
+
+  // CURRENT ENTRY OF EACH LEVEL
+  logic [     LEVELS-1:0]               cur_valid_q;
+  logic [     LEVELS-1:0][   IDX_W-1:0] cur_index_q;
+  logic [     LEVELS-1:0][ CLASS_W-1:0] cur_class_q;
+  logic [     LEVELS-1:0][REMAIN_W-1:0] cur_remain_q;
+  logic [NUM_CLASSES-1:0]               elig_q;
+  logic [       HP_W-1:0]               hp_sent_q;
+
+  logic [     LEVELS-1:0]               any;
+  logic [     LEVELS-1:0]               ok;
+  logic [     LEVELS-1:0]               serve;
+  logic [     LEVELS-1:0]               advance;
+  logic [     LEVELS-1:0]               found;
+  logic [     LEVELS-1:0][   IDX_W-1:0] found_index;
+  logic                                 hp_allowed;
+  logic [       HP_W-1:0]               hp_budget;
+
+  always_comb begin
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      any[l] = |(present[l] & elig_i);
+      ok[l] = cur_valid_q[l] && !cur_remain_q[l][REMAIN_W-1] && (cur_remain_q[l] != '0) &&
+              elig_i[cur_class_q[l]];
+    end
+  end
+
+  // HIGH-PRIORITY LIMIT
+  // The limit counts 4 KiB units of high-priority bytes; 255 is unlimited and 0 still lets one
+  // burst through, since a burst is never cut.
+  assign hp_budget = HP_W'(hp_limit_i) << 12;
+  assign hp_allowed = (hp_limit_i == 8'hff) || (hp_sent_q == '0) || (hp_sent_q < hp_budget);
+
+  assign serve[HIGH] = any[HIGH] && (hp_allowed || !any[LOW]);
+  assign serve[LOW] = !serve[HIGH] && any[LOW];
+
+  assign pick_valid_o = enable_i && ((serve[HIGH] && ok[HIGH]) || (serve[LOW] && ok[LOW]));
+  assign pick_class_o = serve[HIGH] ? cur_class_q[HIGH] : cur_class_q[LOW];
+
+  always_comb begin
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      advance[l] = enable_i && serve[l] && !ok[l];
+    end
+  end
+
+  // NEXT ENTRY SEARCH
+  // The search runs on last cycle's eligibility to keep it off the grant path. A class found
+  // ineligible by then costs one more search cycle.
+  always_comb begin
+    logic [ENTRIES-1:0] cand;
+    logic [ENTRIES-1:0] above;
+    logic [ENTRIES-1:0] upper;
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      cand = '0;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        cand |= mask_q[l][c] & {ENTRIES{elig_q[c]}};
+      end
+      above = ~((ENTRIES'(2) << cur_index_q[l]) - ENTRIES'(1));
+      upper = cand & above;
+      found[l] = |cand;
+      found_index[l] = '0;
+      for (int i = ENTRIES - 1; i >= 0; i--) begin
+        if (cand[i]) begin
+          found_index[l] = IDX_W'(i);
+        end
+      end
+      for (int i = ENTRIES - 1; i >= 0; i--) begin
+        if (upper[i]) begin
+          found_index[l] = IDX_W'(i);
+        end
+      end
+    end
+  end
+
+  // STATE UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q <= '0;
+      cur_index_q <= {LEVELS{IDX_W'(ENTRIES - 1)}};
+      cur_class_q <= '0;
+      cur_remain_q <= '0;
+      elig_q <= '0;
+      hp_sent_q <= '0;
+    end else begin
+      elig_q <= elig_i;
+      if (!enable_i) begin
+        cur_valid_q <= '0;
+        cur_index_q <= {LEVELS{IDX_W'(ENTRIES - 1)}};
+        hp_sent_q   <= '0;
+      end else begin
+        for (int unsigned l = 0; l < LEVELS; l++) begin
+          if (advance[l]) begin
+            cur_valid_q[l] <= found[l];
+            if (found[l]) begin
+              cur_index_q[l]  <= found_index[l];
+              cur_class_q[l]  <= class_q[l][found_index[l]];
+              cur_remain_q[l] <= REMAIN_W'(weight_q[l][found_index[l]]) << 6;
+            end
+          end else if (grant_i && serve[l]) begin
+            cur_remain_q[l] <= cur_remain_q[l] - REMAIN_W'(grant_bytes_i);
+          end
+        end
+        if (grant_i && serve[LOW]) begin
+          hp_sent_q <= '0;
+        end else if (grant_i && serve[HIGH]) begin
+          hp_sent_q <= (hp_sent_q > ~HP_W'(grant_bytes_i)) ? '1 : hp_sent_q + HP_W'(grant_bytes_i);
+        end
+      end
+    end
+  end
+
+  // ASSERTIONS
+  `ELK_ASSERT(grant_picked, grant_i && enable_i |-> pick_valid_o)
+  `ELK_ASSERT(pick_eligible, pick_valid_o |-> elig_i[pick_class_o])
+  `ELK_ASSERT(one_level, !(serve[HIGH] && serve[LOW]))
+  `ELK_COVER(cover_high_limited, enable_i && any[HIGH] && !hp_allowed && any[LOW])
+  `ELK_COVER(cover_overdraw,
+             enable_i && grant_i && serve[HIGH] && (cur_remain_q[HIGH] < REMAIN_W'(grant_bytes_i)))
+
+endmodule
