@@ -1,0 +1,817 @@
+// Unit testbench of the issue queues and scoreboard against a model of rename, commit and the units.
+module tb_issue;
+  import elk_pkg::*;
+
+  localparam int NUM_WORDS = 5000;
+  localparam int WATCHDOG_CYCLES = 200_000;
+  localparam int NEVER = 1 << 30;
+  localparam int CAP = 12;
+
+  localparam int P_GI = 0;
+  localparam int P_SI = 1;
+  localparam int P_MI = 2;
+  localparam int P_AI = 3;
+  localparam int P_NONE = 4;
+
+  typedef struct {
+    elk_uop_t uop;
+    int       port;
+    int       dsp_cycle;   // handshake on dsp, NEVER before
+    int       vis_cycle;   // first cycle on its issue port
+    int       acc_cycle;   // handshake on its issue port
+    int       done_cycle;  // complete from this cycle
+    int       gdat_left;   // gdat pulses still to send
+  } inst_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // DUT PORTS
+  logic                                      dsp_valid;
+  elk_uop_t                                  dsp;
+  logic                                      dsp_ready;
+  logic     [               3:0]             port_valid;
+  elk_uop_t [               3:0]             port_uop;
+  logic     [               3:0]             port_ready;
+  logic                                      flush_valid;
+  logic     [         CTX_W-1:0]             flush_ctx;
+  logic     [       NUM_CTX-1:0][INUM_W-1:0] cmt_inum;
+  logic     [       NUM_CTX-1:0][INUM_W-1:0] safe_inum;
+  logic                                      gdat_valid;
+  logic     [        PREG_W-1:0]             gdat_preg;
+  logic                                      vrf_clr_valid;
+  logic     [MAX_GROUP_REGS-1:0]             vrf_clr_mask;
+  logic     [MAX_GROUP_REGS-1:0][PREG_W-1:0] vrf_clr_preg;
+  logic     [   NUM_CLASSES-1:0]             class_room;
+  logic     [       NUM_CTX-1:0][       7:0] cap_iq;
+  logic     [       NUM_CTX-1:0]             load_room;
+  logic     [       NUM_CTX-1:0]             store_room;
+  logic     [       NUM_CTX-1:0]             arith_room;
+  logic                                      iq_empty;
+
+  elk_issue dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .dsp_valid_i    (dsp_valid),
+      .dsp_i          (dsp),
+      .dsp_ready_o    (dsp_ready),
+      .gi_valid_o     (port_valid[P_GI]),
+      .gi_o           (port_uop[P_GI]),
+      .gi_ready_i     (port_ready[P_GI]),
+      .si_valid_o     (port_valid[P_SI]),
+      .si_o           (port_uop[P_SI]),
+      .si_ready_i     (port_ready[P_SI]),
+      .mi_valid_o     (port_valid[P_MI]),
+      .mi_o           (port_uop[P_MI]),
+      .mi_ready_i     (port_ready[P_MI]),
+      .ai_valid_o     (port_valid[P_AI]),
+      .ai_o           (port_uop[P_AI]),
+      .ai_ready_i     (port_ready[P_AI]),
+      .flush_valid_i  (flush_valid),
+      .flush_ctx_i    (flush_ctx),
+      .cmt_inum_i     (cmt_inum),
+      .safe_inum_i    (safe_inum),
+      .gdat_valid_i   (gdat_valid),
+      .gdat_preg_i    (gdat_preg),
+      .vrf_clr_valid_o(vrf_clr_valid),
+      .vrf_clr_mask_o (vrf_clr_mask),
+      .vrf_clr_preg_o (vrf_clr_preg),
+      .class_room_i   (class_room),
+      .cap_iq_i       (cap_iq),
+      .load_room_o    (load_room),
+      .store_room_o   (store_room),
+      .arith_room_o   (arith_room),
+      .iq_empty_o     (iq_empty)
+  );
+
+  // MODEL STATE
+  inst_t rob[NUM_CTX][$];  // uncommitted instructions, program order
+  int spec_map[NUM_CTX][NUM_AREGS];
+  int cmt_map[NUM_CTX][NUM_AREGS];
+  int free_regs[$];
+  int ready_cycle[NUM_PREGS];  // consumers may be selected after
+  int next_inum[NUM_CTX];
+  int committed[NUM_CTX];
+  int rob_used;
+  int gdat_list[$];  // ctx * 1000000 + inum of gathers owing gdat
+  logic [NUM_CTX-1:0][INUM_W-1:0] safe_prev;
+  logic [NUM_CTX-1:0][INUM_W-1:0] cmt_prev;
+  logic [NUM_CLASSES-1:0] class_prev;
+  bit clr_expected;
+  logic [MAX_GROUP_REGS-1:0] clr_mask_expected;
+  logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] clr_preg_expected;
+  int sent;
+  int cycle;
+  int errors;
+  bit draining;
+  int n_issued[4];
+  int n_flushes;
+  int n_out_of_order;
+  int n_read_waits;
+  int n_full;
+  int scatter_cmt_cycle[NUM_CTX];
+  bit flush_prev;
+  int n_idle_checks;
+  bit reset_done;
+  int ready_odds[4];  // in tenths, changed every 400 cycles
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int port_of(input elk_uop_t u);
+    if (u.dec.queue == Q_LOAD) return P_GI;
+    if (u.dec.queue == Q_STORE) return P_SI;
+    if (u.dec.queue == Q_ARITH) return u.dec.is_mac ? P_MI : P_AI;
+    return P_NONE;
+  endfunction
+
+  function automatic bit lane_op(input elk_op_e op);
+    return (op == OP_QLOAD) || (op == OP_PV) || (op == OP_RESCALE) || (op == OP_ACCCLR);
+  endfunction
+
+  function automatic bit read_op(input elk_op_e op);
+    return (op == OP_GATHER) || (op == OP_LOAD);
+  endfunction
+
+  function automatic int find_inst(input int c, input logic [INUM_W-1:0] inum);
+    for (int i = 0; i < rob[c].size(); i++) begin
+      if (rob[c][i].uop.dec.inum == inum) return i;
+    end
+    return -1;
+  endfunction
+
+  // RENAME OF ONE NEW WORD
+  function automatic elk_areg_grp_t group(input int n);
+    elk_areg_grp_t g;
+    g.valid = 1'b1;
+    g.n = 3'(n);
+    g.base = AREG_W'($urandom_range(0, NUM_AREGS - n));
+    return g;
+  endfunction
+
+  function automatic elk_uop_t make_word(input int c);
+    elk_uop_t u;
+    int r;
+    int n;
+    u = '0;
+    u.dec.ctx = CTX_W'(c);
+    u.dec.inum = INUM_W'(next_inum[c]);
+    u.dec.word = {$urandom(), $urandom()};
+    u.dec.cfg.qos_class = CLASS_W'($urandom_range(0, NUM_CLASSES - 1));
+    u.rob = ROB_W'($urandom());
+    n = $urandom_range(1, 4);
+    r = $urandom_range(0, 99);
+    if (r < 5) begin
+      u.dec.op = OP_CFG_VL;
+      u.dec.queue = Q_NONE;
+    end else if (r < 25) begin
+      u.dec.queue = Q_LOAD;
+      case ($urandom_range(
+          0, 2
+      ))
+        0: begin
+          u.dec.op  = OP_GATHER;
+          u.dec.dst = group(n);
+        end
+        1: begin
+          u.dec.op  = OP_SGATHER;
+          u.dec.dst = group(1);
+        end
+        default: begin
+          u.dec.op  = OP_LOAD;
+          u.dec.dst = group(n);
+        end
+      endcase
+    end else if (r < 37) begin
+      u.dec.queue = Q_STORE;
+      if ($urandom_range(0, 4) == 0) begin
+        u.dec.op = OP_FENCE;
+      end else begin
+        u.dec.op = OP_SCATTER;
+        u.dec.src_a = group(1);
+      end
+    end else if (r < 67) begin
+      u.dec.queue  = Q_ARITH;
+      u.dec.is_mac = 1'b1;
+      case ($urandom_range(
+          0, 5
+      ))
+        0: begin
+          u.dec.op = OP_QLOAD;
+          u.dec.src_a = group(n);
+        end
+        1: begin
+          u.dec.op = OP_QK;
+          u.dec.dst = group(1);
+          u.dec.src_a = group(n);
+          if ($urandom_range(0, 1) == 1) u.dec.src_c = group(1);
+        end
+        2: begin
+          u.dec.op = OP_PV;
+          u.dec.src_a = group(n);
+          u.dec.src_b = group(1);
+          if ($urandom_range(0, 1) == 1) u.dec.src_c = group(1);
+        end
+        3: begin
+          u.dec.op = OP_RESCALE;
+          u.dec.src_b = group(1);
+        end
+        4: begin
+          u.dec.op  = OP_ACCRD;
+          u.dec.dst = group(n);
+        end
+        default: u.dec.op = OP_ACCCLR;
+      endcase
+    end else begin
+      u.dec.queue = Q_ARITH;
+      case ($urandom_range(
+          0, 2
+      ))
+        0: begin
+          u.dec.op = OP_VADD;
+          u.dec.dst = group(n);
+          u.dec.src_a = group(n);
+          u.dec.src_b = group(n);
+        end
+        1: begin
+          u.dec.op = OP_EXP2;
+          u.dec.dst = group(n);
+          u.dec.src_a = group(n);
+          u.dec.src_b = group(1);
+        end
+        default: begin
+          u.dec.op = OP_RSUM;
+          u.dec.dst = group(n);
+          u.dec.src_a = group(n);
+        end
+      endcase
+    end
+
+    // sources read the speculative map, then the destination takes free registers
+    for (int k = 0; k < MAX_GROUP_REGS; k++) begin
+      u.psrc_a[k] = PREG_W'(spec_map[c][(int'(u.dec.src_a.base)+k)%NUM_AREGS]);
+      u.psrc_b[k] = PREG_W'(spec_map[c][(int'(u.dec.src_b.base)+k)%NUM_AREGS]);
+    end
+    u.psrc_c = PREG_W'(spec_map[c][u.dec.src_c.base]);
+    if (u.dec.dst.valid) begin
+      for (int k = 0; k < int'(u.dec.dst.n); k++) begin
+        int a;
+        a = int'(u.dec.dst.base) + k;
+        u.pold[k] = PREG_W'(spec_map[c][a]);
+        u.pdst[k] = PREG_W'(free_regs.pop_front());
+        spec_map[c][a] = int'(u.pdst[k]);
+      end
+    end
+    return u;
+  endfunction
+
+  // COMMIT AND FLUSH
+  function automatic void release_regs(input elk_uop_t u, input bit committing);
+    if (u.dec.dst.valid) begin
+      for (int k = 0; k < int'(u.dec.dst.n); k++) begin
+        if (committing) begin
+          free_regs.push_back(int'(u.pold[k]));
+          cmt_map[int'(u.dec.ctx)][int'(u.dec.dst.base)+k] = int'(u.pdst[k]);
+        end else begin
+          free_regs.push_back(int'(u.pdst[k]));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void flush_model(input int c);
+    while (rob[c].size() > 0) begin
+      inst_t x;
+      x = rob[c].pop_back();
+      release_regs(x.uop, 1'b0);
+    end
+    for (int a = 0; a < NUM_AREGS; a++) spec_map[c][a] = cmt_map[c][a];
+    for (int k = gdat_list.size() - 1; k >= 0; k--) begin
+      if (gdat_list[k] / 1000000 == c) gdat_list.delete(k);
+    end
+    next_inum[c] = committed[c];
+  endfunction
+
+  // Whether the model lets an entry be selected in cycle cycle - 1, the cycle before the
+  // current sample.
+  function automatic bit eligible(input int c, input int i);
+    inst_t x;
+    int prev;
+    prev = cycle - 1;
+    x = rob[c][i];
+    if ((x.port == P_NONE) || (x.dsp_cycle > prev - 1) || (x.vis_cycle <= prev)) return 0;
+    for (int k = 0; k < MAX_GROUP_REGS; k++) begin
+      if (x.uop.dec.src_a.valid && (k < int'(x.uop.dec.src_a.n)) && (ready_cycle[x.uop.psrc_a[k]] > prev))
+        return 0;
+      if (x.uop.dec.src_b.valid && (k < int'(x.uop.dec.src_b.n)) && (ready_cycle[x.uop.psrc_b[k]] > prev))
+        return 0;
+    end
+    if (x.uop.dec.src_c.valid && (ready_cycle[x.uop.psrc_c] > prev)) return 0;
+    if ((x.port == P_MI) || (x.port == P_SI)) begin
+      for (int j = 0; j < i; j++) begin
+        if ((rob[c][j].port == x.port) && (rob[c][j].vis_cycle > prev)) return 0;
+      end
+    end
+    if ((x.port == P_MI) && lane_op(x.uop.dec.op) && ($signed(safe_prev[c] - x.uop.dec.inum) < 0))
+      return 0;
+    if ((x.port == P_GI) && read_op(x.uop.dec.op)) begin
+      if (!class_prev[x.uop.dec.cfg.qos_class]) return 0;
+      if (scatter_cmt_cycle[c] == prev) return 0;
+      for (int j = 0; j < i; j++) begin
+        if (rob[c][j].uop.dec.op == OP_SCATTER) return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // CHECKS AT ISSUE
+  task automatic check_selected(input int p, input int c, input int i);
+    inst_t x;
+    x = rob[c][i];
+    if (x.port != p)
+      fail($sformatf("ctx %0d inum %0d on port %0d, expected %0d", c, x.uop.dec.inum, p, x.port));
+    if (port_uop[p] != x.uop)
+      fail($sformatf("ctx %0d inum %0d payload differs", c, x.uop.dec.inum));
+    if (x.dsp_cycle >= cycle - 1)
+      fail($sformatf("ctx %0d inum %0d issued too early", c, x.uop.dec.inum));
+
+    // sources
+    for (int k = 0; k < MAX_GROUP_REGS; k++) begin
+      if (x.uop.dec.src_a.valid && (k < int'(x.uop.dec.src_a.n)) &&
+          (ready_cycle[x.uop.psrc_a[k]] > cycle - 1))
+        fail($sformatf(
+             "ctx %0d inum %0d src_a register %0d not ready", c, x.uop.dec.inum, x.uop.psrc_a[k]));
+      if (x.uop.dec.src_b.valid && (k < int'(x.uop.dec.src_b.n)) &&
+          (ready_cycle[x.uop.psrc_b[k]] > cycle - 1))
+        fail($sformatf(
+             "ctx %0d inum %0d src_b register %0d not ready", c, x.uop.dec.inum, x.uop.psrc_b[k]));
+    end
+    if (x.uop.dec.src_c.valid && (ready_cycle[x.uop.psrc_c] > cycle - 1))
+      fail($sformatf("ctx %0d inum %0d src_c not ready", c, x.uop.dec.inum));
+
+    // program order of MAC and store-queue instructions
+    if ((p == P_MI) || (p == P_SI)) begin
+      for (int j = 0; j < i; j++) begin
+        if ((rob[c][j].port == p) && (rob[c][j].vis_cycle == NEVER))
+          fail($sformatf(
+               "ctx %0d inum %0d overtook inum %0d on port %0d",
+               c,
+               x.uop.dec.inum,
+               rob[c][j].uop.dec.inum,
+               p
+               ));
+      end
+    end
+
+    // lane state, older stores, class room, as seen when it was selected
+    if ((p == P_MI) && lane_op(x.uop.dec.op) && ($signed(safe_prev[c] - x.uop.dec.inum) < 0))
+      fail($sformatf("ctx %0d inum %0d changed lane state past safe_inum", c, x.uop.dec.inum));
+    if ((p == P_GI) && read_op(x.uop.dec.op)) begin
+      if (!class_prev[x.uop.dec.cfg.qos_class])
+        fail($sformatf("ctx %0d inum %0d issued without class room", c, x.uop.dec.inum));
+      for (int j = 0; j < i; j++) begin
+        if ((rob[c][j].uop.dec.op == OP_SCATTER) && rob[c][j].uop.dec.queue == Q_STORE)
+          fail($sformatf(
+               "ctx %0d read inum %0d before store inum %0d committed",
+               c,
+               x.uop.dec.inum,
+               rob[c][j].uop.dec.inum
+               ));
+      end
+    end
+
+    for (int j = 0; j < i; j++) begin
+      if ((rob[c][j].port == p) && (rob[c][j].vis_cycle == NEVER)) n_out_of_order++;
+    end
+  endtask
+
+  task automatic check_cycle();
+    int count[3] [NUM_CTX];
+    int used [3];
+    bit busy;
+
+    // work conserving, oldest first: what the model allowed in the cycle before
+    if (!flush_valid && !flush_prev) begin
+      for (int p = 0; p < 4; p++) begin
+        int oldest_c;
+        int oldest_i;
+        int oldest_d;
+        oldest_c = -1;
+        oldest_i = -1;
+        oldest_d = NEVER;
+        for (int c = 0; c < NUM_CTX; c++) begin
+          for (int i = 0; i < rob[c].size(); i++) begin
+            if ((rob[c][i].port == p) && eligible(c, i) && (rob[c][i].dsp_cycle < oldest_d)) begin
+              oldest_c = c;
+              oldest_i = i;
+              oldest_d = rob[c][i].dsp_cycle;
+            end
+          end
+        end
+        n_idle_checks++;
+        if ((oldest_c >= 0) && !port_valid[p])
+          fail($sformatf(
+               "port %0d idle while ctx %0d inum %0d could issue",
+               p,
+               oldest_c,
+               rob[oldest_c][oldest_i].uop.dec.inum
+               ));
+        if ((oldest_c >= 0) && port_valid[p] && (find_inst(
+                int'(port_uop[p].dec.ctx), port_uop[p].dec.inum
+            ) >= 0)) begin
+          int vc;
+          int vi;
+          vc = int'(port_uop[p].dec.ctx);
+          vi = find_inst(vc, port_uop[p].dec.inum);
+          if ((rob[vc][vi].vis_cycle == NEVER) && ((vc != oldest_c) || (vi != oldest_i)))
+            fail($sformatf(
+                 "port %0d took ctx %0d inum %0d before older ctx %0d inum %0d",
+                 p,
+                 vc,
+                 port_uop[p].dec.inum,
+                 oldest_c,
+                 rob[oldest_c][oldest_i].uop.dec.inum
+                 ));
+        end
+      end
+    end
+    flush_prev = flush_valid;
+
+    // register clears of the dispatch in the cycle before
+    if (vrf_clr_valid != clr_expected)
+      fail($sformatf("vrf_clr_valid %0d, expected %0d", vrf_clr_valid, clr_expected));
+    if (vrf_clr_valid && clr_expected) begin
+      if (vrf_clr_mask != clr_mask_expected) fail("vrf_clr_mask differs");
+      for (int k = 0; k < MAX_GROUP_REGS; k++) begin
+        if (clr_mask_expected[k] && (vrf_clr_preg[k] != clr_preg_expected[k]))
+          fail("vrf_clr_preg differs");
+      end
+    end
+    clr_expected = 1'b0;
+
+    // dispatch
+    if (dsp_valid && dsp_ready) begin
+      int c;
+      c = int'(dsp.dec.ctx);
+      if (flush_valid && (flush_ctx == dsp.dec.ctx)) begin
+        release_regs(dsp, 1'b0);
+      end else begin
+        inst_t x;
+        x.uop = dsp;
+        x.port = port_of(dsp);
+        x.dsp_cycle = cycle;
+        x.vis_cycle = NEVER;
+        x.acc_cycle = NEVER;
+        x.done_cycle = NEVER;
+        x.gdat_left = 0;
+        rob[c].push_back(x);
+        if (dsp.dec.dst.valid) begin
+          clr_expected = 1'b1;
+          for (int k = 0; k < MAX_GROUP_REGS; k++) begin
+            clr_mask_expected[k] = (k < int'(dsp.dec.dst.n));
+            clr_preg_expected[k] = dsp.pdst[k];
+            if (k < int'(dsp.dec.dst.n)) ready_cycle[dsp.pdst[k]] = NEVER;
+          end
+        end
+        if ((dsp.dec.queue == Q_LOAD) && read_op(dsp.dec.op)) begin
+          for (int j = 0; j < rob[c].size() - 1; j++) begin
+            if (rob[c][j].uop.dec.op == OP_SCATTER) n_read_waits++;
+          end
+        end
+      end
+    end
+
+    // issue ports
+    for (int p = 0; p < 4; p++) begin
+      if (port_valid[p]) begin
+        int c;
+        int i;
+        c = int'(port_uop[p].dec.ctx);
+        i = find_inst(c, port_uop[p].dec.inum);
+        if (i < 0) begin
+          fail($sformatf(
+               "port %0d offers unknown or flushed ctx %0d inum %0d", p, c, port_uop[p].dec.inum));
+        end else begin
+          if (rob[c][i].vis_cycle == NEVER) begin
+            rob[c][i].vis_cycle = cycle;
+            check_selected(p, c, i);
+            if (p == P_MI || p == P_AI) begin
+              if (rob[c][i].uop.dec.dst.valid) begin
+                for (int k = 0; k < int'(rob[c][i].uop.dec.dst.n); k++) begin
+                  ready_cycle[rob[c][i].uop.pdst[k]] = cycle;
+                end
+              end
+            end
+          end
+          if (port_ready[p]) begin
+            if (rob[c][i].acc_cycle != NEVER) fail("issued twice");
+            rob[c][i].acc_cycle = cycle;
+            n_issued[p]++;
+            if (p == P_GI && rob[c][i].uop.dec.dst.valid) begin
+              rob[c][i].gdat_left = int'(rob[c][i].uop.dec.dst.n);
+              gdat_list.push_back(c * 1000000 + int'(rob[c][i].uop.dec.inum));
+            end else begin
+              rob[c][i].done_cycle = cycle + $urandom_range(1, 20);
+            end
+          end
+        end
+      end
+    end
+
+    // gdat
+    if (gdat_valid) begin
+      ready_cycle[gdat_preg] = cycle + 1;
+    end
+
+    // occupancy, room and empty (a slot killed in a flush cycle is not visible, so skip those)
+    for (int q = 0; q < 3; q++) begin
+      used[q] = 0;
+      for (int c = 0; c < NUM_CTX; c++) count[q][c] = 0;
+    end
+    busy = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int i = 0; i < rob[c].size(); i++) begin
+        int q;
+        q = (rob[c][i].port == P_GI) ? 0 : (rob[c][i].port == P_SI) ? 1 : 2;
+        if ((rob[c][i].port != P_NONE) && (rob[c][i].dsp_cycle < cycle) && (rob[c][i].vis_cycle == NEVER)) begin
+          count[q][c]++;
+          used[q]++;
+          busy = 1'b1;
+        end
+        if ((rob[c][i].vis_cycle <= cycle) && (rob[c][i].acc_cycle >= cycle)) busy = 1'b1;
+      end
+    end
+    if (!flush_valid) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (load_room[c] != ((count[0][c] + 4 <= CAP) && (used[0] + 4 <= IQ_DEPTH)))
+          fail($sformatf(
+               "load_room[%0d] %0d with %0d of %0d entries", c, load_room[c], count[0][c], used[0]
+               ));
+        if (store_room[c] != ((count[1][c] + 4 <= CAP) && (used[1] + 4 <= IQ_DEPTH)))
+          fail($sformatf(
+               "store_room[%0d] %0d with %0d of %0d entries", c, store_room[c], count[1][c], used[1]
+               ));
+        if (arith_room[c] != ((count[2][c] + 4 <= CAP) && (used[2] + 4 <= IQ_DEPTH)))
+          fail($sformatf(
+               "arith_room[%0d] %0d with %0d of %0d entries", c, arith_room[c], count[2][c], used[2]
+               ));
+      end
+      if (iq_empty == busy) fail($sformatf("iq_empty %0d", iq_empty));
+      for (int q = 0; q < 3; q++) begin
+        if (used[q] == IQ_DEPTH) n_full++;
+      end
+      if (dsp_valid && (port_of(dsp) != P_NONE)) begin
+        int q;
+        q = (port_of(dsp) == P_GI) ? 0 : (port_of(dsp) == P_SI) ? 1 : 2;
+        if (dsp_ready != (used[q] < IQ_DEPTH))
+          fail($sformatf("dsp_ready %0d with %0d entries", dsp_ready, used[q]));
+      end
+    end
+
+    // flush
+    if (flush_valid) begin
+      n_flushes++;
+      flush_model(int'(flush_ctx));
+    end
+  endtask
+
+  // NEXT INPUTS
+  task automatic drive_next();
+    int c;
+    bit flush_now;
+    int flush_target;
+
+    safe_prev = safe_inum;
+    cmt_prev = cmt_inum;
+    class_prev = class_room;
+
+    // commit one complete head, round robin from a random context
+    c = $urandom_range(0, NUM_CTX - 1);
+    for (int k = 0; k < NUM_CTX; k++) begin
+      int cc;
+      cc = (c + k) % NUM_CTX;
+      if ((rob[cc].size() > 0) && (rob[cc][0].done_cycle <= cycle)) begin
+        inst_t x;
+        x = rob[cc].pop_front();
+        release_regs(x.uop, 1'b1);
+        if (x.uop.dec.op == OP_SCATTER) scatter_cmt_cycle[cc] = cycle;
+        committed[cc]++;
+        break;
+      end
+    end
+
+    // a flush now and then (the committed head above is not affected)
+    flush_now = !draining && ($urandom_range(0, 99) == 0);
+    flush_target = $urandom_range(0, NUM_CTX - 1);
+    flush_valid <= flush_now;
+    flush_ctx   <= CTX_W'(flush_target);
+
+    // gdat, one register a cycle
+    gdat_valid  <= 1'b0;
+    if (gdat_list.size() > 0 && ($urandom_range(0, 2) != 0)) begin
+      int k;
+      int gc;
+      int gi;
+      k  = $urandom_range(0, gdat_list.size() - 1);
+      gc = gdat_list[k] / 1000000;
+      gi = find_inst(gc, INUM_W'(gdat_list[k] % 1000000));
+      if (gi >= 0) begin
+        int left;
+        left = rob[gc][gi].gdat_left;
+        gdat_valid <= 1'b1;
+        gdat_preg  <= rob[gc][gi].uop.pdst[left-1];
+        rob[gc][gi].gdat_left--;
+        if (rob[gc][gi].gdat_left == 0) begin
+          gdat_list.delete(k);
+          rob[gc][gi].done_cycle = cycle + 2 + $urandom_range(0, 10);
+        end
+      end else begin
+        gdat_list.delete(k);
+      end
+    end
+
+    // safe_inum: below the oldest load-queue instruction not yet complete
+    for (int cc = 0; cc < NUM_CTX; cc++) begin
+      int s;
+      s = committed[cc] + rob[cc].size();
+      for (int i = rob[cc].size() - 1; i >= 0; i--) begin
+        if ((rob[cc][i].port == P_GI) && (rob[cc][i].done_cycle > cycle))
+          s = int'(rob[cc][i].uop.dec.inum);
+      end
+      safe_inum[cc] <= INUM_W'(s);
+      cmt_inum[cc]  <= INUM_W'(committed[cc]);
+    end
+
+    // dispatch register, like the commit unit's: held until taken, dropped with its context
+    if (dsp_valid && (dsp_ready || (flush_valid && (dsp.dec.ctx == flush_ctx)))) begin
+      dsp_valid <= 1'b0;
+    end
+    if (!dsp_valid || dsp_ready || (flush_valid && (dsp.dec.ctx == flush_ctx))) begin
+      c = $urandom_range(0, NUM_CTX - 1);
+      rob_used = dsp_valid ? 1 : 0;
+      for (int cc = 0; cc < NUM_CTX; cc++) rob_used += rob[cc].size();
+      if (!draining && (sent < NUM_WORDS) && (rob_used < NUM_ROB) && (free_regs.size() >= 4) &&
+          ($urandom_range(
+              0, 3
+          ) != 0) && !(flush_now && (flush_target == c))) begin
+        elk_uop_t u;
+        u = make_word(c);
+        next_inum[c]++;
+        sent++;
+        if (u.dec.queue == Q_NONE) begin
+          // complete at allocation and never dispatched
+          inst_t x;
+          x.uop = u;
+          x.port = P_NONE;
+          x.dsp_cycle = cycle;
+          x.vis_cycle = NEVER;
+          x.acc_cycle = NEVER;
+          x.done_cycle = cycle + 1;
+          x.gdat_left = 0;
+          rob[c].push_back(x);
+        end else begin
+          dsp_valid <= 1'b1;
+          dsp <= u;
+        end
+      end
+    end
+
+    // units take uops now and then, class room comes and goes
+    if (cycle % 400 == 0) begin
+      for (int p = 0; p < 4; p++) ready_odds[p] = $urandom_range(0, 10);
+    end
+    for (int p = 0; p < 4; p++) port_ready[p] <= ($urandom_range(0, 9) < ready_odds[p]);
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if ($urandom_range(0, 19) == 0) class_room[k] <= ~class_room[k];
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_cycle();
+      drive_next();
+      cycle++;
+    end
+  end
+
+  // MODEL AT RESET
+  function automatic void reset_model();
+    clr_expected = 1'b0;
+    flush_prev   = 1'b0;
+    gdat_list.delete();
+    free_regs.delete();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      rob[c].delete();
+      next_inum[c] = 0;
+      committed[c] = 0;
+      scatter_cmt_cycle[c] = -10;
+      for (int a = 0; a < NUM_AREGS; a++) begin
+        spec_map[c][a] = c * NUM_AREGS + a;
+        cmt_map[c][a]  = c * NUM_AREGS + a;
+      end
+    end
+    for (int r = 0; r < NUM_PREGS; r++) begin
+      ready_cycle[r] = 0;
+      if (r >= NUM_CTX * NUM_AREGS) free_regs.push_back(r);
+    end
+  endfunction
+
+  // Reset in the middle of traffic, with a uop offered in the first cycle after it.
+  task automatic reset_in_traffic();
+    elk_uop_t u;
+    rst_n <= 1'b0;
+    @(posedge clk);
+    reset_model();
+    dsp_valid <= 1'b0;
+    flush_valid <= 1'b0;
+    gdat_valid <= 1'b0;
+    cmt_inum <= '0;
+    safe_inum <= '0;
+    @(posedge clk);
+    if (!iq_empty || vrf_clr_valid || (port_valid != '0)) fail("outputs active in reset");
+    rst_n <= 1'b1;
+    u = make_word(0);
+    next_inum[0]++;
+    sent++;
+    if (u.dec.queue != Q_NONE) begin
+      dsp_valid <= 1'b1;
+      dsp <= u;
+    end else begin
+      inst_t x;
+      x.uop = u;
+      x.port = P_NONE;
+      x.dsp_cycle = cycle;
+      x.vis_cycle = NEVER;
+      x.acc_cycle = NEVER;
+      x.done_cycle = cycle + 1;
+      x.gdat_left = 0;
+      rob[0].push_back(x);
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    bit done;
+    errors = 0;
+    cycle = 0;
+    sent = 0;
+    rob_used = 0;
+    draining = 1'b0;
+    clr_expected = 1'b0;
+    flush_prev = 1'b0;
+    n_idle_checks = 0;
+    reset_done = 1'b0;
+    reset_model();
+    for (int c = 0; c < NUM_CTX; c++) cap_iq[c] = 8'(CAP);
+    for (int p = 0; p < 4; p++) begin
+      n_issued[p]   = 0;
+      ready_odds[p] = 7;
+    end
+    dsp_valid = 1'b0;
+    dsp = '0;
+    port_ready = '0;
+    flush_valid = 1'b0;
+    flush_ctx = '0;
+    cmt_inum = '0;
+    safe_inum = '0;
+    gdat_valid = 1'b0;
+    gdat_preg = '0;
+    class_room = '1;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    done = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL: watchdog after %0d cycles", cycle);
+      if (!reset_done && (sent >= NUM_WORDS / 2)) begin
+        reset_in_traffic();
+        reset_done = 1'b1;
+      end
+      if (sent >= NUM_WORDS) draining = 1'b1;
+      if (draining) begin
+        class_room <= '1;
+        done = !dsp_valid && iq_empty;
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (rob[c].size() != 0) done = 1'b0;
+        end
+      end
+    end
+    repeat (4) @(posedge clk);
+
+    if (!iq_empty) fail("queues not empty at the end");
+    $display(
+        "issued gi %0d, si %0d, mi %0d, ai %0d; flushes %0d; out of order %0d; reads behind stores %0d",
+        n_issued[P_GI], n_issued[P_SI], n_issued[P_MI], n_issued[P_AI], n_flushes, n_out_of_order,
+        n_read_waits);
+    $display("queue-full cycles %0d", n_full);
+    if (errors == 0) $display("PASS tb_issue");
+    else $display("FAIL tb_issue: %0d errors, first ones above", errors);
+    $finish;
+  end
+
+endmodule
