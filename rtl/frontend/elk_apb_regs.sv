@@ -1,0 +1,318 @@
+// APB4 register block: identification, control, interrupts, trap records, caps and counters.
+module elk_apb_regs
+  import elk_pkg::*;
+  import elk_frontend_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // APB4 SLAVE
+    input  logic                  psel_i,
+    input  logic                  penable_i,
+    input  logic                  pwrite_i,
+    input  logic [APB_ADDR_W-1:0] paddr_i,
+    input  logic [          31:0] pwdata_i,
+    output logic [          31:0] prdata_o,
+    output logic                  pready_o,
+    output logic                  pslverr_o,
+
+    // CONTEXT STATE
+    input  logic          [NUM_CTX-1:0] trapped_i,
+    input  logic          [NUM_CTX-1:0] cmdq_empty_i,
+    input  logic          [NUM_CTX-1:0] drained_i,
+    input  logic                        trap_valid_i,
+    input  logic          [  CTX_W-1:0] trap_ctx_i,
+    input  elk_trap_rec_t               trap_rec_i,
+    output logic          [NUM_CTX-1:0] resume_o,
+    output logic                        irq_o,
+
+    // UNIT REGISTERS
+    output elk_reg_req_t                     qos_reg_req_o,
+    input  logic         [        31:0]      qos_reg_rdata_i,
+    output logic                             xl_inv_valid_o,
+    output logic         [SEQ_ID_W-1:0]      xl_inv_seq_o,
+    output logic         [ NUM_CTX-1:0][7:0] cap_rob_o,
+    output logic         [ NUM_CTX-1:0][7:0] cap_iq_o,
+    output logic         [ NUM_CTX-1:0][7:0] cap_preg_o,
+    output logic         [ NUM_CTX-1:0][7:0] cap_store_o,
+    output logic         [        31:0]      ret_idle_o,
+
+    // COUNTERS
+    input  logic [NUM_COUNTERS-1:0][63:0] count_i,
+    output logic                          count_clear_o
+);
+
+  `include "elk_assert.svh"
+
+  localparam logic [23:0] ID_MAGIC = 24'h454c4b;
+  localparam logic [3:0] ID_BUILD = (AXI_DATA_W == 128) ? 4'd1 : 4'd0;
+  localparam logic [7:0] CAP_ROB_RESET = 8'd48;
+  localparam logic [7:0] CAP_IQ_RESET = 8'd12;
+  localparam logic [7:0] CAP_PREG_RESET = 8'((NUM_PREGS - NUM_AREGS * NUM_CTX) / 2);
+  localparam logic [7:0] CAP_STORE_RESET = 8'd8;
+  localparam logic [31:0] RET_IDLE_RESET = 32'd1024;
+  localparam logic [APB_ADDR_W-1:0] QOS_END = APB_QOS_BASE + APB_ADDR_W'(4096);
+  localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
+
+  // ACCESS PHASE
+  elk_apb_state_e state_q;
+  elk_apb_state_e state_d;
+  logic           access;
+  logic           qos_hit;
+  logic           wr;
+  logic           rd;
+
+  assign access  = psel_i && penable_i && (state_q == APB_IDLE);
+  assign qos_hit = (paddr_i >= APB_QOS_BASE) && (paddr_i < QOS_END);
+  assign wr      = access && pwrite_i && !qos_hit;
+  assign rd      = access && !pwrite_i && !qos_hit;
+
+  always_comb begin
+    state_d = state_q;
+    case (state_q)
+      APB_IDLE: if (access) state_d = qos_hit ? APB_QREQ : APB_DONE;
+      APB_QREQ: state_d = APB_QDATA;
+      APB_DONE, APB_QDATA: state_d = APB_IDLE;
+      default: state_d = APB_IDLE;
+    endcase
+  end
+
+  // ADDRESS DECODE
+  logic [APB_ADDR_W-1:0] caps_off;
+  logic [APB_ADDR_W-1:0] trap_off;
+  logic [APB_ADDR_W-1:0] events_off;
+  logic [APB_ADDR_W-1:0] commits_off;
+  logic [APB_ADDR_W-1:0] class_off;
+  logic                  aligned;
+  logic                  caps_hit;
+  logic                  trap_hit;
+  logic                  count_hit;
+  logic [     CTX_W-1:0] caps_ctx;
+  logic [     CTX_W-1:0] trap_ctx;
+  logic [           1:0] trap_word;
+  logic [ COUNTER_W-1:0] count_idx;
+  logic                  count_high;
+
+  assign aligned     = (paddr_i[1:0] == 2'b00);
+  assign caps_off    = paddr_i - APB_CAPS;
+  assign trap_off    = paddr_i - APB_TRAP;
+  assign events_off  = paddr_i - APB_CNT_CYCLES;
+  assign commits_off = paddr_i - APB_CNT_COMMITS;
+  assign class_off   = paddr_i - APB_CNT_CLASS;
+  assign caps_hit    = aligned && (paddr_i >= APB_CAPS) && (caps_off < APB_ADDR_W'(4 * NUM_CTX));
+  assign trap_hit    = aligned && (paddr_i >= APB_TRAP) && (trap_off < APB_ADDR_W'(16 * NUM_CTX));
+  assign caps_ctx    = CTX_W'(caps_off[APB_ADDR_W-1:2]);
+  assign trap_ctx    = CTX_W'(trap_off[APB_ADDR_W-1:4]);
+  assign trap_word   = trap_off[3:2];
+  assign count_high  = paddr_i[2];
+
+  always_comb begin
+    count_hit = 1'b0;
+    count_idx = '0;
+    if (aligned && (paddr_i >= APB_CNT_CYCLES) && (events_off < APB_ADDR_W'(8 * COMMITS_BASE))) begin
+      count_hit = 1'b1;
+      count_idx = COUNTER_W'(events_off[APB_ADDR_W-1:3]);
+    end else if (aligned && (paddr_i >= APB_CNT_COMMITS)
+                 && (commits_off < APB_ADDR_W'(8 * NUM_CTX))) begin
+      count_hit = 1'b1;
+      count_idx = COUNTER_W'(COMMITS_BASE) + COUNTER_W'(commits_off[APB_ADDR_W-1:3]);
+    end else if (aligned && (paddr_i >= APB_CNT_CLASS)
+                 && (class_off < APB_ADDR_W'(8 * NUM_CLASSES))) begin
+      count_hit = 1'b1;
+      count_idx = COUNTER_W'(CLASS_BASE) + COUNTER_W'(class_off[APB_ADDR_W-1:3]);
+    end
+  end
+
+  // REGISTERS
+  logic          [  NUM_CTX-1:0]      irq_enable_q;
+  logic          [         31:0]      ret_idle_q;
+  logic          [  NUM_CTX-1:0][7:0] cap_rob_q;
+  logic          [  NUM_CTX-1:0][7:0] cap_iq_q;
+  logic          [  NUM_CTX-1:0][7:0] cap_preg_q;
+  logic          [  NUM_CTX-1:0][7:0] cap_store_q;
+  logic          [  NUM_CTX-1:0]      resume_q;
+  logic                               xl_inv_valid_q;
+  logic          [ SEQ_ID_W-1:0]      xl_inv_seq_q;
+  logic                               count_clear_q;
+  elk_reg_req_t                       qos_req_q;
+  logic          [  NUM_CTX-1:0]      rec_valid_q;
+  logic          [  NUM_CTX-1:0]      rec_valid_d;
+  elk_trap_rec_t [  NUM_CTX-1:0]      rec_q;
+  logic                               irq_q;
+  logic          [         31:0]      hi_latch_q;
+  logic          [COUNTER_W-1:0]      hi_idx_q;
+  logic                               hi_valid_q;
+  logic          [         31:0]      prdata_q;
+  logic                               pslverr_q;
+
+  // READ DATA
+  logic          [         31:0]      rdata;
+  logic                               mapped;
+  elk_trap_rec_t                      rec_sel;
+
+  assign rec_sel = rec_q[trap_ctx];
+
+  always_comb begin
+    rdata  = '0;
+    mapped = 1'b1;
+    if (caps_hit) begin
+      rdata = {
+        cap_store_q[caps_ctx], cap_preg_q[caps_ctx], cap_iq_q[caps_ctx], cap_rob_q[caps_ctx]
+      };
+    end else if (trap_hit) begin
+      case (trap_word)
+        2'd0: rdata = {rec_valid_q[trap_ctx], 22'd0, rec_sel.imprecise, 5'd0, rec_sel.cause};
+        2'd1: rdata = rec_sel.inum;
+        2'd2: rdata = rec_sel.info[31:0];
+        default: rdata = 32'(rec_sel.info[ADDR_W-1:32]);
+      endcase
+    end else if (count_hit) begin
+      if (!count_high) begin
+        rdata = count_i[count_idx][31:0];
+      end else if (hi_valid_q && (hi_idx_q == count_idx)) begin
+        rdata = hi_latch_q;
+      end else begin
+        rdata = count_i[count_idx][63:32];
+      end
+    end else begin
+      case (paddr_i)
+        APB_ID:         rdata = {ID_MAGIC, 4'(NUM_CTX), ID_BUILD};
+        APB_CTRL:       rdata = '0;
+        APB_IRQ_STATUS: rdata = 32'(rec_valid_q);
+        APB_IRQ_ENABLE: rdata = 32'(irq_enable_q);
+        APB_RESUME:     rdata = '0;
+        APB_XLATE_INV:  rdata = '0;
+        APB_RET_IDLE:   rdata = ret_idle_q;
+        APB_CTX_STATUS: begin
+          for (int c = 0; c < NUM_CTX; c++) begin
+            rdata[8*c+:3] = {drained_i[c], cmdq_empty_i[c], trapped_i[c]};
+          end
+        end
+        default:        mapped = 1'b0;
+      endcase
+    end
+  end
+
+  // TRAP RECORDS
+  logic [NUM_CTX-1:0] irq_enable_d;
+
+  assign irq_enable_d = (wr && (paddr_i == APB_IRQ_ENABLE)) ? pwdata_i[NUM_CTX-1:0] : irq_enable_q;
+
+  always_comb begin
+    rec_valid_d = rec_valid_q & ~resume_q;
+    if (trap_valid_i && (!rec_valid_q[trap_ctx_i] || resume_q[trap_ctx_i])) begin
+      rec_valid_d[trap_ctx_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rec_valid_q <= '0;
+      rec_q       <= '0;
+    end else begin
+      rec_valid_q <= rec_valid_d;
+      if (trap_valid_i && (!rec_valid_q[trap_ctx_i] || resume_q[trap_ctx_i])) begin
+        rec_q[trap_ctx_i] <= trap_rec_i;
+      end
+    end
+  end
+
+  // WRITES AND PULSES
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q        <= APB_IDLE;
+      irq_enable_q   <= '1;
+      ret_idle_q     <= RET_IDLE_RESET;
+      cap_rob_q      <= {NUM_CTX{CAP_ROB_RESET}};
+      cap_iq_q       <= {NUM_CTX{CAP_IQ_RESET}};
+      cap_preg_q     <= {NUM_CTX{CAP_PREG_RESET}};
+      cap_store_q    <= {NUM_CTX{CAP_STORE_RESET}};
+      resume_q       <= '0;
+      xl_inv_valid_q <= 1'b0;
+      xl_inv_seq_q   <= '0;
+      count_clear_q  <= 1'b0;
+      qos_req_q      <= '0;
+      irq_q          <= 1'b0;
+      hi_latch_q     <= '0;
+      hi_idx_q       <= '0;
+      hi_valid_q     <= 1'b0;
+      prdata_q       <= '0;
+      pslverr_q      <= 1'b0;
+    end else begin
+      state_q        <= state_d;
+      resume_q       <= '0;
+      xl_inv_valid_q <= 1'b0;
+      count_clear_q  <= 1'b0;
+      qos_req_q      <= '0;
+      irq_enable_q   <= irq_enable_d;
+      irq_q          <= |(rec_valid_d & irq_enable_d);
+
+      if (access) begin
+        prdata_q  <= pwrite_i ? 32'd0 : rdata;
+        pslverr_q <= !qos_hit && !mapped;
+      end
+
+      if (access && qos_hit) begin
+        qos_req_q <= '{
+            valid: 1'b1,
+            write: pwrite_i,
+            addr: REG_ADDR_W'(paddr_i - APB_QOS_BASE),
+            wdata: pwdata_i
+        };
+      end
+
+      if (rd && count_hit && !count_high) begin
+        hi_latch_q <= count_i[count_idx][63:32];
+        hi_idx_q   <= count_idx;
+        hi_valid_q <= 1'b1;
+      end
+
+      if (wr && caps_hit) begin
+        cap_rob_q[caps_ctx]   <= pwdata_i[7:0];
+        cap_iq_q[caps_ctx]    <= pwdata_i[15:8];
+        cap_preg_q[caps_ctx]  <= pwdata_i[23:16];
+        cap_store_q[caps_ctx] <= pwdata_i[31:24];
+      end
+
+      if (wr && !caps_hit && !trap_hit && !count_hit) begin
+        case (paddr_i)
+          APB_CTRL:     count_clear_q <= pwdata_i[0];
+          APB_RESUME:   resume_q <= pwdata_i[NUM_CTX-1:0];
+          APB_XLATE_INV: begin
+            xl_inv_valid_q <= 1'b1;
+            xl_inv_seq_q   <= pwdata_i[SEQ_ID_W-1:0];
+          end
+          APB_RET_IDLE: ret_idle_q <= pwdata_i;
+          default:      ;
+        endcase
+      end
+    end
+  end
+
+  // OUTPUTS
+  assign pready_o       = (state_q == APB_DONE) || (state_q == APB_QDATA);
+  assign prdata_o       = (state_q == APB_QDATA) ? qos_reg_rdata_i : prdata_q;
+  assign pslverr_o      = (state_q == APB_DONE) && pslverr_q;
+  assign resume_o       = resume_q;
+  assign irq_o          = irq_q;
+  assign qos_reg_req_o  = qos_req_q;
+  assign xl_inv_valid_o = xl_inv_valid_q;
+  assign xl_inv_seq_o   = xl_inv_seq_q;
+  assign cap_rob_o      = cap_rob_q;
+  assign cap_iq_o       = cap_iq_q;
+  assign cap_preg_o     = cap_preg_q;
+  assign cap_store_o    = cap_store_q;
+  assign ret_idle_o     = ret_idle_q;
+  assign count_clear_o  = count_clear_q;
+
+  // ASSERTIONS
+  `ELK_ASSERT_KNOWN(a_apb_ctrl_known, {psel_i, penable_i})
+  `ELK_ASSERT(a_apb_addr_known, psel_i |-> !$isunknown({pwrite_i, paddr_i}))
+  `ELK_ASSERT(a_apb_stable, psel_i && penable_i && !pready_o |=> $stable({pwrite_i, paddr_i}))
+  `ELK_ASSERT(a_qos_one_cycle, qos_reg_req_o.valid |=> !qos_reg_req_o.valid)
+  `ELK_ASSERT(a_pready_pulse, pready_o |=> !pready_o)
+  `ELK_ASSERT(a_irq_matches, irq_o == |(rec_valid_q & irq_enable_q))
+  `ELK_COVER(c_slverr, pslverr_o)
+  `ELK_COVER(c_qos_read, pready_o && state_q == APB_QDATA && !pwrite_i)
+
+endmodule

@@ -1,0 +1,305 @@
+// Register rename: speculative and committed maps of every context over a shared free list.
+module elk_rename
+  import elk_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // DECODED INSTRUCTIONS
+    input  logic     dec_valid_i,
+    input  elk_dec_t dec_i,
+    output logic     dec_ready_o,
+
+    // RENAMED INSTRUCTIONS
+    output logic     ren_valid_o,
+    output elk_uop_t ren_o,
+    input  logic     ren_ready_i,
+
+    // COMMIT AND FLUSH
+    input logic                     cmt_valid_i,
+    input elk_cmt_t                 cmt_i,
+    input logic                     flush_valid_i,
+    input logic     [    CTX_W-1:0] flush_ctx_i,
+    input logic     [NUM_PREGS-1:0] preg_pending_i,
+
+    // CAPS AND ROOM
+    input  logic [NUM_CTX-1:0][7:0] cap_preg_i,
+    output logic [NUM_CTX-1:0]      preg_room_o
+);
+
+  `include "elk_assert.svh"
+
+  localparam int unsigned SLOTS = MAX_GROUP_REGS;
+  localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned HELD_W = PREG_W + 1;
+
+  typedef logic [NUM_AREGS-1:0][PREG_W-1:0] map_t;
+
+  // Commit's reorder-buffer index and instruction number are not needed here.
+  logic unused_cmt;
+  assign unused_cmt = ^{cmt_i.rob, cmt_i.inum, cmt_i.op};
+
+  // MAPS
+  map_t [     NUM_CTX-1:0]             spec_map_q;
+  map_t [     NUM_CTX-1:0]             spec_map_d;
+  map_t [     NUM_CTX-1:0]             cmt_map_q;
+  map_t [     NUM_CTX-1:0]             cmt_map_d;
+
+  // FREE LIST
+  logic [SLOT_COUNT_W-1:0]             alloc_count;
+  logic [       SLOTS-1:0][PREG_W-1:0] cand;
+  logic [SLOT_COUNT_W-1:0]             cand_count;
+  logic [SLOT_COUNT_W-1:0]             cmt_count;
+  logic [   NUM_PREGS-1:0]             free;
+  logic [   NUM_PREGS-1:0]             spec;
+  logic [   NUM_PREGS-1:0]             deferred;
+  logic [   NUM_PREGS-1:0][ CTX_W-1:0] owner;
+  logic                                accept;
+
+  assign cmt_count = cmt_i.dst.valid ? SLOT_COUNT_W'(cmt_i.dst.n) : '0;
+
+  elk_preg_free_list u_free_list (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .alloc_count_i (alloc_count),
+      .alloc_ctx_i   (dec_i.ctx),
+      .cand_o        (cand),
+      .cand_count_o  (cand_count),
+      .cmt_valid_i   (cmt_valid_i),
+      .cmt_ctx_i     (cmt_i.ctx),
+      .cmt_count_i   (cmt_count),
+      .cmt_pdst_i    (cmt_i.pdst),
+      .cmt_pold_i    (cmt_i.pold),
+      .flush_valid_i (flush_valid_i),
+      .flush_ctx_i   (flush_ctx_i),
+      .preg_pending_i(preg_pending_i),
+      .free_o        (free),
+      .spec_o        (spec),
+      .deferred_o    (deferred),
+      .owner_o       (owner)
+  );
+
+  // PER-CONTEXT CAP
+  // Whether one more group of 1 to 4 registers fits under the cap is registered, so the
+  // ready path does not wait for an add and a compare.
+  logic [     NUM_CTX-1:0][HELD_W-1:0] held_q;  // registers renamed and not yet committed
+  logic [     NUM_CTX-1:0][ SLOTS-1:0] fits_q;
+  logic [SLOT_COUNT_W-1:0]             need;
+  logic                                cap_ok;
+
+  assign need   = dec_i.dst.valid ? SLOT_COUNT_W'(dec_i.dst.n) : '0;
+  assign cap_ok = (need == '0) || fits_q[dec_i.ctx][SLOT_W'(need-1'b1)];
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_room
+    logic [8:0] held_margin;
+    assign held_margin = 9'(held_q[c]) + 9'(ROOM_MARGIN);
+    assign preg_room_o[c] = (cand_count == SLOT_COUNT_W'(SLOTS))
+                         && ((held_q[c] == '0) || (held_margin <= 9'(cap_preg_i[c])));
+  end
+
+  // STAGE
+  logic     stage_valid_q;
+  elk_uop_t stage_q;
+  logic     stage_kill;
+  logic     stage_free;
+  logic     dec_flushed;
+
+  assign stage_kill  = stage_valid_q && flush_valid_i && (stage_q.dec.ctx == flush_ctx_i);
+  assign stage_free  = !stage_valid_q || ren_ready_i || stage_kill;
+  assign dec_flushed = flush_valid_i && (dec_i.ctx == flush_ctx_i);
+  assign dec_ready_o = stage_free && cap_ok && (need <= cand_count);
+  assign accept      = dec_valid_i && dec_ready_o && !dec_flushed;
+  assign alloc_count = accept ? need : '0;
+
+  // MAP LOOKUP
+  elk_uop_t uop;
+  map_t     ctx_map;
+
+  assign ctx_map = spec_map_q[dec_i.ctx];
+
+  always_comb begin
+    uop        = '0;
+    uop.dec    = dec_i;
+    uop.psrc_c = ctx_map[dec_i.src_c.base];
+    for (int i = 0; i < SLOTS; i++) begin
+      uop.psrc_a[i] = ctx_map[dec_i.src_a.base+AREG_W'(i)];
+      uop.psrc_b[i] = ctx_map[dec_i.src_b.base+AREG_W'(i)];
+      if (SLOT_COUNT_W'(i) < need) begin
+        uop.pdst[i] = cand[i];
+        uop.pold[i] = ctx_map[dec_i.dst.base+AREG_W'(i)];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else if (accept) begin
+      stage_valid_q <= 1'b1;
+    end else if (stage_free) begin
+      stage_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      stage_q <= uop;
+    end
+  end
+
+  assign ren_valid_o = stage_valid_q && !stage_kill;
+  assign ren_o       = stage_q;
+
+  // MAP UPDATE
+  // Sources read the map before this instruction's own destinations are written, so an
+  // operand that is also a destination sees its previous mapping.
+  always_comb begin
+    cmt_map_d  = cmt_map_q;
+    spec_map_d = spec_map_q;
+    if (cmt_valid_i) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (SLOT_COUNT_W'(i) < cmt_count) begin
+          cmt_map_d[cmt_i.ctx][cmt_i.dst.base+AREG_W'(i)] = cmt_i.pdst[i];
+        end
+      end
+    end
+    if (accept) begin
+      for (int i = 0; i < SLOTS; i++) begin
+        if (SLOT_COUNT_W'(i) < need) begin
+          spec_map_d[dec_i.ctx][dec_i.dst.base+AREG_W'(i)] = cand[i];
+        end
+      end
+    end
+    if (flush_valid_i) begin
+      spec_map_d[flush_ctx_i] = cmt_map_d[flush_ctx_i];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        for (int r = 0; r < NUM_AREGS; r++) begin
+          spec_map_q[c][r] <= PREG_W'(NUM_AREGS * c + r);
+          cmt_map_q[c][r]  <= PREG_W'(NUM_AREGS * c + r);
+        end
+      end
+    end else begin
+      spec_map_q <= spec_map_d;
+      cmt_map_q  <= cmt_map_d;
+    end
+  end
+
+  // HELD COUNTS
+  // A context below its cap by fewer registers than a group needs may still rename one
+  // instruction when it holds none, so a small cap cannot stop it for good.
+  function automatic logic [SLOTS-1:0] fits(input logic [HELD_W-1:0] held, input logic [7:0] cap);
+    logic [SLOTS-1:0] result;
+    for (int k = 1; k <= SLOTS; k++) begin
+      result[k-1] = (held == '0) || ((9'(held) + 9'(k)) <= 9'(cap));
+    end
+    return result;
+  endfunction
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_held
+    logic [HELD_W-1:0] held_base;  // after this cycle's commit
+    logic [HELD_W-1:0] held_taken;  // and after this cycle's instruction
+    logic              taken;
+
+    assign held_base  = held_q[c] - ((cmt_valid_i && (cmt_i.ctx == CTX_W'(c))) ?
+                                     HELD_W'(cmt_count) : '0);
+    assign held_taken = held_base + HELD_W'(need);
+    assign taken = accept && (dec_i.ctx == CTX_W'(c));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        held_q[c] <= '0;
+        fits_q[c] <= '1;
+      end else if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
+        held_q[c] <= '0;
+        fits_q[c] <= '1;
+      end else if (taken) begin
+        held_q[c] <= held_taken;
+        fits_q[c] <= fits(held_taken, cap_preg_i[c]);
+      end else begin
+        held_q[c] <= held_base;
+        fits_q[c] <= fits(held_base, cap_preg_i[c]);
+      end
+    end
+  end
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic first_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_q <= 1'b1;
+    end else begin
+      first_q <= 1'b0;
+    end
+  end
+
+  // Checks are computed as signals so that the assertions sample them like any other net.
+  logic                           reset_map_ok;
+  logic                           mapped_and_free;
+  logic                           pold_matches;
+  logic [NUM_CTX-1:0][HELD_W-1:0] owned;
+
+  always_comb begin
+    reset_map_ok    = 1'b1;
+    mapped_and_free = 1'b0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int r = 0; r < NUM_AREGS; r++) begin
+        reset_map_ok = reset_map_ok && (spec_map_q[c][r] == PREG_W'(NUM_AREGS * c + r))
+                    && (cmt_map_q[c][r] == PREG_W'(NUM_AREGS * c + r));
+        mapped_and_free = mapped_and_free || free[spec_map_q[c][r]] || deferred[spec_map_q[c][r]]
+                       || free[cmt_map_q[c][r]] || deferred[cmt_map_q[c][r]]
+                       || spec[cmt_map_q[c][r]];
+      end
+    end
+  end
+
+  always_comb begin
+    pold_matches = 1'b1;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (SLOT_COUNT_W'(i) < cmt_count) begin
+        pold_matches = pold_matches
+                    && (cmt_i.pold[i] == cmt_map_q[cmt_i.ctx][cmt_i.dst.base+AREG_W'(i)]);
+      end
+    end
+  end
+
+  always_comb begin
+    owned = '0;
+    for (int p = 0; p < NUM_PREGS; p++) begin
+      if (spec[p]) begin
+        owned[owner[p]] = owned[owner[p]] + 1'b1;
+      end
+    end
+  end
+
+  function automatic logic past_v31(input logic [AREG_W-1:0] base, input logic [2:0] n);
+    return (6'(base) + 6'(n)) > 6'(NUM_AREGS);
+  endfunction
+
+  `ELK_ASSERT(a_reset_map, first_q |-> reset_map_ok)
+  `ELK_ASSERT(a_mapped_not_free, !mapped_and_free)
+  `ELK_ASSERT(a_pold_committed, cmt_valid_i |-> pold_matches)
+  `ELK_ASSERT(a_cmt_dst_range, cmt_valid_i && cmt_i.dst.valid |-> !past_v31(cmt_i.dst.base,
+                                                                            cmt_i.dst.n))
+  `ELK_ASSERT(a_dec_dst_range, dec_valid_i && dec_i.dst.valid |-> !past_v31(dec_i.dst.base,
+                                                                            dec_i.dst.n))
+  `ELK_ASSERT(a_ren_hold, ren_valid_o && !ren_ready_i |=> $stable(ren_o)
+                          && (ren_valid_o || stage_kill))
+  `ELK_ASSERT(a_dec_known, dec_valid_i |-> !$isunknown(dec_i))
+  `ELK_ASSERT_KNOWN(a_ctrl_known, {dec_valid_i, ren_ready_i, cmt_valid_i, flush_valid_i})
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
+    `ELK_ASSERT(a_held_count, held_q[c] == owned[c])
+  end
+  `ELK_COVER(c_cap_stall, dec_valid_i && !cap_ok)
+  `ELK_COVER(c_free_stall, dec_valid_i && need > cand_count)
+  `ELK_COVER(c_flush_stage, stage_kill)
+`endif
+
+endmodule
