@@ -1,0 +1,1141 @@
+// Unit testbench of the MAC array against a model of the specification's numerics.
+`timescale 1ns / 1ps
+
+module tb_mac;
+
+  import elk_pkg::*;
+
+  localparam int unsigned GB = GROUP_BYTES;
+  localparam int unsigned RB = REG_BYTES;
+  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned QUERY_SLICES = 2048 / RB;
+  localparam int unsigned ACC_SLICES = 4096 / RB;
+  localparam int unsigned SRC_FIRST = 0;
+  localparam int unsigned SRC_COUNT = NUM_PREGS / 2;
+  localparam int unsigned DST_FIRST = NUM_PREGS / 2;
+  localparam int unsigned DST_COUNT = NUM_PREGS / 2;
+
+  typedef enum int {
+    MODE_NORMAL,
+    MODE_WIDE,
+    MODE_SPECIAL,
+    MODE_CANCEL,
+    MODE_TINY
+  } data_mode_e;
+
+  // REFERENCE MODEL
+  // Arithmetic goes through doubles, which hold every exact sum and product of these formats to
+  // within one rounding, then is rounded to FP32 with an unbounded exponent and flushed.
+  class mac_model;
+
+    bit [15:0] query[NUM_CTX][8][128];
+    bit [31:0] acc  [NUM_CTX][8][128];
+
+    static function bit [31:0] round_f32(real r);
+      bit [63:0] b;
+      bit [52:0] sig;
+      bit [24:0] kept;
+      bit [28:0] rest;
+      int        e;
+      if (r == 0.0) return 32'd0;
+      b    = $realtobits(r);
+      sig  = {1'b1, b[51:0]};
+      e    = int'(b[62:52]) - 1023;
+      kept = {1'b0, sig[52:29]};
+      rest = sig[28:0];
+      if (rest > 29'h1000_0000 || (rest == 29'h1000_0000 && kept[0])) kept = kept + 1;
+      if (kept[24]) begin
+        kept = kept >> 1;
+        e    = e + 1;
+      end
+      if (e < -126) return {b[63], 31'd0};
+      if (e > 127) return {b[63], 8'hff, 23'd0};
+      return {b[63], 8'(e + 127), kept[22:0]};
+    endfunction
+
+    static function real to_real(bit [31:0] a);
+      bit [63:0] b;
+      if (a[30:23] == 0) return 0.0;
+      b = {a[31], 11'(int'(a[30:23]) - 127 + 1023), a[22:0], 29'd0};
+      return $bitstoreal(b);
+    endfunction
+
+    static function bit is_nan(bit [31:0] a);
+      return a[30:23] == 8'hff && a[22:0] != 0;
+    endfunction
+
+    static function bit is_inf(bit [31:0] a);
+      return a[30:23] == 8'hff && a[22:0] == 0;
+    endfunction
+
+    static function bit is_zero(bit [31:0] a);
+      return a[30:23] == 0;
+    endfunction
+
+    static function bit [31:0] add(bit [31:0] a, bit [31:0] b);
+      real r;
+      if (is_nan(a) || is_nan(b)) return 32'h7fc0_0000;
+      if (is_inf(a) && is_inf(b)) return (a[31] == b[31]) ? a : 32'h7fc0_0000;
+      if (is_inf(a)) return a;
+      if (is_inf(b)) return b;
+      if (is_zero(a) && is_zero(b)) return {a[31] & b[31], 31'd0};
+      if (is_zero(a)) return b;
+      if (is_zero(b)) return a;
+      r = to_real(a) + to_real(b);
+      if (r == 0.0) return 32'd0;
+      return round_f32(r);
+    endfunction
+
+    static function bit [31:0] mul(bit [31:0] a, bit [31:0] b);
+      bit s;
+      s = a[31] ^ b[31];
+      if (is_nan(a) || is_nan(b)) return 32'h7fc0_0000;
+      if ((is_inf(a) && is_zero(b)) || (is_inf(b) && is_zero(a))) return 32'h7fc0_0000;
+      if (is_inf(a) || is_inf(b)) return {s, 8'hff, 23'd0};
+      if (is_zero(a) || is_zero(b)) return {s, 31'd0};
+      return round_f32(to_real(a) * to_real(b));
+    endfunction
+
+    // KV element as BF16
+    static function bit [15:0] kv_elem(ref byte unsigned bytes[$], input int index,
+                                       input elk_kv_fmt_e fmt);
+      bit  [7:0] v;
+      real       r;
+      int        e;
+      int        m;
+      if (fmt == KV_BF16) return {bytes[2*index+1], bytes[2*index]};
+      v = bytes[index];
+      if (fmt == KV_INT8) begin
+        if (v == 0) return 16'h0000;
+        r = real'($signed(v));
+        return round_f32(r) >> 16;
+      end
+      e = v[6:3];
+      m = v[2:0];
+      if (e == 15 && m == 7) return 16'h7fc0;
+      if (e == 0 && m == 0) return {v[7], 15'd0};
+      if (e == 0) r = m / 8.0 * (2.0 ** -6);
+      else r = (1.0 + m / 8.0) * (2.0 ** (e - 7));
+      if (v[7]) r = -r;
+      return round_f32(r) >> 16;
+    endfunction
+
+    // Block-aligned group sum
+    static function bit [31:0] group_sum(bit [15:0] q[$], bit [15:0] k[$]);
+      longint sum;
+      int     xs  [$];
+      longint ms  [$];
+      bit     ss  [$];
+      int     big;
+      for (int i = 0; i < q.size(); i++) begin
+        if (q[i][14:7] == 8'hff || k[i][14:7] == 8'hff) return 32'h7fc0_0000;
+      end
+      for (int i = 0; i < q.size(); i++) begin
+        if (q[i][14:7] != 0 && k[i][14:7] != 0) begin
+          xs.push_back(int'(q[i][14:7]) + int'(k[i][14:7]) - 268);
+          ms.push_back(longint'({1'b1, q[i][6:0]}) * longint'({1'b1, k[i][6:0]}));
+          ss.push_back(q[i][15] ^ k[i][15]);
+        end
+      end
+      if (xs.size() == 0) return 32'd0;
+      big = xs[0];
+      foreach (xs[i]) if (xs[i] > big) big = xs[i];
+      sum = 0;
+      foreach (xs[i]) begin
+        longint aligned;
+        int     shift;
+        shift   = big - xs[i];
+        aligned = (shift >= 40) ? 0 : ((ms[i] << 14) >> shift);
+        sum     = ss[i] ? sum - aligned : sum + aligned;
+      end
+      if (sum == 0) return 32'd0;
+      return round_f32(real'(sum) * (2.0 ** (big - 14)));
+    endfunction
+
+    function void qload(int ctx, int slice, ref byte unsigned bytes[$]);
+      for (int i = 0; i < bytes.size() / 2; i++) begin
+        int e;
+        e = slice * RB / 2 + i;
+        query[ctx][e/128][e%128] = {bytes[2*i+1], bytes[2*i]};
+      end
+    endfunction
+
+    function void accclr(int ctx);
+      for (int h = 0; h < 8; h++) for (int d = 0; d < 128; d++) acc[ctx][h][d] = 32'd0;
+    endfunction
+
+    // Scores as register bytes
+    function void qk(int ctx, elk_kv_fmt_e fmt, ref byte unsigned kbytes[$], input int ntok,
+                     ref bit [15:0] kscale[$], ref byte unsigned result[$]);
+      int esize;
+      int elems;
+      result.delete();
+      esize = (fmt == KV_BF16) ? 2 : 1;
+      elems = GB / esize;
+      for (int i = 0; i < RB; i++) result.push_back(8'd0);
+      for (int j = 0; j < ntok; j++) begin
+        for (int h = 0; h < 8; h++) begin
+          bit [31:0] token;
+          for (int g = 0; g < 128 / elems; g++) begin
+            bit [15:0] qv[$];
+            bit [15:0] kv[$];
+            bit [31:0] part;
+            for (int i = 0; i < elems; i++) begin
+              int d;
+              d = g * elems + i;
+              qv.push_back(query[ctx][h][d]);
+              kv.push_back(kv_elem(kbytes, j * 128 + d, fmt));
+            end
+            part  = group_sum(qv, kv);
+            token = (g == 0) ? part : add(token, part);
+          end
+          if (fmt == KV_INT8) token = mul(token, {kscale[j], 16'd0});
+          for (int b = 0; b < 4; b++) result[(j*8+h)*4+b] = token[8*b+:8];
+        end
+      end
+    endfunction
+
+    function void pv(int ctx, elk_kv_fmt_e fmt, ref byte unsigned vbytes[$], input int ntok,
+                     ref bit [15:0] prob[$], ref bit [15:0] vscale[$]);
+      for (int j = 0; j < ntok; j++) begin
+        for (int h = 0; h < 8; h++) begin
+          bit [31:0] p;
+          p = {prob[j*8+h], 16'd0};
+          if (fmt == KV_INT8) p = mul(p, {vscale[j], 16'd0});
+          for (int d = 0; d < 128; d++) begin
+            acc[ctx][h][d] =
+                add(acc[ctx][h][d], mul(p, {kv_elem(vbytes, j * 128 + d, fmt), 16'd0}));
+          end
+        end
+      end
+    endfunction
+
+    function void rescale(int ctx, bit [31:0] factor[8]);
+      for (int h = 0; h < 8; h++) begin
+        int  k;
+        real r;
+        if (is_inf(factor[h])) k = factor[h][31] ? -255 : 255;
+        else begin
+          r = to_real(factor[h]);
+          if (r >= 256.0) k = 255;
+          else if (r <= -256.0) k = -255;
+          else k = int'($rtoi(r));
+        end
+        for (int d = 0; d < 128; d++) begin
+          bit [31:0] a;
+          int e;
+          a = acc[ctx][h][d];
+          if (a[30:23] == 0 || a[30:23] == 8'hff) continue;
+          e = int'(a[30:23]) + k;
+          if (e <= 0) acc[ctx][h][d] = {a[31], 31'd0};
+          else if (e >= 255) acc[ctx][h][d] = {a[31], 8'hff, 23'd0};
+          else acc[ctx][h][d] = {a[31], 8'(e), a[22:0]};
+        end
+      end
+    endfunction
+
+    function void accrd(int ctx, int slice, int nreg, ref byte unsigned result[$]);
+      result.delete();
+      for (int i = 0; i < nreg * RB / 4; i++) begin
+        int e;
+        e = slice * RB / 4 + i;
+        for (int b = 0; b < 4; b++) result.push_back(acc[ctx][e/128][e%128][8*b+:8]);
+      end
+    endfunction
+
+  endclass
+
+  // INSTRUCTION RECORD
+  class mac_inst;
+    int           id;
+    int           ctx;
+    int           rob;
+    elk_op_e      op;
+    elk_kv_fmt_e  fmt;
+    int           nreg;
+    int           ndst;
+    int           dst         [4];
+    int           regs        [$];  // every register it holds
+    byte unsigned expect_bytes[$];
+    bit           check;
+    bit           killed;
+    bit           done;
+    int           written;
+    longint       macs;
+  endclass
+
+  // CLOCK AND RESET
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+
+  always #1 clk = ~clk;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // DUT
+  logic                                       mi_valid;
+  elk_uop_t                                   mi;
+  logic                                       mi_ready;
+  logic                                       kv_valid;
+  elk_vrf_addr_t                              kv_addr;
+  logic                                       kv_ready;
+  logic                                       kv_rvalid;
+  logic          [               GROUP_W-1:0] kv_rdata;
+  logic                                       aux_valid;
+  elk_vrf_addr_t                              aux_addr;
+  logic                                       aux_ready;
+  logic                                       aux_rvalid;
+  logic          [               GROUP_W-1:0] aux_rdata;
+  logic                                       wr_valid;
+  elk_vrf_wr_t                                wr;
+  logic                                       wr_ready;
+  logic                                       cpl_valid;
+  elk_cpl_t                                   cpl;
+  logic                                       flush_valid;
+  logic          [                 CTX_W-1:0] flush_ctx;
+  logic          [       NUM_LANE_GROUPS-1:0] lane_req;
+  logic          [       NUM_LANE_GROUPS-1:0] lane_en;
+  logic          [$clog2(NUM_LANES*32+1)-1:0] cnt_macs;
+
+  elk_mac dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .mi_valid_i    (mi_valid),
+      .mi_i          (mi),
+      .mi_ready_o    (mi_ready),
+      .kv_valid_o    (kv_valid),
+      .kv_addr_o     (kv_addr),
+      .kv_ready_i    (kv_ready),
+      .kv_rvalid_i   (kv_rvalid),
+      .kv_rdata_i    (kv_rdata),
+      .aux_valid_o   (aux_valid),
+      .aux_addr_o    (aux_addr),
+      .aux_ready_i   (aux_ready),
+      .aux_rvalid_i  (aux_rvalid),
+      .aux_rdata_i   (aux_rdata),
+      .wr_valid_o    (wr_valid),
+      .wr_o          (wr),
+      .wr_ready_i    (wr_ready),
+      .cpl_valid_o   (cpl_valid),
+      .cpl_o         (cpl),
+      .flush_valid_i (flush_valid),
+      .flush_ctx_i   (flush_ctx),
+      .lane_grp_req_o(lane_req),
+      .lane_grp_en_i (lane_en),
+      .cnt_macs_o    (cnt_macs)
+  );
+
+  // POWER CONTROLLER MODEL
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lane_en <= '0;
+    else lane_en <= lane_req;
+  end
+
+  // REGISTER FILE MODEL
+  logic [   GROUP_W-1:0]              rf             [NUM_PREGS][4];
+  int                                 kv_pct = 100;
+  int                                 aux_pct = 100;
+  int                                 wr_pct = 100;
+  logic                               kv_coin;
+  logic                               aux_coin;
+  logic                               wr_coin;
+  logic [VRF_RD_LAT-1:0]              kv_pipe_valid;
+  logic [VRF_RD_LAT-1:0][GROUP_W-1:0] kv_pipe_data;
+  logic [VRF_RD_LAT-1:0]              aux_pipe_valid;
+  logic [VRF_RD_LAT-1:0][GROUP_W-1:0] aux_pipe_data;
+
+  always @(negedge clk) begin
+    kv_coin  <= $urandom_range(99) < kv_pct;
+    aux_coin <= $urandom_range(99) < aux_pct;
+    wr_coin  <= $urandom_range(99) < wr_pct;
+  end
+
+  assign kv_ready   = kv_valid && kv_coin && rst_n;
+  assign aux_ready  = aux_valid && aux_coin && rst_n;
+  assign wr_ready   = wr_coin && rst_n;
+  assign kv_rvalid  = kv_pipe_valid[VRF_RD_LAT-1];
+  assign kv_rdata   = kv_pipe_data[VRF_RD_LAT-1];
+  assign aux_rvalid = aux_pipe_valid[VRF_RD_LAT-1];
+  assign aux_rdata  = aux_pipe_data[VRF_RD_LAT-1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kv_pipe_valid  <= '0;
+      aux_pipe_valid <= '0;
+    end else begin
+      kv_pipe_valid  <= {kv_pipe_valid[VRF_RD_LAT-2:0], kv_ready};
+      kv_pipe_data   <= {kv_pipe_data[VRF_RD_LAT-2:0], rf[kv_addr.preg][kv_addr.group]};
+      aux_pipe_valid <= {aux_pipe_valid[VRF_RD_LAT-2:0], aux_ready};
+      aux_pipe_data  <= {aux_pipe_data[VRF_RD_LAT-2:0], rf[aux_addr.preg][aux_addr.group]};
+    end
+  end
+
+  // SCOREBOARD STATE
+  mac_model model = new();
+  mac_inst  by_rob             [int];
+  mac_inst  owner              [int];  // destination register to its instruction
+  int       reg_busy           [NUM_PREGS];
+  int       errors = 0;
+  int       shown = 0;
+  longint   macs_expected = 0;
+  longint   macs_counted = 0;
+  longint   last_cpl_cycle = 0;
+  int       sent = 0;
+  int       completed = 0;
+  int       next_id = 0;
+  int       next_rob = 0;
+  int       src_ptr = 0;
+  int       dst_ptr = 0;
+  longint   flush_cycle = -1;
+  int       flushed_ctx = -1;
+  bit       ctx_dead           [  NUM_CTX];
+  longint   kv_grants = 0;
+  longint   last_en_cycle = 0;
+  int       seen_nan = 0;
+  int       seen_inf = 0;
+  int       seen_zero = 0;
+  int       seen_tiny = 0;
+  int       killed_count = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    if (shown < 20) begin
+      shown++;
+      $display("ERROR cycle %0d: %s", cycle, msg);
+    end
+  endfunction
+
+  // Writes, completions and MAC counts
+  always @(posedge clk) begin
+    if (rst_n) begin
+      macs_counted += cnt_macs;
+      if (|lane_en) last_en_cycle = cycle;
+      if (kv_valid && kv_ready) kv_grants++;
+      if (wr_valid && wr_ready) begin
+        if (!owner.exists(int'(wr.preg))) begin
+          fail($sformatf("write to p%0d that no instruction owns", wr.preg));
+        end else begin
+          mac_inst it;
+          it = owner[int'(wr.preg)];
+          if (it.killed) fail($sformatf("write of flushed instruction %0d", it.id));
+          for (int r = 0; r < it.ndst; r++) begin
+            if (it.dst[r] == int'(wr.preg)) it.written |= 1 << (r * 4 + int'(wr.group));
+          end
+          rf[wr.preg][wr.group] = wr.data;
+        end
+      end
+      if (cpl_valid) begin
+        if (!by_rob.exists(int'(cpl.rob))) begin
+          fail($sformatf("completion of unknown rob %0d", cpl.rob));
+        end else begin
+          mac_inst it;
+          it = by_rob[int'(cpl.rob)];
+          if (int'(cpl.ctx) != it.ctx) fail($sformatf("completion context of %0d", it.id));
+          if (it.killed && cycle > flush_cycle) fail($sformatf("completion of flushed %0d", it.id));
+          if (cpl.trap != TRAP_NONE) fail("completion with a trap");
+          complete(it);
+        end
+      end
+    end
+  end
+
+  function automatic void complete(mac_inst it);
+    it.done = 1'b1;
+    completed++;
+    last_cpl_cycle = cycle;
+    if (it.check && !it.killed) begin
+      if (it.written != (1 << (4 * it.ndst)) - 1) begin
+        fail($sformatf(
+             "%s id %0d completed with groups %0h written", it.op.name(), it.id, it.written));
+      end
+      for (int r = 0; r < it.ndst; r++) begin
+        for (int w = 0; w < RB / 4; w++) begin
+          bit [31:0] got;
+          bit [31:0] want;
+          for (int b = 0; b < 4; b++) begin
+            got[8*b+:8]  = rf[it.dst[r]][(w*4+b)/GB][((w*4+b)%GB)*8+:8];
+            want[8*b+:8] = it.expect_bytes[r*RB+w*4+b];
+          end
+          if (want[30:23] == 8'hff && want[22:0] != 0) seen_nan++;
+          if (want[30:0] == 31'h7f80_0000) seen_inf++;
+          if (want[30:0] == 0) seen_zero++;
+          if (want[30:23] != 0 && want[30:23] < 8'd10) seen_tiny++;
+          if (got !== want) begin
+            fail($sformatf(
+                 "%s ctx %0d fmt %s id %0d reg %0d word %0d: got %08x expected %08x",
+                 it.op.name(),
+                 it.ctx,
+                 it.fmt.name(),
+                 it.id,
+                 r,
+                 w,
+                 got,
+                 want
+                 ));
+            break;
+          end
+        end
+      end
+    end
+    release_inst(it);
+  endfunction
+
+  function automatic void release_inst(mac_inst it);
+    foreach (it.regs[i]) reg_busy[it.regs[i]]--;
+    for (int r = 0; r < it.ndst; r++) begin
+      if (owner.exists(it.dst[r]) && owner[it.dst[r]] == it) owner.delete(it.dst[r]);
+    end
+    by_rob.delete(it.rob);
+  endfunction
+
+  // DATA GENERATION
+  // Tiny operands put products and sums near 2^-126, where results flush.
+  function automatic bit [15:0] rand_bf16(data_mode_e mode, int lo = 118, int hi = 132,
+                                          bit wide_partner = 1'b1);
+    bit [15:0] v;
+    int        pick;
+    v = {1'($urandom), 8'($urandom_range(hi, lo)), 7'($urandom)};
+    if (mode == MODE_TINY)
+      v[14:7] = wide_partner ? 8'($urandom_range(72, 56)) : 8'($urandom_range(12, 1));
+    if (mode == MODE_WIDE) v[14:7] = 8'($urandom_range(254, 1));
+    if (mode == MODE_SPECIAL) begin
+      pick = $urandom_range(63);
+      if (pick < 4) v[14:0] = 0;
+      else if (pick < 8) v[14:7] = 0;
+      else if (pick == 8) v[14:0] = 15'h7f80;
+      else if (pick == 9) v[14:0] = 15'h7fc1;
+    end
+    return v;
+  endfunction
+
+  function automatic bit [7:0] rand_byte(elk_kv_fmt_e fmt, data_mode_e mode);
+    bit [7:0] v;
+    v = 8'($urandom);
+    if (fmt == KV_FP8 && mode != MODE_SPECIAL && v[6:0] == 7'h7f) v[0] = 1'b0;
+    if (fmt == KV_FP8 && mode == MODE_SPECIAL && $urandom_range(31) == 0) v[6:0] = 7'h7f;
+    return v;
+  endfunction
+
+  // In the cancelling mode odd elements mostly negate the even ones before them.
+  function automatic void fill_kv(elk_kv_fmt_e fmt, data_mode_e mode, int ntok,
+                                  ref byte unsigned bytes[$]);
+    bytes.delete();
+    for (int i = 0; i < ntok * 128; i++) begin
+      if (fmt == KV_BF16) begin
+        bit [15:0] v;
+        v = rand_bf16(mode);
+        if (mode == MODE_CANCEL && i % 2 == 1 && $urandom_range(3) != 0) begin
+          v = {~bytes[bytes.size()-1][7], bytes[bytes.size()-1][6:0], bytes[bytes.size()-2]};
+        end
+        bytes.push_back(v[7:0]);
+        bytes.push_back(v[15:8]);
+      end else begin
+        bit [7:0] v;
+        v = rand_byte(fmt, mode);
+        if (mode == MODE_CANCEL && i % 2 == 1 && $urandom_range(3) != 0) begin
+          v = (fmt == KV_INT8) ? -bytes[bytes.size()-1] : bytes[bytes.size()-1] ^ 8'h80;
+        end
+        bytes.push_back(v);
+      end
+    end
+  endfunction
+
+  // REGISTER ALLOCATION
+  task automatic take_reg(bit dst, output int preg);
+    int found;
+    found = -1;
+    while (found < 0) begin
+      for (int i = 0; i < (dst ? DST_COUNT : SRC_COUNT); i++) begin
+        int p;
+        p = dst ? DST_FIRST + (dst_ptr + i) % DST_COUNT : SRC_FIRST + (src_ptr + i) % SRC_COUNT;
+        if (reg_busy[p] == 0) begin
+          found = p;
+          if (dst) dst_ptr = (dst_ptr + i + 1) % DST_COUNT;
+          else src_ptr = (src_ptr + i + 1) % SRC_COUNT;
+          break;
+        end
+      end
+      if (found < 0) @(posedge clk);
+    end
+    reg_busy[found]++;
+    preg = found;
+  endtask
+
+  task automatic take_rob(output int rob);
+    while (by_rob.exists(
+        next_rob
+    )) begin
+      next_rob = (next_rob + 1) % NUM_ROB;
+      if (by_rob.size() >= NUM_ROB) @(posedge clk);
+    end
+    rob = next_rob;
+    next_rob = (next_rob + 1) % NUM_ROB;
+  endtask
+
+  function automatic void put_bytes(int regs[$], ref byte unsigned bytes[$]);
+    foreach (bytes[b]) rf[regs[b/RB]][(b%RB)/GB][(b%GB)*8+:8] = bytes[b];
+  endfunction
+
+  // INSTRUCTION DRIVER
+  int gap_max = 3;
+  int no_regs[$];
+
+  task automatic drive(mac_inst it, elk_uop_t uop);
+    repeat ($urandom_range(gap_max)) @(negedge clk);
+    @(negedge clk);
+    if (ctx_dead[it.ctx]) begin
+      it.killed = 1'b1;
+      release_inst(it);
+      return;
+    end
+    mi_valid <= 1'b1;
+    mi <= uop;
+    by_rob[it.rob] = it;
+    forever begin
+      @(posedge clk);
+      if (flush_valid && int'(flush_ctx) == it.ctx) begin
+        // The issue queue drops its entry in the flush cycle.
+        break;
+      end
+      if (mi_ready) break;
+    end
+    sent++;
+    @(negedge clk);
+    mi_valid <= 1'b0;
+  endtask
+
+  function automatic elk_uop_t make_uop(elk_op_e op, int ctx, elk_kv_fmt_e fmt, int rob, int nreg,
+                                        int vd[$], int vs1[$], int vs2, int vs3, bit [35:0] fields);
+    elk_uop_t u;
+    u = '0;
+    u.dec.ctx = CTX_W'(ctx);
+    u.dec.op = op;
+    u.dec.queue = Q_ARITH;
+    u.dec.is_mac = 1'b1;
+    u.dec.cfg.fmt = fmt;
+    u.dec.word = {op, 5'd0, 5'd0, 5'd0, 5'd0, 2'(nreg - 1), fields};
+    u.rob = ROB_W'(rob);
+    foreach (vs1[i]) u.psrc_a[i] = PREG_W'(vs1[i]);
+    foreach (vd[i]) u.pdst[i] = PREG_W'(vd[i]);
+    u.psrc_b[0] = PREG_W'(vs2);
+    u.psrc_c = PREG_W'(vs3);
+    return u;
+  endfunction
+
+  function automatic mac_inst new_inst(elk_op_e op, int ctx, elk_kv_fmt_e fmt, int nreg);
+    mac_inst it;
+    it = new();
+    it.id = next_id++;
+    it.op = op;
+    it.ctx = ctx;
+    it.fmt = fmt;
+    it.nreg = nreg;
+    return it;
+  endfunction
+
+  // Readout and rescale do not depend on the format in force, so they get any.
+  function automatic elk_kv_fmt_e any_fmt();
+    return elk_kv_fmt_e'($urandom_range(2));
+  endfunction
+
+  function automatic int tokens(elk_kv_fmt_e fmt, int nreg);
+    return nreg * RB / ((fmt == KV_BF16) ? 256 : 128);
+  endfunction
+
+  // INSTRUCTIONS
+  task automatic do_qload(int ctx, elk_kv_fmt_e fmt, int slice, int nreg, data_mode_e mode);
+    mac_inst      it;
+    int           src  [$];
+    byte unsigned bytes[$];
+    int           p;
+    it = new_inst(OP_QLOAD, ctx, fmt, nreg);
+    for (int r = 0; r < nreg; r++) begin
+      take_reg(0, p);
+      src.push_back(p);
+      it.regs.push_back(p);
+    end
+    for (int i = 0; i < nreg * RB / 2; i++) begin
+      bit [15:0] v;
+      v = rand_bf16(mode, 118, 132, fmt == KV_BF16);
+      // Equal neighbours let the cancelling K data cancel exactly.
+      if (mode == MODE_CANCEL && i % 2 == 1) v = {bytes[bytes.size()-1], bytes[bytes.size()-2]};
+      bytes.push_back(v[7:0]);
+      bytes.push_back(v[15:8]);
+    end
+    put_bytes(src, bytes);
+    model.qload(ctx, slice, bytes);
+    take_rob(it.rob);
+    drive(it, make_uop(OP_QLOAD, ctx, fmt, it.rob, nreg, no_regs, src, 0, 0, 36'(slice)));
+  endtask
+
+  task automatic do_qk(int ctx, elk_kv_fmt_e fmt, int nreg, data_mode_e mode);
+    mac_inst             it;
+    int                  src         [$];
+    byte unsigned        bytes       [$];
+    byte unsigned        sbytes      [$];
+    bit           [15:0] scale       [$];
+    int                  ntok;
+    int                  so;
+    int                  p;
+    int                  sreg;
+    int                  dreg;
+    byte unsigned        result_bytes[$];
+    it   = new_inst(OP_QK, ctx, fmt, nreg);
+    ntok = tokens(fmt, nreg);
+    for (int r = 0; r < nreg; r++) begin
+      take_reg(0, p);
+      src.push_back(p);
+      it.regs.push_back(p);
+    end
+    fill_kv(fmt, mode, ntok, bytes);
+    put_bytes(src, bytes);
+    take_reg(0, sreg);
+    it.regs.push_back(sreg);
+    so = $urandom_range(RB / 2 - ntok);
+    for (int i = 0; i < RB; i++) sbytes.push_back(8'($urandom));
+    for (int j = 0; j < ntok; j++) begin
+      bit [15:0] s;
+      s = rand_bf16(mode == MODE_WIDE ? MODE_WIDE : MODE_NORMAL, 115, 135);
+      sbytes[(so+j)*2] = s[7:0];
+      sbytes[(so+j)*2+1] = s[15:8];
+      scale.push_back(s);
+    end
+    put_bytes({sreg}, sbytes);
+    take_reg(1, dreg);
+    it.regs.push_back(dreg);
+    it.ndst = 1;
+    it.dst[0] = dreg;
+    it.check = 1'b1;
+    owner[dreg] = it;
+    it.macs = longint'(nreg) * 4 * GB / ((fmt == KV_BF16) ? 2 : 1) * 8;
+    macs_expected += it.macs;
+    model.qk(ctx, fmt, bytes, ntok, scale, result_bytes);
+    it.expect_bytes = result_bytes;
+    take_rob(it.rob);
+    drive(it, make_uop(OP_QK, ctx, fmt, it.rob, nreg, {dreg}, src, 0, sreg, 36'(so)));
+  endtask
+
+  task automatic do_pv(int ctx, elk_kv_fmt_e fmt, int nreg, data_mode_e mode);
+    mac_inst             it;
+    int                  src   [$];
+    byte unsigned        bytes [$];
+    byte unsigned        pbytes[$];
+    byte unsigned        sbytes[$];
+    bit           [15:0] prob  [$];
+    bit           [15:0] scale [$];
+    int                  ntok;
+    int                  so;
+    int                  po;
+    int                  p;
+    int                  preg;
+    int                  sreg;
+    it   = new_inst(OP_PV, ctx, fmt, nreg);
+    ntok = tokens(fmt, nreg);
+    for (int r = 0; r < nreg; r++) begin
+      take_reg(0, p);
+      src.push_back(p);
+      it.regs.push_back(p);
+    end
+    fill_kv(fmt, mode, ntok, bytes);
+    put_bytes(src, bytes);
+    take_reg(0, preg);
+    take_reg(0, sreg);
+    it.regs.push_back(preg);
+    it.regs.push_back(sreg);
+    po = $urandom_range(RB / 16 - ntok);
+    so = $urandom_range(RB / 2 - ntok);
+    for (int i = 0; i < RB; i++) pbytes.push_back(8'($urandom));
+    for (int i = 0; i < RB; i++) sbytes.push_back(8'($urandom));
+    for (int j = 0; j < ntok; j++) begin
+      bit [15:0] s;
+      for (int h = 0; h < 8; h++) begin
+        bit [15:0] v;
+        v = rand_bf16(mode, 110, 126, fmt == KV_BF16);
+        pbytes[((po+j)*8+h)*2] = v[7:0];
+        pbytes[((po+j)*8+h)*2+1] = v[15:8];
+        prob.push_back(v);
+      end
+      s = rand_bf16(mode == MODE_WIDE ? MODE_WIDE : MODE_NORMAL, 115, 135);
+      sbytes[(so+j)*2] = s[7:0];
+      sbytes[(so+j)*2+1] = s[15:8];
+      scale.push_back(s);
+    end
+    put_bytes({preg}, pbytes);
+    put_bytes({sreg}, sbytes);
+    it.macs = longint'(nreg) * 4 * GB / ((fmt == KV_BF16) ? 2 : 1) * 8;
+    macs_expected += it.macs;
+    model.pv(ctx, fmt, bytes, ntok, prob, scale);
+    take_rob(it.rob);
+    drive(it, make_uop(
+          OP_PV, ctx, fmt, it.rob, nreg, no_regs, src, preg, sreg, 36'({po[3:0], 1'b0, so[6:0]})));
+  endtask
+
+  task automatic do_rescale(int ctx, elk_kv_fmt_e fmt, bit extreme);
+    mac_inst             it;
+    byte unsigned        bytes [$];
+    bit           [31:0] factor[8];
+    int                  preg;
+    it = new_inst(OP_RESCALE, ctx, fmt, 1);
+    take_reg(0, preg);
+    it.regs.push_back(preg);
+    for (int i = 0; i < RB; i++) bytes.push_back(8'($urandom));
+    for (int h = 0; h < 8; h++) begin
+      real r;
+      r = real'($urandom_range(8000)) / 1000.0 - 4.0;
+      if (extreme) begin
+        case ($urandom_range(
+            5
+        ))
+          0: r = real'($urandom_range(600)) - 300.0;
+          1: r = real'($urandom_range(2000)) / 1000.0 - 1.0;
+          2: r = 1.0e9;
+          3: r = -1.0e9;
+          default: ;
+        endcase
+      end
+      factor[h] = mac_model::round_f32(r);
+      if (extreme && $urandom_range(7) == 0) factor[h] = {1'($urandom), 8'hff, 23'd0};
+      for (int b = 0; b < 4; b++) bytes[h*4+b] = factor[h][8*b+:8];
+    end
+    put_bytes({preg}, bytes);
+    model.rescale(ctx, factor);
+    take_rob(it.rob);
+    drive(it, make_uop(OP_RESCALE, ctx, any_fmt(), it.rob, 1, no_regs, no_regs, preg, 0, 36'd0));
+  endtask
+
+  task automatic do_accrd(int ctx, elk_kv_fmt_e fmt, int slice, int nreg);
+    mac_inst      it;
+    int           dst         [$];
+    int           p;
+    byte unsigned result_bytes[$];
+    it = new_inst(OP_ACCRD, ctx, fmt, nreg);
+    for (int r = 0; r < nreg; r++) begin
+      take_reg(1, p);
+      dst.push_back(p);
+      it.regs.push_back(p);
+      it.dst[r] = p;
+      owner[p]  = it;
+    end
+    it.ndst  = nreg;
+    it.check = 1'b1;
+    model.accrd(ctx, slice, nreg, result_bytes);
+    it.expect_bytes = result_bytes;
+    take_rob(it.rob);
+    drive(it, make_uop(OP_ACCRD, ctx, any_fmt(), it.rob, nreg, dst, no_regs, 0, 0, 36'(slice)));
+  endtask
+
+  task automatic do_accclr(int ctx, elk_kv_fmt_e fmt);
+    mac_inst it;
+    it = new_inst(OP_ACCCLR, ctx, fmt, 1);
+    model.accclr(ctx);
+    take_rob(it.rob);
+    drive(it, make_uop(OP_ACCCLR, ctx, fmt, it.rob, 1, no_regs, no_regs, 0, 0, 36'd0));
+  endtask
+
+  // PROGRAMS
+  // Each context runs its own plan. The plans interleave at random, which keeps the order inside
+  // a context.
+  typedef struct {
+    int         ctx;
+    int         kind;     // 0 qload, 1 qk, 2 pv, 3 rescale, 4 accrd, 5 accclr
+    int         slice;
+    int         nreg;
+    data_mode_e mode;
+    bit         extreme;
+  } step_t;
+
+  step_t       plan   [NUM_CTX] [$];
+  elk_kv_fmt_e ctx_fmt[NUM_CTX];
+
+  function automatic int legal_nreg(elk_kv_fmt_e fmt);
+    int choices[$];
+    for (int n = 1; n <= 4; n++) begin
+      if ((n * RB) % ((fmt == KV_BF16) ? 256 : 128) == 0) choices.push_back(n);
+    end
+    return choices[$urandom_range(choices.size()-1)];
+  endfunction
+
+  function automatic void plan_session(int ctx, elk_kv_fmt_e fmt, data_mode_e mode, int blocks,
+                                       bit readout_all);
+    int slice;
+    bit clear_late;
+    ctx_fmt[ctx] = fmt;
+    // A late clear lands right before the first PV, to meet it in the pipeline.
+    clear_late   = blocks > 0 && $urandom_range(1) == 1;
+    if (!clear_late) plan[ctx].push_back('{ctx, 5, 0, 1, mode, 0});
+    slice = 0;
+    while (slice < QUERY_SLICES) begin
+      int n;
+      n = $urandom_range(4, 1);
+      if (slice + n > QUERY_SLICES) n = QUERY_SLICES - slice;
+      plan[ctx].push_back('{ctx, 0, slice, n, mode, 0});
+      slice += n;
+    end
+    for (int b = 0; b < blocks; b++) begin
+      plan[ctx].push_back('{ctx, 1, 0, legal_nreg(fmt), mode, 0});
+      if ($urandom_range(2) == 0) plan[ctx].push_back('{ctx, 3, 0, 1, mode, mode != MODE_NORMAL});
+      if (clear_late && b == 0) plan[ctx].push_back('{ctx, 5, 0, 1, mode, 0});
+      plan[ctx].push_back('{ctx, 2, 0, legal_nreg(fmt), mode, 0});
+    end
+    if (readout_all) begin
+      slice = 0;
+      while (slice < ACC_SLICES) begin
+        int n;
+        n = $urandom_range(4, 1);
+        if (slice + n > ACC_SLICES) n = ACC_SLICES - slice;
+        plan[ctx].push_back('{ctx, 4, slice, n, mode, 0});
+        slice += n;
+      end
+    end else begin
+      int n;
+      n = $urandom_range(4, 1);
+      plan[ctx].push_back('{ctx, 4, $urandom_range(ACC_SLICES - n), n, mode, 0});
+    end
+  endfunction
+
+  task automatic run_step(step_t s);
+    elk_kv_fmt_e fmt;
+    fmt = ctx_fmt[s.ctx];
+    case (s.kind)
+      0: do_qload(s.ctx, fmt, s.slice, s.nreg, s.mode);
+      1: do_qk(s.ctx, fmt, s.nreg, s.mode);
+      2: do_pv(s.ctx, fmt, s.nreg, s.mode);
+      3: do_rescale(s.ctx, fmt, s.extreme);
+      4: do_accrd(s.ctx, fmt, s.slice, s.nreg);
+      default: do_accclr(s.ctx, fmt);
+    endcase
+  endtask
+
+  task automatic run_programs();
+    int left;
+    left = 0;
+    for (int c = 0; c < NUM_CTX; c++) left += plan[c].size();
+    while (left > 0) begin
+      int c;
+      c = $urandom_range(NUM_CTX - 1);
+      if (plan[c].size() == 0) continue;
+      run_step(plan[c].pop_front());
+      left--;
+    end
+  endtask
+
+  task automatic drain(string phase);
+    longint start;
+    start = cycle;
+    while (by_rob.size() != 0) begin
+      bit pending;
+      pending = 1'b0;
+      foreach (by_rob[r]) if (!by_rob[r].killed) pending = 1'b1;
+      if (!pending) break;
+      @(posedge clk);
+      if (cycle - start > 20000) begin
+        fail($sformatf("%s: %0d instructions never completed", phase, by_rob.size()));
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // FLUSH
+  // The flush lands a few cycles after a KV group of the victim context was granted, so that its
+  // instructions are in the queue and in the pipeline.
+  task automatic flush_after(int ctx, int delay);
+    longint start;
+    bit     hit;
+    start = cycle;
+    hit   = 1'b0;
+    while (!hit && cycle - start < 4000) begin
+      @(posedge clk);
+      if (kv_valid && kv_ready) begin
+        foreach (by_rob[r]) begin
+          if (by_rob[r].ctx == ctx && !by_rob[r].done) begin
+            foreach (by_rob[r].regs[i]) if (by_rob[r].regs[i] == int'(kv_addr.preg)) hit = 1'b1;
+          end
+        end
+      end
+    end
+    repeat (delay) @(negedge clk);
+    flush_valid <= 1'b1;
+    flush_ctx   <= CTX_W'(ctx);
+    @(posedge clk);
+    flush_cycle   = cycle;
+    flushed_ctx   = ctx;
+    ctx_dead[ctx] = 1'b1;
+    foreach (by_rob[r]) begin
+      if (by_rob[r].ctx == ctx && !by_rob[r].done) begin
+        by_rob[r].killed = 1'b1;
+        killed_count++;
+      end
+    end
+    @(negedge clk);
+    flush_valid <= 1'b0;
+  endtask
+
+  // Killed instructions keep their registers for a while, so a late write would be caught.
+  task automatic retire_killed();
+    mac_inst dead[$];
+    repeat (64) @(posedge clk);
+    foreach (by_rob[r]) if (by_rob[r].killed) dead.push_back(by_rob[r]);
+    foreach (dead[i]) release_inst(dead[i]);
+  endtask
+
+  // TEST SEQUENCE
+  elk_kv_fmt_e fmts[3] = '{KV_BF16, KV_FP8, KV_INT8};
+
+  initial begin
+    longint macs_before;
+    longint start;
+    longint grants_before;
+    int     idle_cycles;
+
+    mi_valid = 1'b0;
+    mi = '0;
+    flush_valid = 1'b0;
+    flush_ctx = '0;
+    foreach (reg_busy[i]) reg_busy[i] = 0;
+    foreach (rf[p, g]) rf[p][g] = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Every format, every query slice loaded and every accumulator slice read, all contexts
+    foreach (fmts[f]) begin
+      for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[f], MODE_NORMAL, 2, 1'b1);
+      run_programs();
+      drain($sformatf("slices %s", fmts[f].name()));
+    end
+    $display("phase slices: %0d sent, %0d errors", sent, errors);
+
+    // Random and extreme operands under random grants
+    kv_pct  = 70;
+    aux_pct = 60;
+    wr_pct  = 60;
+    for (int round = 0; round < 6; round++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        plan_session(c, fmts[$urandom_range(2)], data_mode_e'((round * NUM_CTX + c) % 5), 3, 1'b0);
+      end
+      run_programs();
+    end
+    drain("random");
+    $display("phase random: %0d sent, %0d errors", sent, errors);
+
+    // Back-to-back streams of every context with every grant, no gaps
+    kv_pct  = 100;
+    aux_pct = 100;
+    wr_pct  = 100;
+    gap_max = 0;
+    for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[c%3], MODE_NORMAL, 0, 1'b0);
+    run_programs();
+    drain("stream setup");
+    grants_before = kv_grants;
+    start = cycle;
+    for (int k = 0; k < 6; k++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (k % 2 == 0) do_qk(c, fmts[c%3], 4, MODE_NORMAL);
+        else do_pv(c, fmts[c%3], 4, MODE_NORMAL);
+      end
+    end
+    while (kv_valid || dut.u_ctrl.busy_o) @(posedge clk);
+    $display("phase stream: %0d KV groups in %0d cycles", kv_grants - grants_before, cycle - start);
+    if ((kv_grants - grants_before) * 100 < (cycle - start) * 90) begin
+      fail("KV stream below 90% of cycles with every grant");
+    end
+    drain("stream");
+
+    // Short instructions back to back, reported only
+    grants_before = kv_grants;
+    start = cycle;
+    for (int k = 0; k < 8; k++) begin
+      for (int c = 0; c < NUM_CTX; c++) do_qk(c, fmts[c%3], legal_nreg(fmts[c%3]), MODE_NORMAL);
+    end
+    while (kv_valid || dut.u_ctrl.busy_o) @(posedge clk);
+    $display("phase short: %0d KV groups in %0d cycles", kv_grants - grants_before, cycle - start);
+    drain("short");
+
+    // MAC count of everything so far
+    if (macs_counted != macs_expected) begin
+      fail($sformatf("MAC count %0d, expected %0d", macs_counted, macs_expected));
+    end
+
+    // Flush one context in the middle of its instructions
+    kv_pct  = 80;
+    aux_pct = 80;
+    wr_pct  = 70;
+    gap_max = 2;
+    for (int round = 0; round < 10; round++) begin
+      int victim;
+      victim = $urandom_range(NUM_CTX - 1);
+      for (int c = 0; c < NUM_CTX; c++) ctx_dead[c] = 1'b0;
+      for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[(c+round)%3], MODE_NORMAL, 2, 1'b0);
+      fork
+        run_programs();
+        flush_after(victim, $urandom_range(12));
+      join
+      drain("flush");
+      retire_killed();
+    end
+    for (int c = 0; c < NUM_CTX; c++) ctx_dead[c] = 1'b0;
+
+    // After the flush every context starts again from a clean state
+    for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[c%3], MODE_SPECIAL, 2, 1'b1);
+    run_programs();
+    drain("after flush");
+
+    // Reset in the middle of traffic, then an instruction in the first cycle out of reset
+    for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[c%3], MODE_NORMAL, 2, 1'b0);
+    fork
+      run_programs();
+      repeat ($urandom_range(200, 60)) @(negedge clk);
+    join_any
+    disable fork;
+    @(negedge clk);
+    rst_n <= 1'b0;
+    mi_valid <= 1'b0;
+    by_rob.delete();
+    owner.delete();
+    foreach (reg_busy[i]) reg_busy[i] = 0;
+    for (int c = 0; c < NUM_CTX; c++) plan[c].delete();
+    repeat (3) @(negedge clk);
+    @(posedge clk);
+    rst_n <= 1'b1;
+    gap_max = 0;
+    for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[(c+1)%3], MODE_NORMAL, 2, 1'b1);
+    run_programs();
+    drain("after reset");
+    $display("phase reset: %0d errors", errors);
+
+    // Lane clocks fall soon after the last completion
+    idle_cycles = 0;
+    while ((|lane_en) && idle_cycles < 100) begin
+      @(posedge clk);
+      idle_cycles++;
+    end
+    if (last_en_cycle - last_cpl_cycle > 16 || |lane_en) begin
+      fail($sformatf(
+           "lane enables still high %0d cycles after the last completion",
+           last_en_cycle - last_cpl_cycle
+           ));
+    end
+    $display("last completion in cycle %0d, lane enables low from cycle %0d", last_cpl_cycle,
+             last_en_cycle + 1);
+
+    $display("%0d instructions sent, %0d completed, %0d flushed, %0d MACs counted", sent,
+             completed, killed_count, macs_counted);
+    $display("checked words: %0d NaN, %0d infinite, %0d zero, %0d near the flush limit", seen_nan,
+             seen_inf, seen_zero, seen_tiny);
+    if (errors == 0) begin
+      $display("PASS tb_mac (%0d lanes)", NUM_LANES);
+      $finish;
+    end else begin
+      $display("FAIL tb_mac (%0d lanes): %0d errors", NUM_LANES, errors);
+      $fatal(1, "tb_mac failed");
+    end
+  end
+
+  initial begin
+    #(2 * WATCHDOG);
+    $display("FAIL tb_mac: watchdog after %0d cycles", WATCHDOG);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,325 @@
+// MAC array types and floating-point helpers.
+package elk_mac_pkg;
+
+  import elk_pkg::*;
+
+  // GEOMETRY
+  localparam int unsigned LANE_DIMS = HEAD_DIM / NUM_LANES;  // dimensions a lane holds per head
+  localparam int unsigned LANE_ELEMS = 4;  // KV elements a lane takes per group (8-bit formats)
+  localparam int unsigned TOKEN_GROUPS_MAX = 256 / GROUP_BYTES;  // BF16 token
+  localparam int unsigned TGRP_W = (TOKEN_GROUPS_MAX > 1) ? $clog2(TOKEN_GROUPS_MAX) : 1;
+  localparam int unsigned OFF_W = $clog2(GROUP_BYTES);
+  localparam int unsigned MAX_TOKENS = MAX_GROUP_REGS * REG_BYTES / 128;
+  localparam int unsigned TOK_W = (MAX_TOKENS > 1) ? $clog2(MAX_TOKENS) : 1;
+  localparam int unsigned SLOT_CNT_W = $clog2(MAX_GROUP_REGS * GROUPS_PER_REG);
+  localparam int unsigned NUM_SBUF = 4;  // score buffers
+  localparam int unsigned SBUF_W = 2;
+  localparam int unsigned RK_W = 9;  // rescale exponent, -255 to 255
+
+  // PIPELINE STAGES, CYCLES AFTER THE KV GRANT
+  localparam int unsigned ST_DATA = VRF_RD_LAT;  // read data on the KV port
+  localparam int unsigned ST_MUL = ST_DATA + 1;  // lane multiply, query load
+  localparam int unsigned ST_ALIGN = ST_MUL + 1;  // accumulator read and align
+  localparam int unsigned ST_ACC = ST_ALIGN + 1;  // accumulator write, rescale, clear, readout
+  localparam int unsigned ST_RD = ST_ACC + 1;  // readout words at the lane outputs
+  localparam int unsigned ST_GSUM = ST_MUL + 8;  // group sums out of the reduction tree
+  localparam int unsigned ST_TOKEN = ST_GSUM + 1;  // token dot products
+  localparam int unsigned NUM_STAGES = ST_TOKEN;
+
+  // SLOTS
+  // A slot is one KV or query group, or one step of a lane-state operation.
+  typedef enum logic [2:0] {
+    SLOT_QK      = 3'd0,
+    SLOT_PV      = 3'd1,
+    SLOT_QLOAD   = 3'd2,
+    SLOT_RESCALE = 3'd3,
+    SLOT_CLEAR   = 3'd4,
+    SLOT_ACCRD   = 3'd5
+  } mac_kind_e;
+
+  typedef struct packed {
+    logic              valid;
+    logic              live;       // cleared by a flush of its context
+    mac_kind_e         kind;
+    logic [CTX_W-1:0]  ctx;
+    elk_kv_fmt_e       fmt;        // lane layout in force
+    logic [2:0]        head;       // query load and readout
+    logic [TGRP_W-1:0] grp;        // group of the token, or of the lane slots
+    logic [OFF_W-1:0]  off;        // first element of the group inside the lane span
+    logic [TOK_W-1:0]  token;
+    logic              tok_first;
+    logic              tok_last;
+    logic              last;       // last slot of the instruction
+    logic [SBUF_W-1:0] sbuf;
+    logic [ROB_W-1:0]  rob;
+    logic [PREG_W-1:0] preg;       // destination register of the slot
+    logic [GRP_W-1:0]  dgroup;     // destination group of a readout slot
+    logic [15:0]       kscale;     // INT8 K scale of the token
+  } mac_slot_t;
+
+  // Queued instruction
+  typedef struct packed {
+    mac_kind_e                             kind;
+    logic [CTX_W-1:0]                      ctx;
+    logic [ROB_W-1:0]                      rob;
+    elk_kv_fmt_e                           fmt;
+    logic [2:0]                            nreg;
+    logic [TOK_W:0]                        ntok;
+    logic [5:0]                            slice;
+    logic [6:0]                            so;
+    logic [3:0]                            po;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] src;
+    logic [PREG_W-1:0]                     prob_reg;
+    logic [PREG_W-1:0]                     scale_reg;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] dst;
+  } mac_instr_t;
+
+  // Accumulator add between its two stages
+  typedef struct packed {
+    logic        done;   // result already known, held in sign, exp and big
+    logic        sign;
+    logic [7:0]  exp;
+    logic [23:0] major;
+    logic [26:0] minor;  // aligned, with sticky in bit 0
+    logic        sub;
+  } fadd_mid_t;
+
+  // QK product record
+  localparam int unsigned X_W = 10;
+  typedef struct packed {
+    logic           nz;
+    logic           spec;
+    logic           sign;
+    logic [X_W-1:0] x;
+    logic [15:0]    m;
+  } qk_rec_t;
+
+  localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
+  localparam logic [15:0] BF16_QNAN = 16'h7fc0;
+
+  // KV UNPACK
+  function automatic logic [15:0] fp8_to_bf16(input logic [7:0] v);
+    logic [15:0] r;
+    logic [ 2:0] m;
+    m = v[2:0];
+    r = {v[7], 15'd0};
+    if (v[6:0] == 7'h7f) begin
+      r = BF16_QNAN;
+    end else if (v[6:3] != 4'd0) begin
+      r = {v[7], {4'd0, v[6:3]} + 8'd120, m, 4'd0};
+    end else if (m[2]) begin
+      r = {v[7], 8'd120, m[1:0], 5'd0};
+    end else if (m[1]) begin
+      r = {v[7], 8'd119, m[0], 6'd0};
+    end else if (m[0]) begin
+      r = {v[7], 8'd118, 7'd0};
+    end
+    return r;
+  endfunction
+
+  function automatic logic [15:0] int8_to_bf16(input logic [7:0] v);
+    logic [ 7:0] mag;
+    logic [15:0] r;
+    mag = v[7] ? (~v + 8'd1) : v;
+    r   = 16'd0;
+    for (int p = 0; p < 8; p++) begin
+      if (mag[p]) begin
+        r = {v[7], 8'(127 + p), 7'(({8'd0, mag} << (7 - p)) & 16'h7f)};
+      end
+    end
+    return r;
+  endfunction
+
+  // QK PRODUCT
+  function automatic qk_rec_t qk_product(input logic [15:0] q, input logic [15:0] k);
+    qk_rec_t r;
+    r = '0;
+    if (q[14:7] == 8'hff || k[14:7] == 8'hff) begin
+      r.spec = 1'b1;
+    end else if (q[14:7] != 8'd0 && k[14:7] != 8'd0) begin
+      r.nz   = 1'b1;
+      r.sign = q[15] ^ k[15];
+      r.x    = X_W'({2'b00, q[14:7]} + {2'b00, k[14:7]} - 10'd268);
+      r.m    = {8'd1, q[6:0]} * {8'd1, k[6:0]};
+    end
+    return r;
+  endfunction
+
+  // FP32 PACK WITH ROUNDING
+  // The significand has its leading one in bit 23. The exponent is biased and may be out of range.
+  function automatic logic [31:0] fp32_pack(input logic sign, input logic signed [11:0] exp,
+                                            input logic [23:0] sig, input logic round_bit,
+                                            input logic sticky);
+    logic        [24:0] rounded;
+    logic signed [11:0] e;
+    rounded = {1'b0, sig} + 25'(round_bit && (sticky || sig[0]));
+    e = exp;
+    if (rounded[24]) begin
+      e = e + 12'sd1;
+    end
+    if (e <= 0) begin
+      return {sign, 31'd0};
+    end else if (e >= 255) begin
+      return {sign, 8'hff, 23'd0};
+    end
+    return {sign, e[7:0], rounded[24] ? rounded[23:1] : rounded[22:0]};
+  endfunction
+
+  // FP32 TIMES BF16
+  function automatic logic [31:0] fp32_mul_bf16(input logic [31:0] a, input logic [15:0] b);
+    logic               a_zero;
+    logic               b_zero;
+    logic               a_inf;
+    logic               b_inf;
+    logic               a_nan;
+    logic               b_nan;
+    logic               sign;
+    logic        [31:0] prod;
+    logic signed [11:0] exp;
+    a_zero = a[30:23] == 8'd0;
+    b_zero = b[14:7] == 8'd0;
+    a_inf  = a[30:23] == 8'hff && a[22:0] == 23'd0;
+    b_inf  = b[14:7] == 8'hff && b[6:0] == 7'd0;
+    a_nan  = a[30:23] == 8'hff && a[22:0] != 23'd0;
+    b_nan  = b[14:7] == 8'hff && b[6:0] != 7'd0;
+    sign   = a[31] ^ b[15];
+    if (a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero)) begin
+      return FP32_QNAN;
+    end else if (a_inf || b_inf) begin
+      return {sign, 8'hff, 23'd0};
+    end else if (a_zero || b_zero) begin
+      return {sign, 31'd0};
+    end
+    prod = {1'b1, a[22:0]} * {1'b1, b[6:0]};
+    exp  = $signed({4'd0, a[30:23]}) + $signed({4'd0, b[14:7]}) - 12'sd127;
+    if (prod[31]) begin
+      return fp32_pack(sign, exp + 12'sd1, prod[31:8], prod[7], |prod[6:0]);
+    end
+    return fp32_pack(sign, exp, prod[30:7], prod[6], |prod[5:0]);
+  endfunction
+
+  // FP32 ADD, FIRST HALF
+  function automatic fadd_mid_t fp32_add_align(input logic [31:0] a, input logic [31:0] b);
+    fadd_mid_t        r;
+    logic             a_zero;
+    logic             b_zero;
+    logic             a_nan;
+    logic             b_nan;
+    logic             a_inf;
+    logic             b_inf;
+    logic             swap;
+    logic      [31:0] x;
+    logic      [31:0] y;
+    logic      [ 7:0] diff;
+    logic      [26:0] ys;
+    logic      [26:0] mask;
+    r      = '0;
+    a_zero = a[30:23] == 8'd0;
+    b_zero = b[30:23] == 8'd0;
+    a_inf  = a[30:23] == 8'hff && a[22:0] == 23'd0;
+    b_inf  = b[30:23] == 8'hff && b[22:0] == 23'd0;
+    a_nan  = a[30:23] == 8'hff && a[22:0] != 23'd0;
+    b_nan  = b[30:23] == 8'hff && b[22:0] != 23'd0;
+    if (a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]))) begin
+      r.done = 1'b1;
+      {r.sign, r.exp, r.major[22:0]} = FP32_QNAN;
+    end else if (a_inf || (a_zero && !b_zero)) begin
+      r.done = 1'b1;
+      {r.sign, r.exp, r.major[22:0]} = a_inf ? a : b;
+    end else if (b_inf || b_zero) begin
+      r.done = 1'b1;
+      if (b_inf) begin
+        {r.sign, r.exp, r.major[22:0]} = b;
+      end else if (!a_zero) begin
+        {r.sign, r.exp, r.major[22:0]} = a;
+      end else begin
+        {r.sign, r.exp, r.major[22:0]} = {a[31] & b[31], 31'd0};
+      end
+    end else begin
+      swap    = b[30:0] > a[30:0];
+      x       = swap ? b : a;
+      y       = swap ? a : b;
+      diff    = x[30:23] - y[30:23];
+      ys      = {1'b1, y[22:0], 3'b000};
+      mask    = (diff >= 8'd27) ? '1 : ~('1 << diff);
+      r.sign  = x[31];
+      r.exp   = x[30:23];
+      r.major = {1'b1, x[22:0]};
+      r.minor = (diff >= 8'd27) ? 27'd1 : ((ys >> diff) | 27'(|(ys & mask)));
+      r.sub   = x[31] ^ y[31];
+    end
+    return r;
+  endfunction
+
+  // FP32 ADD, SECOND HALF
+  function automatic logic [31:0] fp32_add_finish(input fadd_mid_t m);
+    logic        [27:0] sum;
+    logic        [26:0] norm;
+    logic signed [11:0] exp;
+    int unsigned        lz;
+    if (m.done) begin
+      return {m.sign, m.exp, m.major[22:0]};
+    end
+    exp = $signed({4'd0, m.exp});
+    if (m.sub) begin
+      sum = {1'b0, m.major, 3'b000} - {1'b0, m.minor};
+      if (sum == 28'd0) begin
+        return 32'd0;
+      end
+      lz = 0;
+      for (int i = 26; i >= 0; i--) begin
+        if (sum[i] && lz == 0) begin
+          lz = 27 - i;
+        end
+      end
+      norm = sum[26:0] << (lz - 1);
+      exp  = exp - 12'(lz - 1);
+    end else begin
+      sum = {1'b0, m.major, 3'b000} + {1'b0, m.minor};
+      if (sum[27]) begin
+        norm = {sum[27:2], sum[1] | sum[0]};
+        exp  = exp + 12'sd1;
+      end else begin
+        norm = sum[26:0];
+      end
+    end
+    return fp32_pack(m.sign, exp, norm[26:3], norm[2], |norm[1:0]);
+  endfunction
+
+  function automatic logic [31:0] fp32_add(input logic [31:0] a, input logic [31:0] b);
+    return fp32_add_finish(fp32_add_align(a, b));
+  endfunction
+
+  // RESCALE
+  function automatic logic [31:0] fp32_scale2(input logic [31:0] a,
+                                              input logic signed [RK_W-1:0] k);
+    logic signed [10:0] e;
+    if (a[30:23] == 8'd0 || a[30:23] == 8'hff) begin
+      return a;
+    end
+    e = $signed({3'd0, a[30:23]}) + 11'(k);
+    if (e <= 0) begin
+      return {a[31], 31'd0};
+    end else if (e >= 255) begin
+      return {a[31], 8'hff, 23'd0};
+    end
+    return {a[31], e[7:0], a[22:0]};
+  endfunction
+
+  // Rescale exponent from FP32. A NaN factor gives 0, which the specification leaves open.
+  function automatic logic signed [RK_W-1:0] fp32_to_rk(input logic [31:0] a);
+    logic [8:0] mag;
+    logic [7:0] e;
+    e   = a[30:23];
+    mag = 9'd0;
+    if (e == 8'hff) begin
+      mag = (a[22:0] == 23'd0) ? 9'd255 : 9'd0;
+    end else if (e >= 8'd135) begin
+      mag = 9'd255;
+    end else if (e >= 8'd127) begin
+      mag = 9'(({1'b1, a[22:0]}) >> (8'd150 - e));
+    end
+    return a[31] ? -$signed(mag) : $signed(mag);
+  endfunction
+
+endpackage

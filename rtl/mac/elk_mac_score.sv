@@ -1,0 +1,194 @@
+// Token dot products, INT8 K scale, score buffers and their register writes.
+module elk_mac_score
+  import elk_pkg::*;
+  import elk_mac_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // GROUP SUMS
+    input logic      [QHEADS-1:0][31:0] gsum_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
+    input mac_slot_t                    gsum_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
+    input mac_slot_t                    token_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // BUFFER ALLOCATION
+    output logic                   free_o,
+    output logic      [SBUF_W-1:0] free_idx_o,
+    input  logic                   alloc_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
+    input  mac_slot_t              alloc_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic      [   TOK_W:0] alloc_ntok_i,
+
+    // WRITE REQUEST
+    output logic                    wreq_valid_o,
+    output elk_vrf_wr_t             wreq_o,
+    output logic        [CTX_W-1:0] wreq_ctx_o,
+    output logic        [ROB_W-1:0] wreq_rob_o,
+    output logic                    wreq_last_o,
+    input  logic                    wreq_ready_i,
+
+    input logic             flush_valid_i,
+    input logic [CTX_W-1:0] flush_ctx_i
+);
+
+  `include "elk_assert.svh"
+
+  localparam int unsigned SCORES = MAX_TOKENS * QHEADS;
+  localparam int unsigned GROUP_SCORES = GROUP_BYTES / 4;
+
+  typedef enum logic [1:0] {
+    BUF_FREE  = 2'd0,
+    BUF_BUSY  = 2'd1,
+    BUF_READY = 2'd2
+  } buf_state_e;
+
+  // TOKEN SUMS
+  logic [QHEADS-1:0][31:0] token_q;
+  logic                    gsum_live;
+
+  assign gsum_live = gsum_slot_i.valid && gsum_slot_i.live && gsum_slot_i.kind == SLOT_QK;
+
+  // The group sums of a token are chained through one FP32 adder a cycle, because the next
+  // group of the same token follows in the next cycle.
+  always_ff @(posedge clk_i) begin
+    if (gsum_live) begin
+      for (int h = 0; h < QHEADS; h++) begin
+        token_q[h] <= gsum_slot_i.tok_first ? gsum_i[h] : fp32_add(token_q[h], gsum_i[h]);
+      end
+    end
+  end
+
+  // SCORES
+  logic [NUM_SBUF-1:0][SCORES-1:0][31:0] score_q;
+  logic                                  token_done;
+
+  assign token_done = token_slot_i.valid && token_slot_i.live && token_slot_i.kind == SLOT_QK &&
+      token_slot_i.tok_last;
+
+  always_ff @(posedge clk_i) begin
+    if (token_done) begin
+      for (int h = 0; h < QHEADS; h++) begin
+        score_q[token_slot_i.sbuf][32'(token_slot_i.token) * QHEADS + h] <=
+            (token_slot_i.fmt == KV_INT8) ? fp32_mul_bf16(token_q[h], token_slot_i.kscale) :
+            token_q[h];
+      end
+    end
+  end
+
+  // BUFFER STATE
+  buf_state_e [NUM_SBUF-1:0]             state_q;
+  logic       [NUM_SBUF-1:0][ CTX_W-1:0] ctx_q;
+  logic       [NUM_SBUF-1:0][ ROB_W-1:0] rob_q;
+  logic       [NUM_SBUF-1:0][PREG_W-1:0] preg_q;
+  logic       [NUM_SBUF-1:0][   TOK_W:0] ntok_q;
+  logic                                  active_q;
+  logic       [  SBUF_W-1:0]             wbuf_q;
+  logic       [   GRP_W-1:0]             wgrp_q;
+  logic                                  pick;
+  logic       [  SBUF_W-1:0]             pick_idx;
+  logic                                  accept;
+
+  always_comb begin
+    free_o = 1'b0;
+    free_idx_o = '0;
+    pick = 1'b0;
+    pick_idx = '0;
+    for (int b = NUM_SBUF - 1; b >= 0; b--) begin
+      if (state_q[b] == BUF_FREE) begin
+        free_o = 1'b1;
+        free_idx_o = SBUF_W'(b);
+      end
+      if (state_q[b] == BUF_READY) begin
+        pick = 1'b1;
+        pick_idx = SBUF_W'(b);
+      end
+    end
+  end
+
+  assign accept = wreq_valid_o && wreq_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= {NUM_SBUF{BUF_FREE}};
+      ctx_q <= '0;
+      rob_q <= '0;
+      preg_q <= '0;
+      ntok_q <= '0;
+      active_q <= 1'b0;
+      wbuf_q <= '0;
+      wgrp_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        state_q[free_idx_o] <= BUF_BUSY;
+        ctx_q[free_idx_o]   <= alloc_slot_i.ctx;
+        rob_q[free_idx_o]   <= alloc_slot_i.rob;
+        preg_q[free_idx_o]  <= alloc_slot_i.preg;
+        ntok_q[free_idx_o]  <= alloc_ntok_i;
+      end
+      if (token_done && token_slot_i.last) begin
+        state_q[token_slot_i.sbuf] <= BUF_READY;
+      end
+
+      if (!active_q && pick) begin
+        active_q <= 1'b1;
+        wbuf_q   <= pick_idx;
+        wgrp_q   <= '0;
+      end else if (accept) begin
+        wgrp_q <= wgrp_q + GRP_W'(1);
+        if (wgrp_q == GRP_W'(GROUPS_PER_REG - 1)) begin
+          active_q <= 1'b0;
+          state_q[wbuf_q] <= BUF_FREE;
+        end
+      end
+
+      // Flush frees the context's buffers and stops a write in progress
+      if (flush_valid_i) begin
+        for (int b = 0; b < NUM_SBUF; b++) begin
+          if (ctx_q[b] == flush_ctx_i && state_q[b] != BUF_FREE) begin
+            state_q[b] <= BUF_FREE;
+          end
+        end
+        if (active_q && ctx_q[wbuf_q] == flush_ctx_i) begin
+          active_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // WRITE DATA
+  // Scores past the instruction's tokens are written as zero.
+  always_comb begin
+    wreq_o.preg  = preg_q[wbuf_q];
+    wreq_o.group = wgrp_q;
+    for (int e = 0; e < GROUP_SCORES; e++) begin
+      int idx;
+      idx = 32'(wgrp_q) * GROUP_SCORES + e;
+      if (idx < 32'(ntok_q[wbuf_q]) * QHEADS) begin
+        wreq_o.data[e*32+:32] = score_q[wbuf_q][idx];
+      end else begin
+        wreq_o.data[e*32+:32] = '0;
+      end
+    end
+  end
+
+  assign wreq_valid_o = active_q && !(flush_valid_i && flush_ctx_i == ctx_q[wbuf_q]);
+  assign wreq_ctx_o   = ctx_q[wbuf_q];
+  assign wreq_rob_o   = rob_q[wbuf_q];
+  assign wreq_last_o  = wgrp_q == GRP_W'(GROUPS_PER_REG - 1);
+
+  // ASSERTIONS
+  logic wreq_wait;
+
+  assign wreq_wait = wreq_valid_o && !wreq_ready_i && !flush_valid_i;
+
+  `ELK_ASSERT(AllocFree, alloc_i |-> free_o)
+  `ELK_ASSERT(ActiveReady, active_q |-> state_q[wbuf_q] == BUF_READY)
+  `ELK_ASSERT(TokenBusy, token_done |-> state_q[token_slot_i.sbuf] == BUF_BUSY)
+  `ELK_ASSERT(WriteHold, wreq_wait |=> flush_valid_i || wreq_valid_o && $stable(wreq_o))
+
+endmodule
