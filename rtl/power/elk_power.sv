@@ -1,0 +1,195 @@
+// Power controller: lane-group clock enables, idle retention and the Q-channel.
+module elk_power
+  import elk_pkg::*;
+#(
+    parameter int unsigned DRAIN_LIMIT = 48,  // cycles the store side may take before a denial
+    parameter int unsigned DRAIN_MIN   = 4    // cycles of quiescence before the idle check counts
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic qreqn_i,
+    output logic qacceptn_o,
+    output logic qdeny_o,
+    output logic qactive_o,
+
+    input elk_idle_t idle_i,
+    input logic      cmd_valid_i,
+    input logic      cmt_valid_i,
+
+    input  logic [NUM_LANE_GROUPS-1:0] lane_grp_req_i,
+    output logic [NUM_LANE_GROUPS-1:0] lane_grp_en_o,
+
+    input  logic [         31:0] ret_idle_i,
+    output logic [NUM_BANKS-1:0] ret_req_o,
+    output logic                 quiesce_o
+);
+
+  `include "elk_assert.svh"
+
+  localparam int unsigned DRAIN_W = $clog2(DRAIN_LIMIT + 1);
+
+  // Q-channel device states, local to this controller
+  typedef enum logic [1:0] {
+    Q_RUN,
+    Q_DRAIN,    // quiescing, waiting for the store side
+    Q_STOPPED,
+    Q_DENIED
+  } q_state_e;
+
+  // IDLE STATE
+  logic core_idle;
+  logic block_idle;
+  logic activity;
+
+  assign core_idle  = idle_i.cmdq_empty && idle_i.rob_empty && idle_i.iq_empty && idle_i.reads_idle;
+  assign block_idle = core_idle && idle_i.stores_idle;
+  assign activity   = !block_idle || cmd_valid_i || cmt_valid_i;
+
+  // Q-CHANNEL REQUEST
+  logic qreq_sync;  // low while the controller requests quiescence
+
+  elk_sync #(
+      .RESET_VALUE(1'b1)
+  ) u_qreqn_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (qreqn_i),
+      .q_o   (qreq_sync)
+  );
+
+  // Q-CHANNEL STATE
+  q_state_e               state_q;
+  q_state_e               state_d;
+  logic     [DRAIN_W-1:0] drain_cnt_q;
+  logic     [DRAIN_W-1:0] drain_cnt_d;
+
+  always_comb begin
+    state_d     = state_q;
+    drain_cnt_d = '0;
+    unique case (state_q)
+      Q_RUN: begin
+        if (!qreq_sync) begin
+          state_d = (core_idle && !cmd_valid_i) ? Q_DRAIN : Q_DENIED;
+        end
+      end
+      Q_DRAIN: begin
+        drain_cnt_d = drain_cnt_q + DRAIN_W'(1);
+        // A command accepted just before quiesce took effect shows up as a busy queue.
+        if (!core_idle) begin
+          state_d = Q_DENIED;
+        end else if (idle_i.stores_idle && drain_cnt_q >= DRAIN_W'(DRAIN_MIN)) begin
+          state_d = Q_STOPPED;
+        end else if (drain_cnt_q == DRAIN_W'(DRAIN_LIMIT)) begin
+          state_d = Q_DENIED;
+        end
+      end
+      Q_STOPPED: begin
+        if (qreq_sync) begin
+          state_d = Q_RUN;
+        end
+      end
+      Q_DENIED: begin
+        if (qreq_sync) begin
+          state_d = Q_RUN;
+        end
+      end
+      default: state_d = Q_RUN;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= Q_RUN;
+      drain_cnt_q <= '0;
+    end else begin
+      state_q     <= state_d;
+      drain_cnt_q <= drain_cnt_d;
+    end
+  end
+
+  // IDLE RETENTION
+  logic [31:0] idle_cnt_q;
+  logic [31:0] idle_cnt_d;
+  logic        idle_ret_d;
+  logic        ret_q;
+  logic        active_q;
+
+  always_comb begin
+    idle_cnt_d = idle_cnt_q;
+    if (activity) begin
+      idle_cnt_d = '0;
+    end else if (idle_cnt_q != '1) begin
+      idle_cnt_d = idle_cnt_q + 32'd1;
+    end
+  end
+
+  assign idle_ret_d = !activity && ret_idle_i != '0 && idle_cnt_d >= ret_idle_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      idle_cnt_q <= '0;
+      ret_q      <= 1'b0;
+      active_q   <= 1'b0;
+    end else begin
+      idle_cnt_q <= idle_cnt_d;
+      ret_q      <= idle_ret_d || state_d == Q_STOPPED;
+      active_q   <= !block_idle || cmd_valid_i;
+    end
+  end
+
+  // LANE-GROUP ENABLES
+  logic [NUM_LANE_GROUPS-1:0] lane_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_en_q <= '0;
+    end else begin
+      lane_en_q <= ret_q ? '0 : lane_grp_req_i;
+    end
+  end
+
+  // OUTPUTS
+  assign lane_grp_en_o = lane_en_q;
+  assign ret_req_o     = {NUM_BANKS{ret_q}};
+  assign qacceptn_o    = state_q != Q_STOPPED;
+  assign qdeny_o       = state_q == Q_DENIED;
+  assign qactive_o     = active_q;
+  assign quiesce_o     = state_q == Q_DRAIN || state_q == Q_STOPPED;
+
+  // ASSERTIONS
+  // Checks that look one cycle back start one cycle after reset, because the cycle before
+  // holds reset values.
+  logic check_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_q <= 1'b0;
+    end else begin
+      check_q <= 1'b1;
+    end
+  end
+
+  `ELK_ASSERT_KNOWN(a_qreqn_known, qreq_sync)
+  `ELK_ASSERT_KNOWN(a_idle_known, idle_i)
+  `ELK_ASSERT(a_accept_deny_exclusive, !(!qacceptn_o && qdeny_o))
+  `ELK_ASSERT(a_accept_fall_legal, check_q && $fell(qacceptn_o) |-> !$past(qreq_sync) && !$past
+                                   (qdeny_o))
+  `ELK_ASSERT(a_accept_rise_legal, check_q && $rose(qacceptn_o) |-> $past(qreq_sync))
+  `ELK_ASSERT(a_deny_rise_legal, check_q && $rose(qdeny_o) |-> !$past(qreq_sync) && $past
+                                 (qacceptn_o))
+  `ELK_ASSERT(a_deny_fall_legal, check_q && $fell(qdeny_o) |-> $past(qreq_sync))
+  // The controller holds its request until the device answers.
+  `ELK_ASSERT(a_qreq_held, check_q && $rose(qreq_sync) |-> $past(!qacceptn_o || qdeny_o))
+  `ELK_ASSERT(a_answer_bound, check_q && $fell(qreq_sync)
+                              |-> ##[1:DRAIN_LIMIT+2] (!qacceptn_o || qdeny_o))
+  `ELK_ASSERT(a_stopped_retained, !qacceptn_o |-> &ret_req_o && quiesce_o)
+  `ELK_ASSERT(a_lane_en_follows, check_q && lane_grp_en_o != '0 |-> $past(lane_grp_req_i)
+                                 == lane_grp_en_o)
+
+  `ELK_COVER(c_accept, $fell(qacceptn_o))
+  `ELK_COVER(c_deny, $rose(qdeny_o))
+  `ELK_COVER(c_drain_timeout, state_q == Q_DRAIN && drain_cnt_q == DRAIN_W'(DRAIN_LIMIT))
+  `ELK_COVER(c_idle_retention, ret_q && state_q == Q_RUN)
+
+endmodule
