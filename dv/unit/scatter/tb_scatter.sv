@@ -1,0 +1,820 @@
+// Testbench of store-to-gather ordering, ring wrap and write combining across the gather and scatter units.
+module tb_scatter;
+
+  import elk_pkg::*;
+  import elk_mem_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200_000;
+  localparam int unsigned GB = GROUP_BYTES;
+  localparam int unsigned RB = REG_BYTES;
+  localparam int unsigned R_LAT = 20;
+  localparam int unsigned B_LAT = 15;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // INTERCONNECT
+  logic                           gi_valid;
+  elk_uop_t                       gi;
+  logic                           gi_ready;
+  logic                           si_valid;
+  elk_uop_t                       si;
+  logic                           si_ready;
+  logic                           bq_valid;
+  elk_burst_t                     bq;
+  logic                           bq_ready;
+  logic                           grant_valid;
+  elk_grant_t                     grant;
+  logic                           tag_avail;
+  logic          [     TAG_W-1:0] tag_free_id;
+  logic                           rvalid;
+  logic          [  AXI_ID_W-1:0] rid;
+  logic          [AXI_DATA_W-1:0] rdata;
+  logic                           rlast;
+  logic                           rready;
+  logic                           vrf_wr_valid;
+  elk_vrf_wr_t                    vrf_wr;
+  logic                           g_cpl_valid;
+  elk_cpl_t                       g_cpl;
+  logic                           s_cpl_valid;
+  elk_cpl_t                       s_cpl;
+  logic                           cmt_valid;
+  elk_cmt_t                       cmt;
+  elk_ord_g2s_t                   ord_g2s;
+  elk_ord_s2g_t                   ord_s2g;
+  logic                           vrf_rd_valid;
+  elk_vrf_addr_t                  vrf_rd_addr;
+  logic                           vrf_rd_rvalid;
+  logic          [   GROUP_W-1:0] vrf_rd_rdata;
+  logic                           awvalid;
+  logic          [  AXI_ID_W-1:0] awid;
+  logic          [    ADDR_W-1:0] awaddr;
+  logic          [           7:0] awlen;
+  logic                           wvalid;
+  logic          [AXI_DATA_W-1:0] wdata;
+  logic          [AXI_STRB_W-1:0] wstrb;
+  logic                           wlast;
+  logic                           bvalid;
+  logic          [  AXI_ID_W-1:0] bid;
+  logic                           bready;
+  logic                           g_idle;
+  logic                           flush_valid = 1'b0;
+  logic          [     CTX_W-1:0] flush_ctx = '0;
+  logic                           quiesce = 1'b0;
+  logic          [ NUM_PREGS-1:0] preg_pending;
+  logic                           s_idle;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  elk_gather u_gather (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .gi_valid_i       (gi_valid),
+      .gi_i             (gi),
+      .gi_ready_o       (gi_ready),
+      .xl_req_valid_o   (),
+      .xl_req_o         (),
+      .xl_req_ready_i   (1'b1),
+      .xl_rsp_valid_i   (1'b0),
+      .xl_rsp_i         ('0),
+      .walk_done_valid_i(1'b0),
+      .walk_done_i      ('0),
+      .bq_valid_o       (bq_valid),
+      .bq_o             (bq),
+      .bq_ready_i       (bq_ready),
+      .grant_valid_i    (grant_valid),
+      .grant_i          (grant),
+      .tag_avail_o      (tag_avail),
+      .tag_free_id_o    (tag_free_id),
+      .slot_ret_valid_o (),
+      .slot_ret_class_o (),
+      .beat_ret_valid_o (),
+      .beat_ret_class_o (),
+      .rvalid_i         (rvalid),
+      .rid_i            (rid),
+      .rdata_i          (rdata),
+      .rresp_i          (2'b00),
+      .rlast_i          (rlast),
+      .rready_o         (rready),
+      .vrf_wr_valid_o   (vrf_wr_valid),
+      .vrf_wr_o         (vrf_wr),
+      .gdat_valid_o     (),
+      .gdat_preg_o      (),
+      .cpl_valid_o      (g_cpl_valid),
+      .cpl_o            (g_cpl),
+      .rd_err_valid_o   (),
+      .rd_err_ctx_o     (),
+      .rd_err_info_o    (),
+      .preg_pending_o   (preg_pending),
+      .cmt_valid_i      (cmt_valid),
+      .cmt_i            (cmt),
+      .flush_valid_i    (flush_valid),
+      .flush_ctx_i      (flush_ctx),
+      .ord_o            (ord_g2s),
+      .ord_i            (ord_s2g),
+      .cnt_xl_stall_o   (),
+      .idle_o           (g_idle)
+  );
+
+  elk_scatter u_scatter (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .si_valid_i       (si_valid),
+      .si_i             (si),
+      .si_ready_o       (si_ready),
+      .vrf_rd_valid_o   (vrf_rd_valid),
+      .vrf_rd_addr_o    (vrf_rd_addr),
+      .vrf_rd_ready_i   (1'b1),
+      .vrf_rd_rvalid_i  (vrf_rd_rvalid),
+      .vrf_rd_rdata_i   (vrf_rd_rdata),
+      .cmt_valid_i      (cmt_valid),
+      .cmt_i            (cmt),
+      .flush_valid_i    (flush_valid),
+      .flush_ctx_i      (flush_ctx),
+      .awvalid_o        (awvalid),
+      .awready_i        (1'b1),
+      .awid_o           (awid),
+      .awaddr_o         (awaddr),
+      .awlen_o          (awlen),
+      .awsize_o         (),
+      .awburst_o        (),
+      .awlock_o         (),
+      .awcache_o        (),
+      .awprot_o         (),
+      .awqos_o          (),
+      .wvalid_o         (wvalid),
+      .wready_i         (1'b1),
+      .wdata_o          (wdata),
+      .wstrb_o          (wstrb),
+      .wlast_o          (wlast),
+      .bvalid_i         (bvalid),
+      .bready_o         (bready),
+      .bid_i            (bid),
+      .bresp_i          (2'b00),
+      .cpl_valid_o      (s_cpl_valid),
+      .cpl_o            (s_cpl),
+      .wr_err_valid_o   (),
+      .wr_err_ctx_o     (),
+      .wr_err_info_o    (),
+      .ord_i            (ord_g2s),
+      .ord_o            (ord_s2g),
+      .cap_store_i      ({NUM_CTX{8'd8}}),
+      .store_data_room_o(),
+      .quiesce_i        (quiesce),
+      .idle_o           (s_idle)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ERRORS
+  int errors = 0;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, msg);
+  endfunction
+
+  // MEMORY, BYTE ADDRESSED
+  logic [7:0] mem[logic [ADDR_W-1:0]];
+
+  function automatic logic [7:0] mem_byte(logic [ADDR_W-1:0] addr);
+    if (mem.exists(addr)) return mem[addr];
+    return addr[7:0] ^ addr[15:8] ^ 8'h3c;
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] mem_group(logic [ADDR_W-1:0] addr);
+    logic [GROUP_W-1:0] data;
+    for (int b = 0; b < GB; b++) data[8*b+:8] = mem_byte(addr + ADDR_W'(b));
+    return data;
+  endfunction
+
+  // REGISTER FILE MODEL
+  function automatic logic [GROUP_W-1:0] reg_group(int preg, int group);
+    logic [GROUP_W-1:0] data;
+    for (int b = 0; b < GB; b++) data[8*b+:8] = 8'(preg * 7 + group * GB + b + 1);
+    return data;
+  endfunction
+
+  logic          [   GROUP_W-1:0] vrf_written    [ NUM_PREGS] [4];
+  int                             vrf_write_cycle[ NUM_PREGS];
+  int                             vrf_cnt        [ NUM_PREGS];
+  logic          [VRF_RD_LAT-1:0] rd_pipe_v;
+  elk_vrf_addr_t                  rd_pipe_a      [VRF_RD_LAT];
+
+  always @(posedge clk) begin
+    if (vrf_wr_valid) begin
+      vrf_written[vrf_wr.preg][vrf_wr.group] <= vrf_wr.data;
+      vrf_write_cycle[vrf_wr.preg] <= cycle;
+      vrf_cnt[vrf_wr.preg]++;
+    end
+    rd_pipe_v <= {rd_pipe_v[VRF_RD_LAT-2:0], vrf_rd_valid};
+    rd_pipe_a[0] <= vrf_rd_addr;
+    for (int i = 1; i < VRF_RD_LAT; i++) rd_pipe_a[i] <= rd_pipe_a[i-1];
+  end
+
+  assign vrf_rd_rvalid = rd_pipe_v[VRF_RD_LAT-1];
+  assign vrf_rd_rdata  = reg_group(rd_pipe_a[VRF_RD_LAT-1].preg, rd_pipe_a[VRF_RD_LAT-1].group);
+
+  // SCHEDULER AND READ MODEL
+  elk_burst_t sched_q            [$];
+  bit         hold_grants = 1'b0;
+  int         bq_cycle           [int];  // by first register, cycle of the handshake
+
+  typedef struct {
+    int         tag;
+    elk_burst_t burst;
+    int         due;
+    int         sent;
+  } rd_t;
+  rd_t reads[$];
+  int r_hold_until = 0;
+
+  assign bq_ready = 1'b1;
+
+  always @(negedge clk) begin
+    grant_valid <= 1'b0;
+    rvalid      <= 1'b0;
+    if (rst_n) begin
+      if (tag_avail && sched_q.size() > 0 && !hold_grants) begin
+        grant_valid <= 1'b1;
+        grant.tag   <= tag_free_id;
+        grant.burst <= sched_q[0];
+      end
+      if (reads.size() > 0 && cycle >= reads[0].due && cycle >= r_hold_until) begin
+        rvalid <= 1'b1;
+        rid    <= AXI_ID_W'(reads[0].tag);
+        rdata  <= mem_group(reads[0].burst.addr + ADDR_W'(reads[0].sent * GB));
+        rlast  <= (reads[0].sent == int'(reads[0].burst.beats_m1));
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bq_valid && bq_ready && !(flush_valid && flush_ctx == bq.ctx)) begin
+        sched_q.push_back(bq);
+        bq_cycle[int'(bq.preg)] = cycle;
+      end
+      if (grant_valid) begin
+        rd_t rd;
+        void'(sched_q.pop_front());
+        rd.tag   = grant.tag;
+        rd.burst = grant.burst;
+        rd.due   = cycle + $urandom_range(R_LAT / 4, 2 * R_LAT);
+        rd.sent  = 0;
+        reads.push_back(rd);
+      end
+      if (cmt_valid) begin
+        foreach (sched_q[i]) begin
+          if (sched_q[i].ctx == cmt.ctx && sched_q[i].rob == cmt.rob) sched_q[i].committed = 1'b1;
+        end
+      end
+      if (flush_valid) begin
+        for (int i = sched_q.size() - 1; i >= 0; i--) begin
+          if (sched_q[i].ctx == flush_ctx && !sched_q[i].committed) sched_q.delete(i);
+        end
+      end
+      if (rvalid) begin
+        reads[0].sent++;
+        if (reads[0].sent == int'(reads[0].burst.beats_m1) + 1) void'(reads.pop_front());
+      end
+    end
+  end
+
+  // WRITE MODEL
+  typedef struct {
+    int                    id;
+    logic [ADDR_W-1:0]     addr;
+    logic [GROUP_W-1:0]    data[4];
+    logic [AXI_STRB_W-1:0] strb[4];
+    int                    beats;
+    int                    due;
+  } wr_t;
+  wr_t aw_q[$];
+  wr_t b_q[$];
+  int b_cycle[logic [ADDR_W-1:0]];
+  int aw_cycle[logic [ADDR_W-1:0]];
+  logic [63:0] strb_seen[logic [ADDR_W-1:0]];
+
+  always @(negedge clk) begin
+    bvalid <= 1'b0;
+    if (rst_n && b_q.size() > 0 && cycle >= b_q[0].due) begin
+      bvalid <= 1'b1;
+      bid    <= AXI_ID_W'(b_q[0].id);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (awvalid) begin
+        wr_t w;
+        w.id    = awid;
+        w.addr  = awaddr;
+        w.beats = 0;
+        aw_q.push_back(w);
+        aw_cycle[awaddr] = cycle;
+        if (awaddr[5:0] != 6'd0 || int'(awlen) != 64 / GB - 1) fail("write is not one line");
+      end
+      if (wvalid) begin
+        aw_q[0].data[aw_q[0].beats] = wdata;
+        aw_q[0].strb[aw_q[0].beats] = wstrb;
+        aw_q[0].beats++;
+        if (wlast) begin
+          wr_t w;
+          w = aw_q.pop_front();
+          w.due = cycle + $urandom_range(2, 2 * B_LAT);
+          b_q.push_back(w);
+        end
+      end
+      if (bvalid && bready) begin
+        wr_t w;
+        logic [63:0] seen;
+        w = b_q.pop_front();
+        seen = '0;
+        for (int k = 0; k < w.beats; k++) begin
+          for (int b = 0; b < GB; b++) begin
+            if (w.strb[k][b]) begin
+              mem[w.addr+ADDR_W'(k*GB+b)] = w.data[k][8*b+:8];
+              seen[k*GB+b] = 1'b1;
+            end
+          end
+        end
+        b_cycle[w.addr]   = cycle;
+        strb_seen[w.addr] = seen;
+      end
+    end
+  end
+
+  // INSTRUCTIONS
+  // Each context runs its instructions one after the other; contexts share the ports.
+  int       inum              [NUM_CTX];
+  int       rob = 0;
+  semaphore gi_port = new(1);
+  semaphore si_port = new(1);
+  semaphore cmt_port = new(1);
+
+  function automatic elk_uop_t make_uop(int ctx, elk_op_e op, logic [63:0] word, int nregs,
+                                        int preg0, int u_rob);
+    elk_uop_t u;
+    u                 = '0;
+    u.dec.ctx         = CTX_W'(ctx);
+    u.dec.inum        = INUM_W'(inum[ctx]);
+    u.dec.op          = op;
+    u.dec.word        = word;
+    u.dec.word[63:58] = op;
+    u.dec.dst         = '{valid: (op == OP_LOAD), base: '0, n: 3'(nregs)};
+    u.rob             = ROB_W'(u_rob);
+    for (int r = 0; r < nregs; r++) u.pdst[r] = PREG_W'(preg0 + r);
+    u.psrc_a[0] = PREG_W'(preg0);
+    return u;
+  endfunction
+
+  function automatic int new_rob();
+    int r;
+    r   = rob % NUM_ROB;
+    rob = rob + 1;
+    return r;
+  endfunction
+
+  task automatic commit(int ctx, elk_op_e op, int c_rob, int c_inum);
+    cmt_port.get(1);
+    @(negedge clk);
+    cmt_valid <= 1'b1;
+    cmt       <= '0;
+    cmt.ctx   <= CTX_W'(ctx);
+    cmt.op    <= op;
+    cmt.rob   <= ROB_W'(c_rob);
+    cmt.inum  <= INUM_W'(c_inum);
+    @(negedge clk);
+    cmt_valid <= 1'b0;
+    cmt_port.put(1);
+  endtask
+
+  // A flush squashes the context's only instruction in flight, as a trap of it would.
+  semaphore flush_port = new(1);
+
+  task automatic do_flush(int ctx);
+    flush_port.get(1);
+    @(negedge clk);
+    flush_valid <= 1'b1;
+    flush_ctx   <= CTX_W'(ctx);
+    @(negedge clk);
+    flush_valid <= 1'b0;
+    flush_port.put(1);
+  endtask
+
+  task automatic issue_si(elk_uop_t u);
+    si_port.get(1);
+    @(negedge clk);
+    si_valid <= 1'b1;
+    si       <= u;
+    do @(posedge clk); while (!si_ready);
+    @(negedge clk);
+    si_valid <= 1'b0;
+    si_port.put(1);
+  endtask
+
+  // Issue a load of one register and return after its completion and commit.
+  task automatic do_load(int ctx, logic [ADDR_W-1:0] addr, int preg, bit squash = 1'b0);
+    int my_rob;
+    int my_inum;
+    elk_uop_t u;
+    my_rob  = new_rob();
+    my_inum = inum[ctx];
+    u       = make_uop(ctx, OP_LOAD, {30'd0, addr[39:6]}, 1, preg, my_rob);
+    inum[ctx]++;
+    gi_port.get(1);
+    @(negedge clk);
+    gi_valid <= 1'b1;
+    gi       <= u;
+    do @(posedge clk); while (!gi_ready);
+    @(negedge clk);
+    gi_valid <= 1'b0;
+    gi_port.put(1);
+    while (!(g_cpl_valid && g_cpl.rob == ROB_W'(my_rob) && g_cpl.ctx == CTX_W'(ctx))) begin
+      @(posedge clk);
+    end
+    if (squash) begin
+      do_flush(ctx);
+      inum[ctx] = my_inum;
+    end else begin
+      commit(ctx, OP_LOAD, my_rob, my_inum);
+    end
+  endtask
+
+  task automatic do_store(int ring, logic [ADDR_W-1:0] base, int size, int wptr, int vl, int preg,
+                          int ctx = 0, bit squash = 1'b0);
+    int my_rob;
+    int my_inum;
+    elk_uop_t u;
+    my_rob = new_rob();
+    my_inum = inum[ctx];
+    u = make_uop(ctx, OP_SCATTER, {28'd0, 2'(ring), 2'd0, 32'd0}, 1, preg, my_rob);
+    u.dec.cfg.vl = VL_W'(vl);
+    u.dec.cfg.ring.base = base;
+    u.dec.cfg.ring.size = RING_SIZE_W'(size);
+    u.dec.cfg.ring.wptr = RING_SIZE_W'(wptr);
+    inum[ctx]++;
+    issue_si(u);
+    while (!(s_cpl_valid && s_cpl.rob == ROB_W'(my_rob) && s_cpl.ctx == CTX_W'(ctx))) begin
+      @(posedge clk);
+    end
+    if (squash) begin
+      do_flush(ctx);
+      inum[ctx] = my_inum;
+    end else begin
+      commit(ctx, OP_SCATTER, my_rob, my_inum);
+    end
+  endtask
+
+  task automatic do_fence(output int done_cycle, input int ctx = 0);
+    int my_rob;
+    int my_inum;
+    elk_uop_t u;
+    my_rob  = new_rob();
+    my_inum = inum[ctx];
+    u       = make_uop(ctx, OP_FENCE, '0, 0, 0, my_rob);
+    inum[ctx]++;
+    issue_si(u);
+    while (!(s_cpl_valid && s_cpl.rob == ROB_W'(my_rob) && s_cpl.ctx == CTX_W'(ctx))) begin
+      @(posedge clk);
+    end
+    done_cycle = cycle;
+    commit(ctx, OP_FENCE, my_rob, my_inum);
+  endtask
+
+  function automatic void expect_bytes(logic [ADDR_W-1:0] addr, int preg, int first, int count);
+    for (int k = 0; k < count; k++) begin
+      int b;
+      logic [7:0] want;
+      b    = first + k;
+      want = reg_group(preg, b / GB)[8*(b%GB)+:8];
+      if (mem_byte(addr + ADDR_W'(k)) != want) begin
+        fail($sformatf(
+             "memory %h holds %h, expected %h (register byte %0d)",
+             addr + ADDR_W'(k),
+             mem_byte(
+                 addr + ADDR_W'(k)
+             ),
+             want,
+             b
+             ));
+        break;
+      end
+    end
+  endfunction
+
+  // Check that ring bytes from wptr onward hold the register's first bytes.
+  function automatic void expect_ring(logic [ADDR_W-1:0] base, int size, int wptr, int preg,
+                                      int count);
+    for (int k = 0; k < count; k++) begin
+      logic [ADDR_W-1:0] addr;
+      logic [7:0] want;
+      addr = base + ADDR_W'((wptr + k) % size);
+      want = reg_group(preg, k / GB) [8*(k%GB)+:8];
+      if (mem_byte(addr) != want) begin
+        fail($sformatf("ring byte %0d at %h holds %h, expected %h", k, addr, mem_byte(addr), want));
+        break;
+      end
+    end
+  endfunction
+
+  // RANDOM TRAFFIC
+  // Every context stores to its own rings and loads lines of them, one instruction at a time.
+  // Loads check against a reference memory updated in program order at each store's commit.
+  logic [7:0] ref_mem        [logic [ADDR_W-1:0]];
+  int         n_squashed = 0;
+
+  function automatic logic [7:0] ref_byte(logic [ADDR_W-1:0] addr);
+    if (ref_mem.exists(addr)) return ref_mem[addr];
+    return addr[7:0] ^ addr[15:8] ^ 8'h3c;
+  endfunction
+
+  task automatic check_load(int preg, logic [GROUP_W-1:0] want[4], logic [ADDR_W-1:0] addr);
+    int start;
+    start = cycle;
+    while (vrf_cnt[preg] < 4 && cycle - start < 5000) @(posedge clk);
+    if (vrf_cnt[preg] != 4) fail($sformatf("load of %h never completed its writes", addr));
+    for (int g = 0; g < 4; g++) begin
+      if (vrf_written[preg][g] != want[g]) begin
+        fail($sformatf("load of %h group %0d returned the wrong bytes", addr, g));
+        break;
+      end
+    end
+  endtask
+
+  task automatic random_ctx(int c, int ops);
+    logic [ADDR_W-1:0] base     [NUM_RINGS];
+    int                size     [NUM_RINGS];
+    int                wptr     [NUM_RINGS];
+    bit                busy     [        4];
+    int                fence_at;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      base[r] = 40'h100000 * (c + 1) + 40'h4000 * r;
+      size[r] = 64 * $urandom_range(1, 16);
+      wptr[r] = 0;
+    end
+    for (int k = 0; k < 4; k++) busy[k] = 1'b0;
+    for (int k = 0; k < ops; k++) begin
+      int r;
+      r = $urandom_range(0, NUM_RINGS - 1);
+      if ($urandom_range(0, 9) < 6) begin
+        int vl;
+        int src;
+        vl  = $urandom_range(1, (size[r] < RB) ? size[r] : RB);
+        src = $urandom_range(0, NUM_PREGS - 17);
+        if ($urandom_range(0, 7) == 0) begin
+          do_store(r, base[r], size[r], wptr[r], vl, src, c, 1'b1);
+          n_squashed++;
+          continue;
+        end
+        do_store(r, base[r], size[r], wptr[r], vl, src, c);
+        for (int b = 0; b < vl; b++) begin
+          ref_mem[base[r]+ADDR_W'((wptr[r]+b)%size[r])] = reg_group(src, b / GB) [8*(b%GB)+:8];
+        end
+        wptr[r] = (wptr[r] + vl) % size[r];
+      end else begin
+        int slot;
+        int preg;
+        logic [ADDR_W-1:0] addr;
+        logic [GROUP_W-1:0] want[4];
+        slot = k % 4;
+        preg = NUM_PREGS - 16 + 4 * c + slot;
+        while (busy[slot]) @(posedge clk);
+        addr = base[r] + ADDR_W'(64 * $urandom_range(0, size[r] / 64 - 1));
+        for (int g = 0; g < 4; g++) begin
+          for (int b = 0; b < GB; b++) want[g][8*b+:8] = ref_byte(addr + ADDR_W'(g * GB + b));
+        end
+        vrf_cnt[preg] = 0;
+        busy[slot] = 1'b1;
+        if ($urandom_range(0, 7) == 0) begin
+          // a squashed load's register is reused only once no burst targets it
+          do_load(c, addr, preg, 1'b1);
+          n_squashed++;
+          fork
+            automatic int p = preg;
+            automatic int sl = slot;
+            begin
+              @(posedge clk);
+              while (preg_pending[p]) @(posedge clk);
+              busy[sl] = 1'b0;
+            end
+          join_none
+          continue;
+        end
+        do_load(c, addr, preg);
+        fork
+          automatic int p = preg;
+          automatic int sl = slot;
+          automatic logic [ADDR_W-1:0] a = addr;
+          automatic logic [GROUP_W-1:0] w[4] = want;
+          begin
+            check_load(p, w, a);
+            busy[sl] = 1'b0;
+          end
+        join_none
+      end
+      repeat ($urandom_range(0, 40)) @(posedge clk);
+    end
+    do_fence(fence_at, c);
+    for (int k = 0; k < 4; k++) while (busy[k]) @(posedge clk);
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      for (int b = 0; b < size[r]; b++) begin
+        if (mem_byte(base[r] + ADDR_W'(b)) != ref_byte(base[r] + ADDR_W'(b))) begin
+          fail($sformatf("context %0d ring %0d byte %0d differs after the fence", c, r, b));
+          break;
+        end
+      end
+    end
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int fence_done;
+    for (int c = 0; c < NUM_CTX; c++) inum[c] = 0;
+    gi_valid    = 1'b0;
+    gi          = '0;
+    si_valid    = 1'b0;
+    si          = '0;
+    cmt_valid   = 1'b0;
+    cmt         = '0;
+    grant_valid = 1'b0;
+    grant       = '0;
+    rvalid      = 1'b0;
+    rid         = '0;
+    rdata       = '0;
+    rlast       = 1'b0;
+    bvalid      = 1'b0;
+    bid         = '0;
+    rd_pipe_v   = '0;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+
+    // RING WRAP INSIDE ONE STORE
+    // 64 bytes at write pointer 224 of a 256-byte ring: 32 bytes end the ring, 32 start it.
+    begin
+      logic [ADDR_W-1:0] base;
+      base = 40'h10000;
+      do_store(1, base, 256, 224, 64, 10);
+      do_fence(fence_done);
+      expect_bytes(base + 40'd224, 10, 0, 32);
+      expect_bytes(base, 10, 32, 32);
+      if (!b_cycle.exists(base + 40'd192) || !b_cycle.exists(base)) begin
+        fail("wrapped store not written as two lines");
+      end else begin
+        if (strb_seen[base+40'd192] != 64'hffffffff_00000000) fail("strobes of the ring end line");
+        if (strb_seen[base] != 64'h00000000_ffffffff) fail("strobes of the ring base line");
+        if (fence_done <= b_cycle[base] || fence_done <= b_cycle[base+40'd192]) begin
+          fail("fence completed before the writes were acknowledged");
+        end
+      end
+      $display("ring wrap: lines written at %0d and %0d, fence at %0d", b_cycle[base+40'd192],
+               b_cycle[base], fence_done);
+    end
+
+    // STORE, THEN A YOUNGER LOAD OF THE SAME BYTES
+    // The partial line is closed by the probe and the load's burst waits for its B.
+    begin
+      logic [ADDR_W-1:0] base;
+      int store_done;
+      base = 40'h20000;
+      do_store(0, base, 4096, 0, 32, 20);
+      store_done = cycle;
+      do_load(0, base, 40);
+      repeat (2 * R_LAT) @(posedge clk);
+      if (!b_cycle.exists(base)) begin
+        fail("partial line not written for the younger load");
+      end else begin
+        if (b_cycle[base] - store_done >= 64) fail("partial line waited for the idle timeout");
+        if (bq_cycle[40] <= b_cycle[base]) fail("load burst sent before the line's B");
+      end
+      for (int b = 0; b < 32; b++) begin
+        if (vrf_written[40][0][8*b+:8] != reg_group(20, 0) [8*b+:8]) begin
+          fail("load did not return the older store's bytes");
+          break;
+        end
+      end
+      $display("store then load: line B at %0d, load burst at %0d", b_cycle[base], bq_cycle[40]);
+    end
+
+    // LOAD, THEN A YOUNGER STORE TO THE SAME LINE
+    // The full line is held until the committed load's beats have drained.
+    begin
+      logic [ ADDR_W-1:0] base;
+      logic [GROUP_W-1:0] old_data;
+      base = 40'h30000;
+      old_data = mem_group(base);
+      r_hold_until = cycle + 300;
+      do_load(0, base, 50);
+      do_store(2, base, 4096, 0, 64, 30);
+      repeat (20) @(posedge clk);
+      if (b_cycle.exists(base)) fail("line written while an older load was in flight");
+      do_fence(fence_done);
+      if (!aw_cycle.exists(base)) begin
+        fail("line never written");
+      end else if (aw_cycle[base] <= vrf_write_cycle[50]) begin
+        fail("line written before the older load drained");
+      end
+      if (vrf_written[50][0] != old_data) fail("older load returned the younger store's bytes");
+      expect_bytes(base, 30, 0, 64);
+      if (fence_done <= vrf_write_cycle[50]) fail("fence completed before the load's data");
+      $display("load then store: load written at %0d, line AW at %0d, fence at %0d",
+               vrf_write_cycle[50], aw_cycle[base], fence_done);
+    end
+
+    // UNALIGNED MULTI-GROUP STORES WITH A WRAP, THEN A CONTIGUOUS ONE
+    begin
+      logic [ADDR_W-1:0] base;
+      int first;
+      base  = 40'h40000;
+      first = (RB >= 128) ? 128 : RB;
+      do_store(3, base, 320, 288, first, 60);
+      do_store(3, base, 320, (288 + first) % 320, 64, 61);
+      do_fence(fence_done);
+      expect_ring(base, 320, 288, 60, first);
+      expect_ring(base, 320, (288 + first) % 320, 61, 64);
+    end
+
+    // TWO STORES TO ONE LINE ADDRESS, WRITTEN IN ORDER
+    begin
+      logic [ADDR_W-1:0] base;
+      base = 40'h50000;
+      do_store(1, base, 64, 0, 64, 70);
+      do_store(1, base, 64, 0, 64, 71);
+      do_fence(fence_done);
+      expect_ring(base, 64, 0, 71, 64);
+      $display("same line twice: last AW at %0d, last B at %0d", aw_cycle[base], b_cycle[base]);
+    end
+
+    // FLUSH OF AN UNCOMMITTED STORE, QUIESCENCE
+    // The squashed store is never written, the context restarts from its number, and a partial
+    // line of a committed store is written on quiescence well before the idle time.
+    begin
+      logic [ADDR_W-1:0] base;
+      int my_rob;
+      int my_inum;
+      int start;
+      elk_uop_t u;
+      base = 40'h60000;
+      my_rob = new_rob();
+      my_inum = inum[1];
+      u = make_uop(1, OP_SCATTER, {28'd0, 2'd0, 2'd0, 32'd0}, 1, 80 % NUM_PREGS, my_rob);
+      u.dec.cfg.vl = VL_W'(48);
+      u.dec.cfg.ring.base = base;
+      u.dec.cfg.ring.size = RING_SIZE_W'(1024);
+      u.dec.cfg.ring.wptr = '0;
+      issue_si(u);
+      while (!(s_cpl_valid && s_cpl.rob == ROB_W'(my_rob))) @(posedge clk);
+      @(negedge clk);
+      flush_valid <= 1'b1;
+      flush_ctx   <= CTX_W'(1);
+      @(negedge clk);
+      flush_valid <= 1'b0;
+      do_store(0, base, 1024, 0, 16, 5, 1);
+      start = cycle;
+      @(negedge clk);
+      quiesce <= 1'b1;
+      while (!b_cycle.exists(base) && cycle - start < 60) @(posedge clk);
+      @(negedge clk);
+      quiesce <= 1'b0;
+      if (!b_cycle.exists(base)) fail("quiescence did not write the open line");
+      do_fence(fence_done, 1);
+      expect_ring(base, 1024, 0, 5, 16);
+      for (int b = 16; b < 48; b++) begin
+        if (mem.exists(base + ADDR_W'(b))) begin
+          fail("bytes of a squashed store reached memory");
+          break;
+        end
+      end
+      $display("flush and quiescence: line B at %0d, fence at %0d", b_cycle[base], fence_done);
+    end
+
+    // RANDOM PHASE
+    for (int p = 0; p < NUM_PREGS; p++) vrf_cnt[p] = 0;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      fork
+        automatic int cc = c;
+        random_ctx(cc, 150);
+      join_none
+    end
+    wait fork;
+    $display("random phase done at cycle %0d, %0d instructions squashed", cycle, n_squashed);
+
+    repeat (20) @(posedge clk);
+    if (!g_idle || !s_idle) fail("units not idle at the end");
+    if (errors == 0) $display("PASS tb_scatter");
+    else $display("FAIL tb_scatter: %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #(10 * WATCHDOG);
+    $display("FAIL tb_scatter: watchdog at cycle %0d", cycle);
+    $fatal(1, "watchdog");
+  end
+
+endmodule

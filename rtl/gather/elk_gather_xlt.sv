@@ -1,0 +1,356 @@
+// Gather intake, bounds check, block translation and the parking buffer for walks.
+module elk_gather_xlt
+  import elk_pkg::*;
+  import elk_gather_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic     gi_valid_i,
+    // Only the fields of gathers, loads and scale gathers are used.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  elk_uop_t gi_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic     gi_ready_o,
+
+    output logic                     xl_req_valid_o,
+    output elk_xl_req_t              xl_req_o,
+    input  logic                     xl_req_ready_i,
+    input  logic                     xl_rsp_valid_i,
+    input  elk_xl_rsp_t              xl_rsp_i,
+    input  logic                     walk_done_valid_i,
+    input  logic        [WALK_W-1:0] walk_done_i,
+
+    output logic         job_valid_o,
+    output elk_gjob_t    job_o,
+    output elk_gblocks_t blocks_o,
+    input  logic         job_ready_i,
+
+    input logic             flush_valid_i,
+    input logic [CTX_W-1:0] flush_ctx_i,
+
+    output logic stall_o,
+    output logic idle_o
+);
+
+  `include "elk_assert.svh"
+
+  localparam int unsigned TOK_SHIFT_NARROW = 7;
+  localparam int unsigned TOK_SHIFT_WIDE = 8;
+
+  // INTAKE DECODE
+  elk_gjob_t                   in_job;
+  // The word and configuration carry fields of other instructions as well.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [       63:0] in_word;
+  elk_cfg_snap_t               in_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [  TOKEN_W:0] in_end;
+  logic          [TOKEN_W-1:0] in_last;
+  logic          [        3:0] in_head;
+  logic          [        7:0] in_kv_off;
+  logic          [ ADDR_W-1:0] in_groups_wide;
+  logic          [ GIDX_W-1:0] in_total;
+
+  assign in_word = gi_i.dec.word;
+  assign in_cfg = gi_i.dec.cfg;
+  assign in_head = in_word[30:27];
+  assign in_kv_off = in_word[31] ? in_cfg.geom.v_off : in_cfg.geom.k_off;
+  assign in_end = {1'b0, in_word[15:0]} + {9'd0, in_word[23:16]};
+  assign in_last = in_end[TOKEN_W-1:0] - TOKEN_W'(1);
+  assign in_total = GIDX_W'(gi_i.dec.dst.n) << 2;
+
+  always_comb begin
+    in_job = '0;
+    in_job.ctx = gi_i.dec.ctx;
+    in_job.rob = gi_i.rob;
+    in_job.cls = in_cfg.qos_class;
+    in_job.nregs = gi_i.dec.dst.n;
+    in_job.pdst = gi_i.pdst;
+    in_job.t0 = in_word[15:0];
+    in_job.nt = in_word[23:16];
+    in_job.v_sel = in_word[31];
+    in_job.tok_wide = (in_cfg.fmt == KV_BF16);
+    in_job.seq_id = in_cfg.seq.id;
+    in_job.bt_base = in_cfg.seq.bt_base;
+    in_job.page_shift = in_cfg.geom.page_shift;
+    in_job.trap = TRAP_NONE;
+    in_job.info = '0;
+    in_job.nblocks = BLK_W'((in_last >> 4) - (in_word[15:0] >> 4)) + BLK_W'(1);
+    in_job.offset = (ADDR_W'(in_kv_off) << 12) + (ADDR_W'(in_head) << in_cfg.geom.head_shift);
+    in_groups_wide    = (ADDR_W'(in_word[23:16]) << (in_job.tok_wide ? TOK_SHIFT_WIDE :
+                                                     TOK_SHIFT_NARROW)) >> GB_SHIFT;
+    in_job.data_groups = (in_groups_wide > ADDR_W'(in_total)) ? in_total : GIDX_W'(in_groups_wide);
+    unique case (gi_i.dec.op)
+      OP_SGATHER: begin
+        in_job.op          = GJ_SGATHER;
+        in_job.nregs       = 3'd1;
+        in_job.data_groups = GIDX_W'(GROUPS_PER_REG);
+      end
+      OP_LOAD: begin
+        in_job.op          = GJ_LOAD;
+        in_job.offset      = {in_word[33:0], 6'd0};
+        in_job.nblocks     = '0;
+        in_job.data_groups = in_total;
+      end
+      default: in_job.op = GJ_GATHER;
+    endcase
+    if (in_job.op != GJ_LOAD && in_end > {1'b0, in_cfg.seq.len}) begin
+      in_job.trap = TRAP_BOUNDS;
+      in_job.info = ADDR_W'(in_word[15:0]);
+    end
+  end
+
+  // PARKING BUFFER
+  logic      [        PARK_SLOTS-1:0]             park_valid_q;
+  logic      [        PARK_SLOTS-1:0]             park_ready_q;
+  logic      [        PARK_SLOTS-1:0][WALK_W-1:0] park_walk_q;
+  elk_gjob_t [        PARK_SLOTS-1:0]             park_job_q;
+  logic                                           park_pick_valid;
+  logic      [$clog2(PARK_SLOTS)-1:0]             park_pick;
+  logic                                           park_free_valid;
+  logic      [$clog2(PARK_SLOTS)-1:0]             park_free;
+
+  always_comb begin
+    park_pick_valid = 1'b0;
+    park_pick       = '0;
+    park_free_valid = 1'b0;
+    park_free       = '0;
+    for (int i = PARK_SLOTS - 1; i >= 0; i--) begin
+      if (park_valid_q[i] && park_ready_q[i]) begin
+        park_pick_valid = 1'b1;
+        park_pick       = i[$clog2(PARK_SLOTS)-1:0];
+      end
+      if (!park_valid_q[i]) begin
+        park_free_valid = 1'b1;
+        park_free       = i[$clog2(PARK_SLOTS)-1:0];
+      end
+    end
+  end
+
+  // Walks that finished in the last two cycles, for a miss that joined a walk about to end.
+  logic [NUM_WALKS-1:0][1:0] done_hist_q;
+  logic [NUM_WALKS-1:0]      done_now;
+
+  always_comb begin
+    for (int w = 0; w < NUM_WALKS; w++) begin
+      done_now[w] = walk_done_valid_i && (walk_done_i == WALK_W'(w));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_hist_q <= '0;
+    end else begin
+      for (int w = 0; w < NUM_WALKS; w++) begin
+        done_hist_q[w] <= {done_hist_q[w][0], done_now[w]};
+      end
+    end
+  end
+
+  // TRANSLATION STAGE
+  logic                       xt_valid_q;
+  elk_gjob_t                  xt_job_q;
+  elk_gblocks_t               xt_blocks_q;
+  logic         [  BLK_W-1:0] req_cnt_q;
+  logic         [  BLK_W-1:0] rsp_cnt_q;
+  logic                       stop_q;
+  logic                       miss_q;
+  logic                       fault_q;
+  logic         [BLOCK_W-1:0] fault_blk_q;
+  logic         [ WALK_W-1:0] walk_q;
+  logic                       walk_seen_q;
+  logic                       drop_q;
+  logic                       req_hold_q;  // request offered and not yet taken
+
+  logic                       needs_xl;
+  logic                       outstanding;
+  logic                       resolved;
+  logic                       to_bg;
+  logic                       to_park;
+  logic                       restart;
+  logic                       release_now;
+  logic                       xt_free;
+  logic                       load_park;
+  logic                       load_gi;
+  logic                       flush_xt;
+  logic                       rsp_take;
+  logic         [BLOCK_W-1:0] first_blk;
+
+  assign needs_xl = (xt_job_q.op != GJ_LOAD) && (xt_job_q.trap == TRAP_NONE);
+  assign outstanding = (req_cnt_q != rsp_cnt_q);
+  assign first_blk = xt_job_q.t0[TOKEN_W-1:4];
+  assign resolved    = xt_valid_q && !outstanding && !req_hold_q &&
+                       (drop_q || !needs_xl || stop_q || rsp_cnt_q == xt_job_q.nblocks);
+  assign flush_xt = flush_valid_i && (flush_ctx_i == xt_job_q.ctx);
+
+  // A request once offered stays until taken, even if an earlier block missed meanwhile.
+  assign xl_req_valid_o = req_hold_q || (xt_valid_q && needs_xl && !drop_q && !stop_q &&
+                                         (req_cnt_q != xt_job_q.nblocks));
+  assign xl_req_o = '{
+          ctx: xt_job_q.ctx,
+          seq_id: xt_job_q.seq_id,
+          bt_base: xt_job_q.bt_base,
+          block: first_blk + BLOCK_W'(req_cnt_q)
+      };
+
+  // A response is matched to the oldest request still open, since the translator answers in order.
+  assign rsp_take = xl_rsp_valid_i && xt_valid_q && outstanding;
+
+  always_comb begin
+    job_o = xt_job_q;
+    if (fault_q) begin
+      job_o.trap = TRAP_BT_FAULT;
+      job_o.info = ADDR_W'(fault_blk_q);
+    end
+  end
+  assign blocks_o = xt_blocks_q;
+  assign job_valid_o = resolved && !drop_q && !miss_q && !flush_xt;
+  assign to_bg = job_valid_o && job_ready_i;
+  assign restart = resolved && !drop_q && miss_q && walk_seen_q && !flush_xt;
+  assign to_park = resolved && !drop_q && miss_q && !walk_seen_q && !flush_xt && park_free_valid;
+  assign release_now = to_bg || to_park || (resolved && (drop_q || flush_xt));
+  assign xt_free = !xt_valid_q || release_now;
+  assign load_park = xt_free && park_pick_valid;
+  assign gi_ready_o = xt_free && !park_pick_valid;
+  assign load_gi = gi_valid_i && gi_ready_o && !(flush_valid_i && flush_ctx_i == gi_i.dec.ctx);
+
+  logic      load_job_valid;
+  elk_gjob_t load_job;
+
+  always_comb begin
+    load_job_valid = 1'b0;
+    load_job       = in_job;
+    if (load_park) begin
+      load_job       = park_job_q[park_pick];
+      load_job_valid = !(flush_valid_i && flush_ctx_i == load_job.ctx);
+    end else if (load_gi) begin
+      load_job_valid = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xt_valid_q  <= 1'b0;
+      xt_job_q    <= '0;
+      req_cnt_q   <= '0;
+      rsp_cnt_q   <= '0;
+      stop_q      <= 1'b0;
+      miss_q      <= 1'b0;
+      fault_q     <= 1'b0;
+      fault_blk_q <= '0;
+      walk_q      <= '0;
+      walk_seen_q <= 1'b0;
+      drop_q      <= 1'b0;
+      req_hold_q  <= 1'b0;
+    end else begin
+      req_hold_q <= xl_req_valid_o && !xl_req_ready_i;
+      if (xl_req_valid_o && xl_req_ready_i) begin
+        req_cnt_q <= req_cnt_q + BLK_W'(1);
+      end
+      if (rsp_take) begin
+        rsp_cnt_q <= rsp_cnt_q + BLK_W'(1);
+        if (!stop_q && !drop_q) begin
+          unique case (xl_rsp_i.status)
+            XL_HIT: ;
+            XL_MISS: begin
+              stop_q      <= 1'b1;
+              miss_q      <= 1'b1;
+              walk_q      <= xl_rsp_i.walk;
+              walk_seen_q <= done_now[xl_rsp_i.walk] || (|done_hist_q[xl_rsp_i.walk]);
+            end
+            default: begin
+              stop_q      <= 1'b1;
+              fault_q     <= 1'b1;
+              fault_blk_q <= first_blk + BLOCK_W'(rsp_cnt_q);
+            end
+          endcase
+        end
+      end
+      if (miss_q && done_now[walk_q]) begin
+        walk_seen_q <= 1'b1;
+      end
+      if (xt_valid_q && flush_xt) begin
+        drop_q <= 1'b1;
+      end
+
+      if (restart) begin
+        req_cnt_q   <= '0;
+        rsp_cnt_q   <= '0;
+        stop_q      <= 1'b0;
+        miss_q      <= 1'b0;
+        walk_seen_q <= 1'b0;
+      end else if (release_now) begin
+        xt_valid_q <= 1'b0;
+      end
+
+      if (xt_free && load_job_valid) begin
+        xt_valid_q  <= 1'b1;
+        xt_job_q    <= load_job;
+        req_cnt_q   <= '0;
+        rsp_cnt_q   <= '0;
+        stop_q      <= 1'b0;
+        miss_q      <= 1'b0;
+        fault_q     <= 1'b0;
+        walk_seen_q <= 1'b0;
+        drop_q      <= 1'b0;
+      end
+    end
+  end
+
+  // Block bases and scales are data, so they are not reset.
+  always_ff @(posedge clk_i) begin
+    if (rsp_take && !stop_q && xl_rsp_i.status == XL_HIT) begin
+      xt_blocks_q.base[rsp_cnt_q]  <= (ADDR_W'(xl_rsp_i.frame) << xt_job_q.page_shift) +
+                                      xt_job_q.offset;
+      xt_blocks_q.scale[rsp_cnt_q] <= xt_job_q.v_sel ? xl_rsp_i.v_scale : xl_rsp_i.k_scale;
+    end
+  end
+
+  // PARKING UPDATE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      park_valid_q <= '0;
+      park_ready_q <= '0;
+      park_walk_q  <= '0;
+      park_job_q   <= '0;
+    end else begin
+      for (int i = 0; i < PARK_SLOTS; i++) begin
+        if (park_valid_q[i] && done_now[park_walk_q[i]]) begin
+          park_ready_q[i] <= 1'b1;
+        end
+      end
+      if (load_park) begin
+        park_valid_q[park_pick] <= 1'b0;
+      end
+      if (flush_valid_i) begin
+        for (int i = 0; i < PARK_SLOTS; i++) begin
+          if (park_job_q[i].ctx == flush_ctx_i) begin
+            park_valid_q[i] <= 1'b0;
+          end
+        end
+      end
+      if (to_park) begin
+        park_valid_q[park_free] <= 1'b1;
+        park_ready_q[park_free] <= done_now[walk_q];
+        park_walk_q[park_free]  <= walk_q;
+        park_job_q[park_free]   <= xt_job_q;
+      end
+    end
+  end
+
+  // STATUS
+  assign stall_o = (xt_valid_q && miss_q && !walk_seen_q) || (|(park_valid_q & ~park_ready_q));
+  assign idle_o  = !xt_valid_q && (park_valid_q == '0);
+
+  // ASSERTIONS
+  `ELK_ASSERT_HS(XlReqHs, xl_req_valid_o, xl_req_ready_i, xl_req_o)
+  `ELK_ASSERT(RspExpected, xl_rsp_valid_i |-> xt_valid_q && outstanding)
+  `ELK_ASSERT(ParkNotWhenFull, to_park |-> park_free_valid)
+  `ELK_ASSERT_KNOWN(GiReadyKnown, gi_ready_o)
+  `ELK_ASSERT_KNOWN(XlReqValidKnown, xl_req_valid_o)
+  `ELK_COVER(CoverPark, to_park)
+  `ELK_COVER(CoverRestart, restart)
+  `ELK_COVER(CoverParkFull, resolved && miss_q && !walk_seen_q && !park_free_valid)
+
+endmodule

@@ -1,0 +1,182 @@
+// AXI write channels of the scatter unit: one line per burst, AWID is the line index.
+module elk_scatter_axi
+  import elk_pkg::*;
+  import elk_mem_pkg::*;
+  import elk_scatter_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input  logic                    line_valid_i,
+    input  logic [      LINE_W-1:0] line_i,
+    input  logic [      ADDR_W-1:0] line_addr_i,
+    input  logic [     CLASS_W-1:0] line_cls_i,
+    output logic                    line_take_o,
+    output logic [      LINE_W-1:0] w_line_o,
+    input  logic [8*LINE_BYTES-1:0] w_data_i,
+    input  logic [  LINE_BYTES-1:0] w_mask_i,
+    output logic                    b_valid_o,
+    output logic [      LINE_W-1:0] b_line_o,
+    input  logic [       CTX_W-1:0] b_ctx_i,
+    input  logic [      ADDR_W-1:0] b_addr_i,
+
+    output logic                  awvalid_o,
+    input  logic                  awready_i,
+    output logic [  AXI_ID_W-1:0] awid_o,
+    output logic [    ADDR_W-1:0] awaddr_o,
+    output logic [           7:0] awlen_o,
+    output logic [           2:0] awsize_o,
+    output logic [           1:0] awburst_o,
+    output logic                  awlock_o,
+    output logic [           3:0] awcache_o,
+    output logic [           2:0] awprot_o,
+    output logic [           3:0] awqos_o,
+    output logic                  wvalid_o,
+    input  logic                  wready_i,
+    output logic [AXI_DATA_W-1:0] wdata_o,
+    output logic [AXI_STRB_W-1:0] wstrb_o,
+    output logic                  wlast_o,
+    input  logic                  bvalid_i,
+    output logic                  bready_o,
+    input  logic [  AXI_ID_W-1:0] bid_i,
+    // Bit 0 tells DECERR from SLVERR, which are handled alike.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [           1:0] bresp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output logic              wr_err_valid_o,
+    output logic [ CTX_W-1:0] wr_err_ctx_o,
+    output logic [ADDR_W-1:0] wr_err_info_o,
+
+    output logic idle_o
+);
+
+  `include "elk_assert.svh"
+
+  localparam int unsigned WQ_W = LINE_W + 1;
+  localparam int unsigned BEAT_CNT_W = (LINE_BEATS > 1) ? $clog2(LINE_BEATS) : 1;
+
+  // AW
+  logic                              aw_q;
+  logic [    LINE_W-1:0]             aw_line_q;
+  logic [    ADDR_W-1:0]             aw_addr_q;
+  logic [   CLASS_W-1:0]             aw_cls_q;
+  logic                              aw_load;
+  logic                              aw_fire;
+
+  // W queue of lines whose AW was sent, so data follows in AW order.
+  logic [ NUM_LINES-1:0][LINE_W-1:0] wq_q;
+  logic [    LINE_W-1:0]             wq_head_q;
+  logic [    LINE_W-1:0]             wq_tail_q;
+  logic [      WQ_W-1:0]             wq_count_q;
+  logic [BEAT_CNT_W-1:0]             beat_q;
+  logic                              w_last_beat;
+  logic                              w_fire;
+  logic [      LINE_W:0]             outstanding_q;
+
+  assign aw_fire     = aw_q && awready_i;
+  assign aw_load     = line_valid_i && (!aw_q || aw_fire);
+  assign line_take_o = aw_load;
+
+  assign awvalid_o   = aw_q;
+  assign awid_o      = AXI_ID_W'(aw_line_q);
+  assign awaddr_o    = aw_addr_q;
+  assign awlen_o     = 8'(LINE_BEATS - 1);
+  assign awsize_o    = 3'(GB_SHIFT);
+  assign awburst_o   = 2'b01;
+  assign awlock_o    = 1'b0;
+  assign awcache_o   = 4'b0011;
+  assign awprot_o    = 3'b000;
+  assign awqos_o     = 4'(aw_cls_q);
+
+  // W
+  assign w_line_o    = wq_q[wq_head_q];
+  assign wvalid_o    = (wq_count_q != '0);
+  assign w_last_beat = (beat_q == BEAT_CNT_W'(LINE_BEATS - 1));
+  assign wlast_o     = w_last_beat;
+  assign w_fire      = wvalid_o && wready_i;
+
+  always_comb begin
+    wdata_o = w_data_i[0+:AXI_DATA_W];
+    wstrb_o = w_mask_i[0+:AXI_STRB_W];
+    for (int b = 0; b < LINE_BEATS; b++) begin
+      if (beat_q == BEAT_CNT_W'(b)) begin
+        wdata_o = w_data_i[b*AXI_DATA_W+:AXI_DATA_W];
+        wstrb_o = w_mask_i[b*AXI_STRB_W+:AXI_STRB_W];
+      end
+    end
+  end
+
+  // B
+  logic bready_q;
+
+  assign bready_o  = bready_q;
+  assign b_valid_o = bvalid_i && bready_q;
+  assign b_line_o  = LINE_W'(bid_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_q          <= 1'b0;
+      aw_line_q     <= '0;
+      aw_addr_q     <= '0;
+      aw_cls_q      <= '0;
+      wq_q          <= '0;
+      wq_head_q     <= '0;
+      wq_tail_q     <= '0;
+      wq_count_q    <= '0;
+      beat_q        <= '0;
+      bready_q      <= 1'b0;
+      outstanding_q <= '0;
+    end else begin
+      bready_q <= 1'b1;
+      if (aw_load) begin
+        aw_q      <= 1'b1;
+        aw_line_q <= line_i;
+        aw_addr_q <= line_addr_i;
+        aw_cls_q  <= line_cls_i;
+      end else if (aw_fire) begin
+        aw_q <= 1'b0;
+      end
+      if (aw_fire) begin
+        wq_q[wq_tail_q] <= aw_line_q;
+        wq_tail_q       <= wq_tail_q + LINE_W'(1);
+      end
+      if (w_fire) begin
+        if (w_last_beat) begin
+          beat_q    <= '0;
+          wq_head_q <= wq_head_q + LINE_W'(1);
+        end else begin
+          beat_q <= beat_q + BEAT_CNT_W'(1);
+        end
+      end
+      wq_count_q    <= wq_count_q + WQ_W'(aw_fire) - WQ_W'(w_fire && w_last_beat);
+      outstanding_q <= outstanding_q + (LINE_W + 1)'(aw_load) - (LINE_W + 1)'(b_valid_o);
+    end
+  end
+
+  // ERRORS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_err_valid_o <= 1'b0;
+      wr_err_ctx_o   <= '0;
+      wr_err_info_o  <= '0;
+    end else begin
+      wr_err_valid_o <= b_valid_o && bresp_i[1];
+      wr_err_ctx_o   <= b_ctx_i;
+      wr_err_info_o  <= b_addr_i;
+    end
+  end
+
+  assign idle_o = (outstanding_q == '0);
+
+  // ASSERTIONS
+  `ELK_ASSERT_HS(AwHs, awvalid_o, awready_i, {awid_o, awaddr_o, awqos_o})
+  `ELK_ASSERT_HS(WHs, wvalid_o, wready_i, {wdata_o, wstrb_o, wlast_o})
+  `ELK_ASSERT(BExpected, b_valid_o |-> outstanding_q != '0)
+  `ELK_ASSERT(WQueueNoOverflow, aw_fire |-> wq_count_q != WQ_W'(NUM_LINES))
+  `ELK_ASSERT(BIdInRange, b_valid_o |-> bid_i < AXI_ID_W'(NUM_LINES))
+  `ELK_ASSERT_KNOWN(AwValidKnown, awvalid_o)
+  `ELK_ASSERT_KNOWN(WValidKnown, wvalid_o)
+  `ELK_COVER(CoverWriteError, b_valid_o && bresp_i[1])
+
+endmodule

@@ -1,0 +1,48 @@
+// Types shared by the modules of the scatter unit.
+package elk_scatter_pkg;
+
+  import elk_pkg::*;
+  import elk_mem_pkg::*;
+
+  localparam int unsigned NUM_STORES = 8;  // scatters held from issue to merge
+  localparam int unsigned SID_W = $clog2(NUM_STORES);
+  localparam int unsigned BYTES_W = $clog2(REG_BYTES + 1);
+  localparam int unsigned GB_SHIFT = $clog2(GROUP_BYTES);
+  localparam int unsigned LINE_BEATS = LINE_BYTES / GROUP_BYTES;
+  localparam int unsigned RING_W = $clog2(NUM_RINGS);
+  localparam int unsigned IDLE_CLOSE = 64;  // cycles an open line waits for more bytes
+
+  typedef struct packed {
+    logic [CTX_W-1:0]                             ctx;
+    logic [ROB_W-1:0]                             rob;
+    logic [RING_W-1:0]                            ring;
+    logic [CLASS_W-1:0]                           cls;
+    logic [ADDR_W-1:0]                            base;
+    logic [RING_SIZE_W-1:0]                       size;
+    logic [RING_SIZE_W-1:0]                       wptr;
+    logic [BYTES_W-1:0]                           bytes;
+    logic [2:0]                                   groups;
+    logic [GROUPS_PER_REG-1:0][STORE_ENTRY_W-1:0] entry;
+    logic [STORE_ENTRIES-1:0]                     entry_mask;
+  } elk_store_t;
+
+  // Bytes of one store for one combining line.
+  typedef struct packed {
+    logic [CTX_W-1:0]        ctx;
+    logic [RING_W-1:0]       ring;
+    logic [CLASS_W-1:0]      cls;
+    logic [GEN_W-1:0]        gen;
+    logic                    strict;  // the generation also holds older reads
+    logic [ADDR_W-1:0]       addr;    // line address
+    logic [LINE_BYTES-1:0]   mask;
+    logic [8*LINE_BYTES-1:0] data;
+  } elk_piece_t;
+
+  typedef enum logic [1:0] {
+    LS_FREE   = 2'd0,
+    LS_OPEN   = 2'd1,  // takes bytes of the next contiguous store of its ring
+    LS_CLOSED = 2'd2,  // waits for its turn to be written
+    LS_ISSUED = 2'd3   // AW sent, B not yet received
+  } elk_line_state_e;
+
+endpackage
