@@ -855,7 +855,7 @@ module tb_mac;
     return choices[$urandom_range(choices.size()-1)];
   endfunction
 
-  function automatic void plan_session(int ctx, elk_kv_fmt_e fmt, data_mode_e mode, int blocks,
+  function automatic void plan_run(int ctx, elk_kv_fmt_e fmt, data_mode_e mode, int blocks,
                                        bit readout_all);
     int slice;
     bit clear_late;
@@ -1000,7 +1000,7 @@ module tb_mac;
 
     // Every format, every query slice loaded and every accumulator slice read, all contexts
     foreach (fmts[f]) begin
-      for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[f], MODE_NORMAL, 2, 1'b1);
+      for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[f], MODE_NORMAL, 2, 1'b1);
       run_programs();
       drain($sformatf("slices %s", fmts[f].name()));
     end
@@ -1012,7 +1012,7 @@ module tb_mac;
     wr_pct  = 60;
     for (int round = 0; round < 6; round++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        plan_session(c, fmts[$urandom_range(2)], data_mode_e'((round * NUM_CTX + c) % 5), 3, 1'b0);
+        plan_run(c, fmts[$urandom_range(2)], data_mode_e'((round * NUM_CTX + c) % 5), 3, 1'b0);
       end
       run_programs();
     end
@@ -1024,7 +1024,7 @@ module tb_mac;
     aux_pct = 100;
     wr_pct  = 100;
     gap_max = 0;
-    for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[c%3], MODE_NORMAL, 0, 1'b0);
+    for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_NORMAL, 0, 1'b0);
     run_programs();
     drain("stream setup");
     grants_before = kv_grants;
@@ -1066,7 +1066,7 @@ module tb_mac;
       int victim;
       victim = $urandom_range(NUM_CTX - 1);
       for (int c = 0; c < NUM_CTX; c++) ctx_dead[c] = 1'b0;
-      for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[(c+round)%3], MODE_NORMAL, 2, 1'b0);
+      for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[(c+round)%3], MODE_NORMAL, 2, 1'b0);
       fork
         run_programs();
         flush_after(victim, $urandom_range(12));
@@ -1077,12 +1077,12 @@ module tb_mac;
     for (int c = 0; c < NUM_CTX; c++) ctx_dead[c] = 1'b0;
 
     // After the flush every context starts again from a clean state
-    for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[c%3], MODE_SPECIAL, 2, 1'b1);
+    for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_SPECIAL, 2, 1'b1);
     run_programs();
     drain("after flush");
 
     // Reset in the middle of traffic, then an instruction in the first cycle out of reset
-    for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[c%3], MODE_NORMAL, 2, 1'b0);
+    for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_NORMAL, 2, 1'b0);
     fork
       run_programs();
       repeat ($urandom_range(200, 60)) @(negedge clk);
@@ -1099,7 +1099,7 @@ module tb_mac;
     @(posedge clk);
     rst_n <= 1'b1;
     gap_max = 0;
-    for (int c = 0; c < NUM_CTX; c++) plan_session(c, fmts[(c+1)%3], MODE_NORMAL, 2, 1'b1);
+    for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[(c+1)%3], MODE_NORMAL, 2, 1'b1);
     run_programs();
     drain("after reset");
     $display("phase reset: %0d errors", errors);
