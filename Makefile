@@ -1,0 +1,67 @@
+# Lint, tests and elaboration of Elkhorn-VPU.
+
+BUILD_DIR ?= build
+PYTHON    ?= python3
+SEED      ?= 1
+JOBS      ?= $(shell nproc)
+
+include tools/tools.mk
+
+BUILDS       := large small
+LINT_WAIVERS := rtl/lint.vlt
+KNOWN        := dv/known_failures.txt
+
+# UNIT TESTS
+# Each is dv/unit/<unit>/tb_<build>.f with testbench top tb_<unit>.
+UNIT_LISTS := $(sort $(wildcard dv/unit/*/tb_large.f dv/unit/*/tb_small.f))
+UNIT_TESTS := $(foreach f,$(UNIT_LISTS),unit-$(word 3,$(subst /, ,$(f)))-$(patsubst tb_%.f,%,$(notdir $(f))))
+
+# TOP-LEVEL TESTS
+# top-<build>-<test>; attn_perf is the read-bandwidth target run, which is set for the large build.
+TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner
+TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf
+
+# NUMERIC CHECKS AGAINST NUMPY, on what the top-level tests wrote
+PY_TESTS := py-formats py-attn
+
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS)
+
+.PHONY: lint test elab clean
+
+# LINT
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f rtl/elk_vpu_$*.f --top-module elk_vpu
+	slang -q -Werror -f rtl/elk_vpu_$*.f --top elk_vpu
+
+# TESTS
+test:
+	@rm -rf $(BUILD_DIR)/test
+	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ALL_TESTS); true
+	@dv/summarize.sh $(KNOWN) $(ALL_TESTS)
+
+unit-%:
+	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/unit/$(word 1,$(subst -, ,$*))/tb_$(word 2,$(subst -, ,$*)).f \
+	  --top tb_$(word 1,$(subst -, ,$*)) --seed $(SEED)
+
+top-%:
+	@mkdir -p $(BUILD_DIR)/test/$@
+	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/tb/tb_$(word 1,$(subst -, ,$*)).f --top tb_elk \
+	  --seed $(SEED) +test=$(word 2,$(subst -, ,$*)) +outdir=$(BUILD_DIR)/test/$@
+
+py-formats: top-large-formats
+	@dv/run_test.sh $@ $(PYTHON) dv/py/check_formats.py $(BUILD_DIR)/test/top-large-formats
+
+py-attn: $(filter %attn_bf16_1ctx %attn_4ctx,$(TOP_TESTS))
+	@dv/run_test.sh $@ $(PYTHON) dv/py/check_attn.py \
+	  $(wildcard $(BUILD_DIR)/test/top-*-attn_bf16_1ctx/*_ctx*.txt $(BUILD_DIR)/test/top-*-attn_4ctx/*_ctx*.txt)
+
+# ELABORATION CHECK
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	$(ELAB) --top elk_vpu $(ELAB_FLAGS) -f rtl/elk_vpu_$*.f
+
+clean:
+	rm -rf $(BUILD_DIR)

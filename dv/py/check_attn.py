@@ -1,0 +1,70 @@
+#!/usr/bin/env python3
+import sys
+from pathlib import Path
+
+import ml_dtypes
+import numpy as np
+
+HEAD_DIM = 128
+QUERY_HEADS = 8
+LIMIT = 2.0**-7
+FORMATS = {0: "BF16", 1: "FP8 E4M3", 2: "INT8"}
+
+
+def bf16_to_float(codes):
+    return np.array(codes, dtype=np.uint16).view(ml_dtypes.bfloat16).astype(np.float64)
+
+
+def f32_to_float(codes):
+    return np.array(codes, dtype=np.uint32).view(np.float32).astype(np.float64)
+
+
+# softmax(q K^T / sqrt(128)) V for every query head, in float64.
+def reference(query, keys, values):
+    scores = query @ keys.T / np.sqrt(HEAD_DIM)
+    scores -= scores.max(axis=1, keepdims=True)
+    weights = np.exp(scores)
+    weights /= weights.sum(axis=1, keepdims=True)
+    return weights @ values
+
+
+def check(path):
+    query, keys, values, output = [], [], [], []
+    header = None
+    for line in path.read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "attn":
+            header = [int(field) for field in fields[1:]]
+        elif fields[0] == "q":
+            query.append(int(fields[1], 16))
+        elif fields[0] in ("k", "v"):
+            scale = bf16_to_float([int(fields[1], 16)])[0]
+            row = bf16_to_float([int(field, 16) for field in fields[2:]]) * scale
+            (keys if fields[0] == "k" else values).append(row)
+        elif fields[0] == "o":
+            output.append(int(fields[1], 16))
+    context, kv_format, tokens = header
+    query = bf16_to_float(query).reshape(QUERY_HEADS, HEAD_DIM)
+    expected = reference(query, np.array(keys), np.array(values))
+    seen = f32_to_float(output).reshape(QUERY_HEADS, HEAD_DIM)
+    error = np.linalg.norm(seen - expected) / np.linalg.norm(expected)
+    passed = bool(np.isfinite(error) and error < LIMIT)
+    print(f"{path.name}: context {context}, {FORMATS[kv_format]}, {tokens} tokens, "
+          f"relative L2 error {error:.3e} (limit {LIMIT:.3e}) {'ok' if passed else 'too large'}")
+    return passed
+
+
+def main():
+    paths = [Path(argument) for argument in sys.argv[1:]]
+    if not paths:
+        print("usage: check_attn.py DUMP...")
+        return 2
+    failed = [path for path in paths if not check(path)]
+    print(f"{'PASS' if not failed else 'FAIL'} attention ({len(paths) - len(failed)} of {len(paths)} within limit)")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,501 @@
+// INSTRUCTION WORDS
+function automatic bit [63:0] encode(elk_op_e op, int vd = 0, int vs1 = 0, int vs2 = 0, int vs3 = 0,
+                                     int n = 1, bit [35:0] fields = '0);
+  bit [63:0] word;
+  word[63:58] = op;
+  word[57:53] = vd;
+  word[52:48] = vs1;
+  word[47:43] = vs2;
+  word[42:38] = vs3;
+  word[37:36] = n - 1;
+  word[35:0]  = fields;
+  return word;
+endfunction
+
+function automatic bit [63:0] enc_cfg_vl(int vl, int fmt);
+  return encode(OP_CFG_VL, .fields(36'(vl) | (36'(fmt) << 16)));
+endfunction
+
+function automatic bit [63:0] enc_cfg_rbase(int ring, longint unsigned base);
+  bit [63:0] word = encode(OP_CFG_RBASE);
+  word[39:0]  = base;
+  word[57:56] = ring;
+  return word;
+endfunction
+
+function automatic bit [63:0] enc_cfg_rsize(int ring, int size, int wptr);
+  bit [63:0] word = encode(OP_CFG_RSIZE);
+  word[47:24] = size;
+  word[23:0]  = wptr;
+  word[57:56] = ring;
+  return word;
+endfunction
+
+function automatic bit [63:0] enc_load(int vd, int n, longint unsigned addr);
+  return encode(OP_LOAD, .vd(vd), .n(n), .fields(36'(addr >> 6)));
+endfunction
+
+function automatic bit [63:0] enc_scatter(int vs1, int ring, int es);
+  return encode(OP_SCATTER, .vs1(vs1), .fields((36'(ring) << 34) | (36'(es) << 32)));
+endfunction
+
+function automatic string op_name(bit [63:0] word);
+  elk_op_e op = elk_op_e'(word[63:58]);
+  string   name = op.name();
+  if (name == "") name = $sformatf("op%02h", word[63:58]);
+  return name;
+endfunction
+
+class elk_trap_rec;
+  bit valid;
+  int cause;
+  bit imprecise;
+  int unsigned inum;
+  longint unsigned info;
+
+  function string show();
+    return $sformatf("valid %0d cause %0d imprecise %0d inum %0d info 0x%0h", valid, cause,
+                     imprecise, inum, info);
+  endfunction
+endclass
+
+// Architectural state of one context.
+class elk_ctx_state;
+  bit [7:0] vreg[32][];
+  int unsigned vl;
+  int fmt;
+  bit [7:0] seq_id;
+  int unsigned seq_len;
+  longint unsigned bt_base;
+  int page_shift;
+  int head_shift;
+  int k_off;
+  int v_off;
+  longint unsigned ring_base[NUM_RINGS];
+  int unsigned ring_size[NUM_RINGS];
+  int unsigned ring_wptr[NUM_RINGS];
+  int qos;
+  bit [7:0] query[];
+  int qfmt;
+  f32_t acc[];
+  int afmt;
+  int unsigned inum;
+  int unsigned commits;
+  elk_trap_rec trap;
+
+  function new();
+    foreach (vreg[r]) vreg[r] = new[REG_BYTES];
+    query = new[2048];
+    acc   = new[HEAD_DIM * QHEADS];
+    trap  = new();
+  endfunction
+endclass
+
+// TRANSACTION-LEVEL REFERENCE MODEL
+class elk_model;
+  elk_mem mem;
+  elk_ctx_state ctx[NUM_CTX];
+  bit verbose;
+  longint unsigned macs;  // committed QK and PV, 1024 a token of capacity
+  longint unsigned bt_fault_lines[$];  // block-table lines whose walk gets an AXI error
+  longint unsigned writer[longint unsigned];  // per byte: context and number of the last scatter
+  bit any_trap;
+
+  function new(elk_mem image);
+    mem = image;
+    foreach (ctx[c]) ctx[c] = new();
+  endfunction
+
+  // GROUP ACCESS
+  function void read_group(int c, int base, int n, ref bit [7:0] data[]);
+    data = new[n * REG_BYTES];
+    for (int r = 0; r < n; r++)
+    for (int b = 0; b < REG_BYTES; b++) data[r*REG_BYTES+b] = ctx[c].vreg[base+r][b];
+  endfunction
+
+  function void write_group(int c, int base, int n, bit [7:0] data[]);
+    for (int r = 0; r < n; r++)
+    for (int b = 0; b < REG_BYTES; b++) ctx[c].vreg[base+r][b] = data[r*REG_BYTES+b];
+  endfunction
+
+  static function f32_t get_f32(bit [7:0] data[], int e);
+    return {data[4*e+3], data[4*e+2], data[4*e+1], data[4*e]};
+  endfunction
+
+  static function void put_f32(ref bit [7:0] data[], input int e, input f32_t value);
+    for (int i = 0; i < 4; i++) data[4*e+i] = value[8*i+:8];
+  endfunction
+
+  static function bf16_t get_bf16(bit [7:0] data[], int e);
+    return {data[2*e+1], data[2*e]};
+  endfunction
+
+  static function void put_bf16(ref bit [7:0] data[], input int e, input bf16_t value);
+    data[2*e]   = value[7:0];
+    data[2*e+1] = value[15:8];
+  endfunction
+
+  function int token_bytes(int c);
+    return (ctx[c].fmt == KV_BF16) ? 256 : 128;
+  endfunction
+
+  // Token capacity of a group, 0 if not a whole number of at least one.
+  function int capacity(int c, int n);
+    int bytes = n * REG_BYTES;
+    if (bytes % token_bytes(c) != 0 || bytes < token_bytes(c)) return 0;
+    return bytes / token_bytes(c);
+  endfunction
+
+  function bit [63:0] bt_entry(int c, int block);
+    return mem.read_dword(ctx[c].bt_base + 8 * block);
+  endfunction
+
+  function longint unsigned token_addr(int c, bit is_v, int head, int token);
+    elk_bt_entry_t   entry = bt_entry(c, token >> 4);
+    longint unsigned addr;
+    addr = longint'(entry.frame) << ctx[c].page_shift;
+    addr += longint'(is_v ? ctx[c].v_off : ctx[c].k_off) << 12;
+    addr += longint'(head) << ctx[c].head_shift;
+    addr += longint'(token & 15) * token_bytes(c);
+    return addr & ((longint'(1) << ADDR_W) - 1);
+  endfunction
+
+  // Bounds and block-table checks shared by the gathers; returns a trap cause.
+  function int check_tokens(int c, int t0, int nt, ref longint unsigned info);
+    if (t0 + nt > ctx[c].seq_len) begin
+      info = t0;
+      return TRAP_BOUNDS;
+    end
+    for (int b = t0 >> 4; b <= (t0 + nt - 1) >> 4; b++) begin
+      elk_bt_entry_t   entry = bt_entry(c, b);
+      longint unsigned line = (ctx[c].bt_base + 8 * b) & ~longint'(63);
+      if (!entry.valid || line inside {bt_fault_lines}) begin
+        info = b;
+        return TRAP_BT_FAULT;
+      end
+    end
+    return TRAP_NONE;
+  endfunction
+
+  static function bit group_ok(int base, int n);
+    return base + n <= NUM_AREGS;
+  endfunction
+
+  // EXECUTION
+  // Runs one accepted word. Returns -1 if the context discards it, otherwise the
+  // trap cause (0 for none).
+  function int execute(int c, bit [63:0] word);
+    int cause;
+    longint unsigned info;
+    if (ctx[c].trap.valid) return -1;
+    info  = 0;
+    cause = run(c, word, info);
+    if (verbose)
+      $display(
+          "model: ctx %0d inum %0d %s %016h -> %0d", c, ctx[c].inum, op_name(word), word, cause
+      );
+    if (cause != TRAP_NONE) begin
+      any_trap = 1;
+      ctx[c].trap.valid = 1;
+      ctx[c].trap.cause = cause;
+      ctx[c].trap.imprecise = 0;
+      ctx[c].trap.inum = ctx[c].inum;
+      ctx[c].trap.info = info;
+      return cause;
+    end
+    if (word[63:58] inside {OP_QK, OP_PV}) macs += 1024 * capacity(c, int'(word[37:36]) + 1);
+    ctx[c].inum++;
+    ctx[c].commits++;
+    return TRAP_NONE;
+  endfunction
+
+  function void resume(int c);
+    ctx[c].trap.valid = 0;
+  endfunction
+
+  // An AXI error response: the record names the oldest uncommitted instruction.
+  function void bus_error(int c, int unsigned oldest, longint unsigned addr);
+    if (ctx[c].trap.valid) return;
+    any_trap = 1;
+    ctx[c].trap.valid = 1;
+    ctx[c].trap.cause = TRAP_BUS;
+    ctx[c].trap.imprecise = 1;
+    ctx[c].trap.inum = oldest;
+    ctx[c].trap.info = addr;
+    ctx[c].commits -= ctx[c].inum - oldest;
+    ctx[c].inum = oldest;
+  endfunction
+
+  function int run(int c, bit [63:0] w, ref longint unsigned info);
+    elk_ctx_state s = ctx[c];
+    int vd = w[57:53];
+    int vs1 = w[52:48];
+    int vs2 = w[47:43];
+    int vs3 = w[42:38];
+    int n = int'(w[37:36]) + 1;
+    bit [7:0] data[];
+    bit [7:0] src_a[];
+    bit [7:0] src_b[];
+    bit [7:0] src_c[];
+
+    case (w[63:58])
+      // CONFIGURATION
+      OP_CFG_VL: begin
+        if (w[17:16] == 3) return TRAP_ILLEGAL;
+        s.vl  = w[15:0];
+        s.fmt = w[17:16];
+      end
+      OP_CFG_SEQ: begin
+        s.seq_id  = w[57:50];
+        s.seq_len = w[49:34];
+        s.bt_base = longint'(w[33:0]) << 6;
+      end
+      OP_CFG_GEOM: begin
+        if (w[4:0] < 12 || w[4:0] > 24) return TRAP_ILLEGAL;
+        s.page_shift = w[4:0];
+        s.head_shift = w[12:8];
+        s.k_off = w[23:16];
+        s.v_off = w[31:24];
+      end
+      OP_CFG_RBASE: s.ring_base[w[57:56]] = w[39:0];
+      OP_CFG_RSIZE: begin
+        s.ring_size[w[57:56]] = w[47:24];
+        s.ring_wptr[w[57:56]] = w[23:0];
+      end
+      OP_CFG_QOS:   s.qos = w[2:0];
+
+      // MEMORY
+      OP_GATHER: begin
+        int tcap = capacity(c, n);
+        int tb = token_bytes(c);
+        int nt = w[23:16];
+        int t0 = w[15:0];
+        int cause;
+        if (!group_ok(vd, n) || tcap == 0 || nt == 0 || nt > tcap) return TRAP_ILLEGAL;
+        cause = check_tokens(c, t0, nt, info);
+        if (cause != TRAP_NONE) return cause;
+        data = new[n * REG_BYTES];
+        foreach (data[i]) data[i] = 0;
+        for (int j = 0; j < nt; j++) begin
+          longint unsigned addr = token_addr(c, w[31], w[30:27], t0 + j);
+          for (int b = 0; b < tb; b++) data[j*tb+b] = mem.read_byte(addr + b);
+        end
+        write_group(c, vd, n, data);
+      end
+      OP_SGATHER: begin
+        int nt = w[23:16];
+        int t0 = w[15:0];
+        int cause;
+        if (nt == 0 || nt > REG_BYTES / 2) return TRAP_ILLEGAL;
+        cause = check_tokens(c, t0, nt, info);
+        if (cause != TRAP_NONE) return cause;
+        data = new[REG_BYTES];
+        foreach (data[i]) data[i] = 0;
+        for (int i = 0; i < nt; i++) begin
+          elk_bt_entry_t entry = bt_entry(c, (t0 + i) >> 4);
+          put_bf16(data, i, w[31] ? entry.v_scale : entry.k_scale);
+        end
+        write_group(c, vd, 1, data);
+      end
+      OP_LOAD: begin
+        if (!group_ok(vd, n)) return TRAP_ILLEGAL;
+        mem.read_bytes(longint'(w[33:0]) << 6, n * REG_BYTES, data);
+        write_group(c, vd, n, data);
+      end
+      OP_SCATTER: begin
+        int ring = w[35:34];
+        int es = w[33:32];
+        int bytes;
+        if (es == 3) return TRAP_ILLEGAL;
+        bytes = s.vl << es;
+        if (s.vl == 0 || bytes > REG_BYTES) return TRAP_ILLEGAL;
+        if (s.ring_base[ring] % 64 != 0 || s.ring_size[ring] % 64 != 0 || s.ring_size[ring] == 0 ||
+            s.ring_size[ring] < bytes || s.ring_wptr[ring] >= s.ring_size[ring] ||
+            s.ring_wptr[ring] % (1 << es) != 0) begin
+          info = ring;
+          return TRAP_RING;
+        end
+        if (verbose)
+          $display(
+              "model: ctx %0d inum %0d scatter of v%0d to 0x%0h, %0d bytes",
+              c,
+              s.inum,
+              vs1,
+              s.ring_base[ring] + s.ring_wptr[ring],
+              bytes
+          );
+        for (int k = 0; k < bytes; k++) begin
+          longint unsigned addr = s.ring_base[ring] + (s.ring_wptr[ring] + k) % s.ring_size[ring];
+          mem.write_byte(addr, s.vreg[vs1][k]);
+          writer[addr] = (longint'(c) << 32) | s.inum;
+        end
+        s.ring_wptr[ring] = (s.ring_wptr[ring] + bytes) % s.ring_size[ring];
+      end
+      OP_FENCE: ;
+
+      // MAC ARRAY
+      OP_QLOAD: begin
+        int slice = w[4:0];
+        if (!group_ok(vs1, n) || (slice + n) * REG_BYTES > 2048) return TRAP_ILLEGAL;
+        read_group(c, vs1, n, data);
+        foreach (data[i]) s.query[slice*REG_BYTES+i] = data[i];
+        s.qfmt = s.fmt;
+      end
+      OP_QK: begin
+        int tcap = capacity(c, n);
+        int so = w[6:0];
+        if (!group_ok(vs1, n) || tcap == 0 || s.fmt != s.qfmt) return TRAP_ILLEGAL;
+        if (s.fmt == KV_INT8 && so + tcap > REG_BYTES / 2) return TRAP_ILLEGAL;
+        read_group(c, vs1, n, src_a);
+        src_c = s.vreg[vs3];
+        data  = new[REG_BYTES];
+        foreach (data[i]) data[i] = 0;
+        for (int j = 0; j < tcap; j++)
+        for (int h = 0; h < QHEADS; h++)
+        put_f32(data, j * 8 + h, qk_score(c, src_a, src_c, j, h, so));
+        write_group(c, vd, 1, data);
+      end
+      OP_PV: begin
+        int tcap = capacity(c, n);
+        int so = w[6:0];
+        int po = w[11:8];
+        if (!group_ok(vs1, n) || tcap == 0 || s.fmt != s.afmt) return TRAP_ILLEGAL;
+        if ((po + tcap) * 16 > REG_BYTES) return TRAP_ILLEGAL;
+        if (s.fmt == KV_INT8 && so + tcap > REG_BYTES / 2) return TRAP_ILLEGAL;
+        read_group(c, vs1, n, src_a);
+        src_b = s.vreg[vs2];
+        src_c = s.vreg[vs3];
+        for (int j = 0; j < tcap; j++) begin
+          for (int h = 0; h < QHEADS; h++) begin
+            f32_t p = bf16_to_f32(get_bf16(src_b, (po + j) * 8 + h));
+            if (s.fmt == KV_INT8) p = f32_mul(p, bf16_to_f32(get_bf16(src_c, so + j)));
+            for (int d = 0; d < HEAD_DIM; d++) begin
+              f32_t v = bf16_to_f32(kv_elem(src_a, j * token_bytes(c), d, s.fmt));
+              s.acc[h*HEAD_DIM+d] = f32_add(s.acc[h*HEAD_DIM+d], f32_mul(p, v));
+            end
+          end
+        end
+      end
+      OP_RESCALE: begin
+        src_b = s.vreg[vs2];
+        for (int h = 0; h < QHEADS; h++) begin
+          int k = rescale_exponent(get_f32(src_b, h));
+          for (int d = 0; d < HEAD_DIM; d++)
+          s.acc[h*HEAD_DIM+d] = f32_scale2(s.acc[h*HEAD_DIM+d], k);
+        end
+      end
+      OP_ACCRD: begin
+        int slice = w[5:0];
+        if (!group_ok(vd, n) || (slice + n) * REG_BYTES > 4096) return TRAP_ILLEGAL;
+        data = new[n * REG_BYTES];
+        for (int e = 0; e < n * REG_BYTES / 4; e++) put_f32(data, e, s.acc[slice*REG_BYTES/4+e]);
+        write_group(c, vd, n, data);
+      end
+      OP_ACCCLR: begin
+        foreach (s.acc[i]) s.acc[i] = 32'h0;
+        s.afmt = s.fmt;
+      end
+
+      // VECTOR ALU
+      OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR, OP_VADDI, OP_VMULI, OP_VMAXI,
+      OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB, OP_CVTBF: begin
+        elk_op_e op = elk_op_e'(w[63:58]);
+        bit two_groups = op inside {OP_VADD, OP_VMUL, OP_VMAX};
+        if (!group_ok(vd, n) || !group_ok(vs1, n) || (two_groups && !group_ok(vs2, n)))
+          return TRAP_ILLEGAL;
+        if (s.vl == 0 || s.vl > n * REG_BYTES / 4) return TRAP_ILLEGAL;
+        read_group(c, vs1, n, src_a);
+        read_group(c, vs2, two_groups ? n : 1, src_b);
+        data = new[n * REG_BYTES];
+        foreach (data[i]) data[i] = 0;
+        alu(op, s.vl, w[31:0], src_a, src_b, data);
+        write_group(c, vd, n, data);
+      end
+      default: return TRAP_ILLEGAL;
+    endcase
+    return TRAP_NONE;
+  endfunction
+
+  function f32_t qk_score(int c, bit [7:0] kgroup[], bit [7:0] scales[], int j, int h, int so);
+    int fmt = ctx[c].fmt;
+    int ebytes = (fmt == KV_BF16) ? 2 : 1;
+    int per_group = GROUP_BYTES / ebytes;
+    int groups = HEAD_DIM / per_group;
+    int offset = j * token_bytes(c);
+    bf16_t q[];
+    bf16_t k[];
+    f32_t dot;
+    q = new[per_group];
+    k = new[per_group];
+    for (int g = 0; g < groups; g++) begin
+      f32_t gsum;
+      for (int i = 0; i < per_group; i++) begin
+        int d = g * per_group + i;
+        q[i] = get_bf16(ctx[c].query, h * HEAD_DIM + d);
+        k[i] = kv_elem(kgroup, offset, d, fmt);
+      end
+      gsum = qk_group_sum(q, k);
+      dot  = (g == 0) ? gsum : f32_add(dot, gsum);
+    end
+    if (fmt == KV_INT8) dot = f32_mul(dot, bf16_to_f32(get_bf16(scales, so + j)));
+    return dot;
+  endfunction
+
+  function void alu(elk_op_e op, int vl, f32_t imm, bit [7:0] a[], bit [7:0] b[],
+                    ref bit [7:0] out[]);
+    case (op)
+      OP_RMAX, OP_RSUM: begin
+        for (int r = 0; r < 8; r++) begin
+          f32_t best = F32_NINF;
+          f32_t part[4] = '{default: 32'h0};
+          for (int j = 0; r + 8 * j < vl; j++) begin
+            f32_t x = get_f32(a, r + 8 * j);
+            if (op == OP_RMAX) best = f32_max(best, x);
+            else part[j%4] = f32_add(part[j%4], x);
+          end
+          put_f32(out, r, (op == OP_RMAX) ? best : f32_add(
+                  f32_add(part[0], part[1]), f32_add(part[2], part[3])));
+        end
+      end
+      OP_CVTFB: for (int e = 0; e < vl; e++) put_bf16(out, e, f32_to_bf16(get_f32(a, e)));
+      OP_CVTBF: for (int e = 0; e < vl; e++) put_f32(out, e, bf16_to_f32(get_bf16(a, e)));
+      default: begin
+        for (int e = 0; e < vl; e++) begin
+          f32_t x = get_f32(a, e);
+          f32_t y;
+          f32_t r;
+          case (op)
+            OP_VADD, OP_VMUL, OP_VMAX: y = get_f32(b, e);
+            OP_VADDR, OP_VMULR, OP_VMAXR, OP_EXP2: y = get_f32(b, e % 8);
+            default: y = imm;
+          endcase
+          case (op)
+            OP_VADD, OP_VADDR, OP_VADDI: r = f32_add(x, y);
+            OP_VMUL, OP_VMULR, OP_VMULI: r = f32_mul(x, y);
+            OP_VMAX, OP_VMAXR, OP_VMAXI: r = f32_max(x, y);
+            OP_EXP2: begin
+              r = f32_exp2(f32_add(f32_mul(x, imm), y));
+              if (verbose)
+                $display(
+                    "model: exp2 element %0d: x %08h imm %08h row %08h argument %08h -> %08h",
+                    e,
+                    x,
+                    imm,
+                    y,
+                    f32_add(
+                        f32_mul(x, imm), y
+                    ),
+                    r
+                );
+            end
+            OP_RECIP: r = f32_recip(x);
+            OP_CEIL: r = f32_ceil(x);
+            default: r = x;  // VMOV, bit for bit
+          endcase
+          put_f32(out, e, r);
+        end
+      end
+    endcase
+  endfunction
+
+endclass

@@ -1,0 +1,75 @@
+// Testbench classes: numerics, model, bus models, drivers and tests.
+package elk_tb_pkg;
+
+  // Lint waivers for class code. Constructors take arguments named after the members
+  // they set, arithmetic mixes int and longint on purpose, members are driven and
+  // read through handles the linter does not follow, and small classes share a file.
+  /* verilator lint_off DECLFILENAME */
+  /* verilator lint_off VARHIDDEN */
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off WIDTHTRUNC */
+  /* verilator lint_off UNUSEDSIGNAL */
+  /* verilator lint_off UNDRIVEN */
+
+  import elk_pkg::*;
+
+  `include "elk_tb_num.svh"
+  `include "elk_tb_mem.svh"
+  `include "elk_tb_model.svh"
+  `include "elk_tb_axi.svh"
+  `include "elk_tb_drivers.svh"
+  `include "elk_tb_prog.svh"
+  `include "elk_tb_env.svh"
+
+  `include "elk_test_base.svh"
+  `include "elk_test_formats.svh"
+  `include "elk_test_smoke.svh"
+  `include "elk_test_attn.svh"
+  `include "elk_test_reset.svh"
+  `include "elk_test_traps.svh"
+  `include "elk_test_corner.svh"
+
+  function automatic elk_test make_test(string name, elk_env env);
+    elk_test_attn attn;
+    int formats[$];
+    case (name)
+      "formats": begin
+        elk_test_formats test = new(env);
+        return test;
+      end
+      "smoke": begin
+        elk_test_smoke test = new(env);
+        return test;
+      end
+      "attn_bf16_1ctx": begin
+        formats = '{KV_BF16};
+        attn = new(env, name, formats, 256);
+        return attn;
+      end
+      "attn_4ctx": begin
+        formats = (NUM_CTX == 4) ? '{KV_BF16, KV_INT8, KV_FP8, KV_INT8} : '{KV_INT8, KV_FP8};
+        attn = new(env, name, formats, 128, 1);
+        return attn;
+      end
+      "attn_perf": begin
+        for (int c = 0; c < NUM_CTX; c++) formats.push_back(KV_INT8);
+        attn = new(env, name, formats, 4096, 1);
+        return attn;
+      end
+      "reset": begin
+        elk_test_reset test = new(env);
+        return test;
+      end
+      "traps": begin
+        elk_test_traps test = new(env);
+        return test;
+      end
+      "corner": begin
+        elk_test_corner test = new(env);
+        return test;
+      end
+      default: return null;
+    endcase
+  endfunction
+
+endpackage

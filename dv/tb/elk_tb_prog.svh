@@ -1,0 +1,446 @@
+// DATA
+function automatic f32_t real_to_f32(real value);
+  bit [63:0] bits = $realtobits(value);
+  int biased = int'(bits[62:52]);
+  if (biased == 0) return {bits[63], 31'b0};
+  return f32_round(bits[63], 128'({1'b1, bits[51:0]}), biased - 1075);
+endfunction
+
+function automatic real f32_to_real(f32_t value);
+  bit [63:0] bits;
+  if (value[30:23] == 0) return 0.0;
+  bits = {value[31], 11'(int'(value[30:23]) - 127 + 1023), value[22:0], 29'b0};
+  return $bitstoreal(bits);
+endfunction
+
+function automatic real random_real(real low, real high);
+  return low + (high - low) * (real'($urandom) / 4294967296.0);
+endfunction
+
+function automatic bf16_t random_bf16(real magnitude);
+  return f32_to_bf16(real_to_f32(random_real(-magnitude, magnitude)));
+endfunction
+
+// FP8 E4M3 code of moderate size, never NaN.
+function automatic bit [7:0] random_e4m3();
+  return {1'($urandom), 4'($urandom_range(9)), 3'($urandom)};
+endfunction
+
+// FP32 value with some special values mixed in.
+function automatic f32_t random_f32_special(real magnitude);
+  case ($urandom_range(
+      39
+  ))
+    0: return 32'h0;
+    1: return 32'h8000_0000;
+    2: return F32_PINF;
+    3: return F32_NINF;
+    4: return 32'h7fa0_0001;  // signaling NaN
+    5: return {1'($urandom), 8'h00, 23'($urandom)};  // subnormal
+    6: return {1'($urandom), 8'($urandom_range(254, 1)), 23'($urandom)};
+    7: return {1'($urandom), 8'($urandom_range(3, 1)), 23'($urandom)};  // near the flush limit
+    8: return {1'($urandom), 8'($urandom_range(254, 250)), 23'($urandom)};  // near overflow
+    default: return real_to_f32(random_real(-magnitude, magnitude));
+  endcase
+endfunction
+
+// LAYOUT
+function automatic longint unsigned ctx_region(int c);
+  return longint'(c + 1) << 32;
+endfunction
+
+// ATTENTION KERNEL
+// One KV head of decode attention on one context, with its memory image and program.
+class elk_attn;
+  static bit [7:0] next_seq_id = 8'($urandom_range(255));
+  int c;
+  int fmt;
+  int ntokens;
+  int kv_head;
+  bit [7:0] seq_id;
+  int page_shift;
+  int head_shift = 13;
+  int k_off;
+  int v_off;
+  int qos;
+  longint unsigned region;
+  longint unsigned bt_base;
+  longint unsigned q_addr;
+  longint unsigned const_addr;
+  longint unsigned stage_addr;
+  longint unsigned mask_addr;
+  longint unsigned out_base;
+  int out_size;
+  int out_wptr;
+  int frames[];
+  int invalid_blocks[$];  // entries written invalid on request
+  bit [63:0] words[$];
+  int tokens_per_step;
+
+  // REGISTERS OF THE LOOP
+  localparam int REG_SCALES = 16;
+  localparam int REG_SCORES = 17;  // four
+  localparam int REG_BMAX = 21;
+  localparam int REG_TEMP = 22;
+  localparam int REG_NEG_MAX = 25;
+  localparam int REG_DELTA = 26;
+  localparam int REG_POW = 27;
+  localparam int REG_SUM = 28;
+  localparam int REG_ROWSUM = 29;
+  localparam int REG_MINUS126 = 30;
+  localparam int REG_ZERO = 31;
+
+  function new(int c, int fmt, int ntokens);
+    this.c = c;
+    this.fmt = fmt;
+    this.ntokens = ntokens;
+    region = ctx_region(c);
+    seq_id = next_seq_id++;
+    kv_head = $urandom_range(3);
+    page_shift = $urandom_range(16, 15);
+    if ($urandom_range(1)) begin
+      k_off = 0;
+      v_off = 1;
+    end else begin
+      k_off = 1;
+      v_off = 0;
+    end
+    qos = c;
+    bt_base = region + 'h10_0000 + 64 * $urandom_range(15);
+    q_addr = region + 'h20_0000;
+    const_addr = region + 'h21_0000;
+    stage_addr = region + 'h22_0000;
+    mask_addr = region + 'h23_0000;
+    out_base = region + 'h30_0000 + 64 * $urandom_range(63);
+    out_size = 4096 + 64 * $urandom_range(64);
+    out_wptr = 4 * $urandom_range(out_size / 4 - 1);
+  endfunction
+
+  function int token_bytes();
+    return (fmt == KV_BF16) ? 256 : 128;
+  endfunction
+
+  function int blocks();
+    return (ntokens + 15) / 16;
+  endfunction
+
+  function longint unsigned token_addr(int token, bit is_v);
+    return (longint'(frames[token>>4]) << page_shift) + (longint'(is_v ? v_off : k_off) << 12) +
+           (longint'(kv_head) << head_shift) + (token & 15) * token_bytes();
+  endfunction
+
+  function bit [63:0] bt_entry(int b, bit valid);
+    elk_bt_entry_t entry;
+    entry = '0;
+    entry.frame = frames[b];
+    entry.valid = valid;
+    if (fmt == KV_INT8) begin
+      entry.k_scale = f32_to_bf16(real_to_f32(random_real(0.005, 0.02)));
+      entry.v_scale = f32_to_bf16(real_to_f32(random_real(0.005, 0.02)));
+    end else begin
+      entry.k_scale = 16'h3f80;
+      entry.v_scale = 16'h3f80;
+    end
+    return entry;
+  endfunction
+
+  // Block table of randomly permuted pages, KV, query and constants.
+  function void build_memory(elk_mem mem);
+    int pool[$];
+    longint unsigned frame_base = (region + 'h100_0000) >> page_shift;
+    frames = new[blocks()];
+    for (int i = 0; i < 2 * blocks() + 4; i++) pool.push_back(i);
+    pool.shuffle();
+    foreach (frames[b]) frames[b] = int'(frame_base) + pool[b];
+
+    for (int b = 0; b < blocks(); b++) begin
+      bit valid = !(b inside {invalid_blocks});
+      mem.write_dword(bt_base + 8 * b, bt_entry(b, valid));
+    end
+    // An invalid entry past the sequence end catches a walk that reads too far.
+    mem.write_dword(bt_base + 8 * blocks(), '0);
+
+    for (int t = 0; t < ntokens; t++) begin
+      for (int kv = 0; kv < 2; kv++) begin
+        longint unsigned addr = token_addr(t, kv);
+        for (int d = 0; d < HEAD_DIM; d++) begin
+          case (fmt)
+            KV_BF16: begin
+              bf16_t value = random_bf16(2.0);
+              mem.write_byte(addr + 2 * d, value[7:0]);
+              mem.write_byte(addr + 2 * d + 1, value[15:8]);
+            end
+            KV_FP8:  mem.write_byte(addr + d, random_e4m3());
+            default: mem.write_byte(addr + d, 8'($urandom_range(254, 0) - 127));
+          endcase
+        end
+      end
+    end
+
+    for (int e = 0; e < HEAD_DIM * QHEADS; e++) begin
+      bf16_t value = random_bf16(2.0);
+      mem.write_byte(q_addr + 2 * e, value[7:0]);
+      mem.write_byte(q_addr + 2 * e + 1, value[15:8]);
+    end
+
+    for (int e = 0; e < 2 * REG_BYTES / 4; e++)
+    mem.write_word(const_addr + 4 * e, (e < 8) ? real_to_f32(-126.0) : 32'h0);
+    for (int e = 0; e < 64; e++)
+    mem.write_word(mask_addr + 4 * e, (e / 8 == e % 8) ? F32_ONE : 32'h0);
+  endfunction
+
+  // PROGRAM
+  function void emit(bit [63:0] word);
+    words.push_back(word);
+  endfunction
+
+  function bit [63:0] cfg_vl(int vl);
+    return enc_cfg_vl(vl, fmt);
+  endfunction
+
+  function bit [63:0] gather(int vd, bit is_v, int t0, int nt);
+    return encode(
+        OP_GATHER,
+        .vd(vd),
+        .n(4),
+        .fields((36'(is_v) << 31) | (36'(kv_head) << 27) | (36'(nt) << 16) | 36'(t0))
+    );
+  endfunction
+
+  function bit [63:0] sgather(int vd, bit is_v, int t0, int nt);
+    return encode(OP_SGATHER, .vd(vd), .fields((36'(is_v) << 31) | (36'(nt) << 16) | 36'(t0)));
+  endfunction
+
+  function bit [63:0] cfg_seq();
+    bit [63:0] word = encode(OP_CFG_SEQ);
+    word[57:50] = seq_id;
+    word[49:34] = ntokens;
+    word[33:0]  = bt_base >> 6;
+    return word;
+  endfunction
+
+  function void build_setup();
+    emit(cfg_vl(8));
+    emit(cfg_seq());
+    emit(encode(
+         OP_CFG_GEOM,
+         .fields(36'(page_shift) | (36'(head_shift) << 8) | (36'(k_off) << 16) | (36'(v_off) << 24))
+         ));
+    emit(encode(OP_CFG_QOS, .fields(36'(qos))));
+    emit(enc_cfg_rbase(0, out_base));
+    emit(enc_cfg_rsize(0, out_size, out_wptr));
+    emit(enc_cfg_rbase(3, stage_addr));
+    emit(enc_cfg_rsize(3, 2048, 0));
+    emit(enc_load(REG_MINUS126, 2, const_addr));
+    for (int s = 0; s < 2048 / (4 * REG_BYTES); s++) begin
+      emit(enc_load(0, 4, q_addr + s * 4 * REG_BYTES));
+      emit(encode(OP_QLOAD, .vs1(0), .n(4), .fields(36'(4 * s))));
+    end
+    emit(encode(OP_ACCCLR));
+  endfunction
+
+  function void gather_block(int t0, bit is_v);
+    int block = (ntokens - t0 < 4 * tokens_per_step) ? ntokens - t0 : 4 * tokens_per_step;
+    for (int g = 0; g * tokens_per_step < block; g++) begin
+      int nt = (block - g * tokens_per_step < tokens_per_step) ? block - g * tokens_per_step
+                                                               : tokens_per_step;
+      emit(gather(4 * g, is_v, t0 + g * tokens_per_step, nt));
+    end
+    if (fmt == KV_INT8) emit(sgather(REG_SCALES, is_v, t0, block));
+  endfunction
+
+  // Online softmax over blocks of four KV groups, with an integer running maximum
+  // in the log2 domain. The maximum swaps between two registers from block to block.
+  function void build_loop();
+    f32_t scale = 32'h3e02_93ee;
+    int   step_vl = tokens_per_step * 8;
+    int   max_reg = 23;
+    int   scales = (fmt == KV_INT8) ? REG_SCALES : REG_ZERO;
+    emit(cfg_vl(step_vl));
+    emit(encode(OP_VMOV, .vd(max_reg), .vs1(REG_MINUS126)));
+    emit(encode(OP_VMOV, .vd(REG_SUM), .vs1(REG_ZERO)));
+    gather_block(0, 0);
+    for (int t0 = 0; t0 < ntokens; t0 += 4 * tokens_per_step) begin
+      int block = (ntokens - t0 < 4 * tokens_per_step) ? ntokens - t0 : 4 * tokens_per_step;
+      int groups = (block + tokens_per_step - 1) / tokens_per_step;
+      int full = block / tokens_per_step;
+      int tail = block % tokens_per_step;
+      int new_max = 47 - max_reg;
+
+      // Scores, then V into the groups just read
+      for (int g = 0; g < groups; g++)
+      emit(encode(
+           OP_QK,
+           .vd(REG_SCORES + g),
+           .vs1(4 * g),
+           .n(4),
+           .vs3(scales),
+           .fields(36'(g * tokens_per_step))
+           ));
+      gather_block(t0, 1);
+
+      // Block maximum, with a partial group reduced on its own tokens only
+      if (full > 0) begin
+        int top = REG_SCORES;
+        if (full >= 2) begin
+          emit(encode(OP_VMAX, .vd(REG_BMAX), .vs1(REG_SCORES), .vs2(REG_SCORES + 1)));
+          top = REG_BMAX;
+        end
+        if (full == 3) emit(encode(OP_VMAX, .vd(REG_BMAX), .vs1(REG_BMAX), .vs2(REG_SCORES + 2)));
+        if (full == 4) begin
+          emit(encode(OP_VMAX, .vd(REG_TEMP), .vs1(REG_SCORES + 2), .vs2(REG_SCORES + 3)));
+          emit(encode(OP_VMAX, .vd(REG_BMAX), .vs1(REG_BMAX), .vs2(REG_TEMP)));
+        end
+        emit(encode(OP_RMAX, .vd(REG_BMAX), .vs1(top)));
+      end
+      if (tail != 0) begin
+        emit(cfg_vl(tail * 8));
+        emit(encode(OP_RMAX, .vd((full > 0) ? REG_TEMP : REG_BMAX), .vs1(REG_SCORES + full)));
+        emit(cfg_vl(step_vl));
+        if (full > 0) emit(encode(OP_VMAX, .vd(REG_BMAX), .vs1(REG_BMAX), .vs2(REG_TEMP)));
+      end
+
+      // New running maximum and rescale
+      emit(encode(OP_VMULI, .vd(new_max), .vs1(REG_BMAX), .fields(36'(scale))));
+      emit(encode(OP_CEIL, .vd(new_max), .vs1(new_max)));
+      emit(encode(OP_VMAX, .vd(new_max), .vs1(new_max), .vs2(max_reg)));
+      emit(encode(OP_VMULI, .vd(REG_NEG_MAX), .vs1(new_max), .fields(36'(32'hbf80_0000))));
+      emit(encode(OP_VADD, .vd(REG_DELTA), .vs1(max_reg), .vs2(REG_NEG_MAX)));
+      emit(encode(OP_RESCALE, .vs2(REG_DELTA)));
+      emit(encode(OP_EXP2, .vd(REG_POW), .vs1(REG_DELTA), .vs2(REG_DELTA), .fields(36'(0))));
+      emit(encode(OP_VMUL, .vd(REG_SUM), .vs1(REG_SUM), .vs2(REG_POW)));
+
+      // Probabilities and row sums
+      for (int g = 0; g < groups; g++) begin
+        if (g == full) emit(cfg_vl(tail * 8));
+        emit(encode(
+             OP_EXP2,
+             .vd(REG_SCORES + g),
+             .vs1(REG_SCORES + g),
+             .vs2(REG_NEG_MAX),
+             .fields(36'(scale))
+             ));
+        if (g == full) emit(cfg_vl(step_vl));
+      end
+      if (groups == 1) begin
+        emit(encode(OP_RSUM, .vd(REG_ROWSUM), .vs1(REG_SCORES)));
+      end else begin
+        emit(encode(OP_VADD, .vd(REG_TEMP), .vs1(REG_SCORES), .vs2(REG_SCORES + 1)));
+        if (groups == 3) emit(encode(OP_VADD, .vd(REG_TEMP), .vs1(REG_TEMP), .vs2(REG_SCORES + 2)));
+        if (groups == 4) begin
+          emit(encode(OP_VADD, .vd(REG_ROWSUM), .vs1(REG_SCORES + 2), .vs2(REG_SCORES + 3)));
+          emit(encode(OP_VADD, .vd(REG_TEMP), .vs1(REG_TEMP), .vs2(REG_ROWSUM)));
+        end
+        emit(encode(OP_RSUM, .vd(REG_ROWSUM), .vs1(REG_TEMP)));
+      end
+      emit(encode(OP_VADD, .vd(REG_SUM), .vs1(REG_SUM), .vs2(REG_ROWSUM)));
+
+      // Output, then K of the next block into the groups just read
+      for (int g = 0; g < groups; g++)
+      emit(encode(OP_CVTFB, .vd(REG_SCORES + g), .vs1(REG_SCORES + g)));
+      for (int g = 0; g < groups; g++)
+      emit(encode(
+           OP_PV,
+           .vs1(4 * g),
+           .n(4),
+           .vs2(REG_SCORES + g),
+           .vs3(scales),
+           .fields(36'(g * tokens_per_step))
+           ));
+      if (t0 + block < ntokens) gather_block(t0 + block, 0);
+      max_reg = new_max;
+    end
+  endfunction
+
+  // The accumulators hold l times the output. Each head's row goes to memory as a
+  // BF16 token, and one more PV in BF16 with 1/l on the diagonal divides.
+  function void build_readout();
+    int row_regs = 512 / REG_BYTES;  // FP32 row of one head
+    int mask_regs = 256 / REG_BYTES;  // 64 FP32 elements
+    int bf16_tokens = 4 * REG_BYTES / 256;
+    int rows_per_reg = REG_BYTES / 16;  // probability rows of eight heads
+    emit(cfg_vl(8));
+    emit(encode(OP_RECIP, .vd(REG_ROWSUM), .vs1(REG_SUM)));
+    for (int h = 0; h < QHEADS; h++) begin
+      if (row_regs <= 4) begin
+        emit(encode(OP_ACCRD, .vd(0), .n(row_regs), .fields(36'(h * row_regs))));
+        emit(cfg_vl(128));
+        emit(encode(OP_CVTFB, .vd(8), .vs1(0), .n(row_regs)));
+        emit(cfg_vl(REG_BYTES / 4));
+        for (int r = 0; r < 256 / REG_BYTES; r++) emit(enc_scatter(8 + r, 3, 2));
+      end else begin
+        emit(encode(OP_ACCRD, .vd(0), .n(4), .fields(36'(h * row_regs))));
+        emit(encode(OP_ACCRD, .vd(4), .n(4), .fields(36'(h * row_regs + 4))));
+        emit(cfg_vl(64));
+        emit(encode(OP_CVTFB, .vd(8), .vs1(0), .n(4)));
+        emit(encode(OP_CVTFB, .vd(12), .vs1(4), .n(4)));
+        emit(cfg_vl(REG_BYTES / 4));
+        for (int r = 0; r < 4; r++) emit(enc_scatter((r < 2) ? 8 + r : 10 + r, 3, 2));
+      end
+      emit(cfg_vl(8));
+    end
+    emit(encode(OP_FENCE));
+
+    emit(enc_cfg_vl(64, KV_BF16));
+    emit(encode(OP_ACCCLR));
+    emit(enc_load(16, mask_regs, mask_addr));
+    emit(encode(OP_VMULR, .vd(16), .vs1(16), .vs2(REG_ROWSUM), .n(mask_regs)));
+    emit(encode(OP_CVTFB, .vd(20), .vs1(16), .n(mask_regs)));
+    for (int k = 0; k < QHEADS / bf16_tokens; k++) begin
+      int first = k * bf16_tokens;
+      emit(enc_load(0, 4, stage_addr + first * 256));
+      emit(encode(
+           OP_PV,
+           .vs1(0),
+           .n(4),
+           .vs2(20 + first / rows_per_reg),
+           .vs3(REG_ZERO),
+           .fields(36'(first % rows_per_reg) << 8)
+           ));
+    end
+
+    emit(enc_cfg_vl(REG_BYTES / 4, KV_BF16));
+    for (int g = 0; g < 4096 / (4 * REG_BYTES); g++) begin
+      emit(encode(OP_ACCRD, .vd(0), .n(4), .fields(36'(4 * g))));
+      for (int r = 0; r < 4; r++) emit(enc_scatter(r, 0, 2));
+    end
+    emit(encode(OP_FENCE));
+  endfunction
+
+  function void build_program();
+    tokens_per_step = 4 * REG_BYTES / token_bytes();
+    words.delete();
+    build_setup();
+    build_loop();
+    build_readout();
+  endfunction
+
+  // Inputs as the kernel sees them and the output read back, for the NumPy check.
+  function bit dump(string path, elk_mem mem);
+    int fd = $fopen(path, "w");
+    if (fd == 0) return 0;
+    $fdisplay(fd, "attn %0d %0d %0d", c, fmt, ntokens);
+    for (int e = 0; e < HEAD_DIM * QHEADS; e++)
+    $fdisplay(fd, "q %04h", {mem.read_byte(q_addr + 2 * e + 1), mem.read_byte(q_addr + 2 * e)});
+    for (int t = 0; t < ntokens; t++) begin
+      elk_bt_entry_t entry = mem.read_dword(bt_base + 8 * (t >> 4));
+      for (int kv = 0; kv < 2; kv++) begin
+        bit [7:0] bytes[];
+        string line;
+        mem.read_bytes(token_addr(t, kv), token_bytes(), bytes);
+        line = $sformatf("%s %04h", kv ? "v" : "k", kv ? entry.v_scale : entry.k_scale);
+        for (int d = 0; d < HEAD_DIM; d++)
+        line = {line, $sformatf(" %04h", kv_elem(bytes, 0, d, fmt))};
+        $fdisplay(fd, "%s", line);
+      end
+    end
+    for (int e = 0; e < HEAD_DIM * QHEADS; e++) begin
+      bit [31:0] value;
+      for (int b = 0; b < 4; b++)
+      value[8*b+:8] = mem.read_byte(out_base + (out_wptr + 4 * e + b) % out_size);
+      $fdisplay(fd, "o %08h", value);
+    end
+    $fclose(fd);
+    return 1;
+  endfunction
+endclass

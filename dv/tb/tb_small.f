@@ -1,0 +1,6 @@
+-f rtl/elk_vpu_small.f
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/elk_tb_if.sv
+dv/tb/elk_tb_pkg.sv
+dv/tb/tb_elk.sv

@@ -1,0 +1,116 @@
+class elk_test_attn extends elk_test;
+  int formats[$];
+  int tokens;
+  bit report_counters;
+  elk_attn kernels[$];
+
+  function new(elk_env env, string name, int formats[$], int tokens, bit report_counters = 0);
+    super.new(env, name);
+    this.formats = formats;
+    this.tokens = tokens;
+    this.report_counters = report_counters;
+    void'($value$plusargs("tokens=%d", this.tokens));
+  endfunction
+
+  function void build(int tail_tokens = -1);
+    foreach (formats[c]) begin
+      int count = (tail_tokens >= 0 && c == 0) ? tail_tokens : tokens;
+      elk_attn kernel = new(c, formats[c], count);
+      kernel.build_memory(env.mem);
+      kernel.build_program();
+      kernels.push_back(kernel);
+    end
+  endfunction
+
+  function void issue();
+    foreach (kernels[c]) env.issue_all(c, kernels[c].words);
+  endfunction
+
+  function void dump();
+    foreach (kernels[c]) begin
+      string path = $sformatf("%s/%s_ctx%0d.txt", env.outdir, name, c);
+      if (!kernels[c].dump(path, env.mem)) env.fail($sformatf("cannot write %s", path));
+      $display("attention dump: %s (format %0d, %0d tokens, %0d words)", path, kernels[c].fmt,
+               kernels[c].ntokens, kernels[c].words.size());
+    end
+  endfunction
+
+  function int find_gather(elk_attn kernel, bit last);
+    int found = -1;
+    foreach (kernel.words[i])
+    if (kernel.words[i][63:58] == OP_GATHER) begin
+      found = i;
+      if (!last) break;
+    end
+    return found;
+  endfunction
+
+  // The window runs from the cycle in which every context has its first gather word
+  // accepted to the last KV beat. Counters are read once the run is idle, and the
+  // cycles and beats after that beat are taken off.
+  task start_window();
+    bit ready;
+    foreach (kernels[c]) begin
+      elk_axi_region region = new();
+      region.low  = kernels[c].region + 'h100_0000;
+      region.high = kernels[c].region + 'h1000_0000;
+      env.axi.kv_regions.push_back(region);
+    end
+    do begin
+      @(posedge env.vif.clk);
+      ready = 1;
+      foreach (kernels[c]) if (env.cmd.accepted[c] <= find_gather(kernels[c], 0)) ready = 0;
+    end while (!ready);
+    env.apb.write(APB_CTRL, 1);
+    env.axi.clear_counts();
+    env.counters_exact = 0;
+  endtask
+
+  task report_window();
+    longint unsigned cycles;
+    longint unsigned beats;
+    longint unsigned macs;
+    longint unsigned reads;
+    longint unsigned read_cycle;
+    longint unsigned late_beats = env.axi.tag_beats - env.axi.tag_beats_at_kv;
+    read_cycle = env.axi.cycle;
+    env.apb.read64(APB_CNT_CYCLES, cycles);
+    env.apb.read64(APB_CNT_RBEATS, beats);
+    env.apb.read64(APB_CNT_MACS, macs);
+    env.apb.read64(APB_CNT_VRF_RD, reads);
+    cycles = (cycles > read_cycle - env.axi.last_kv_cycle) ? cycles - (read_cycle - env.axi.last_kv_cycle) : 0;
+    beats = (beats > late_beats) ? beats - late_beats : 0;
+    $display(
+        "info: window of %0d cycles to the last KV beat, %0d R beats for tags, CNT_MACS %0d, CNT_VRF_RD %0d",
+        cycles, beats, macs, reads);
+    $display(
+        "info: read-beat busy fraction %0.3f (target 0.90 with 4,096 INT8 tokens on four contexts)",
+        (cycles == 0) ? 0.0 : real'(beats) / real'(cycles));
+    $display("info: register reads per MAC %0.4f (target 0.125 or less), over the whole run",
+             (macs == 0) ? 0.0 : real'(reads) / real'(macs));
+    $display(
+        "info: conditions %0d contexts, %0d tokens each, formats %p, read latency %0d to %0d cycles",
+        formats.size(), tokens, formats, env.axi.read_latency_min, env.axi.read_latency_max);
+
+    // The target run is held to the requirements' figures.
+    if (name == "attn_perf") begin
+      if (cycles == 0 || real'(beats) / real'(cycles) < 0.90)
+        env.fail($sformatf("read-beat busy fraction %0.3f below the target 0.90",
+                           (cycles == 0) ? 0.0 : real'(beats) / real'(cycles)));
+      if (macs == 0 || real'(reads) / real'(macs) > 0.125)
+        env.fail($sformatf("register reads per MAC %0.4f above the target 0.125",
+                           (macs == 0) ? 0.0 : real'(reads) / real'(macs)));
+    end
+  endtask
+
+  task run();
+    build();
+    env.start_model();
+    issue();
+    if (report_counters) start_window();
+    finish();
+    expect_no_trap();
+    dump();
+    if (report_counters) report_window();
+  endtask
+endclass

@@ -1,0 +1,109 @@
+class elk_test_formats extends elk_test;
+  function new(elk_env env);
+    super.new(env, "formats");
+  endfunction
+
+  function int open_file(string file);
+    string path = $sformatf("%s/%s", env.outdir, file);
+    int fd = $fopen(path, "w");
+    if (fd == 0) env.fail($sformatf("cannot write %s", path));
+    else $display("formats: writing %s", path);
+    return fd;
+  endfunction
+
+  task run();
+    int fd;
+
+    // KV elements
+    fd = open_file("fmt_kv.txt");
+    for (int code = 0; code < 256; code++)
+      $fdisplay(fd, "%02h %04h %04h", code, e4m3_to_bf16(8'(code)), int8_to_bf16(8'(code)));
+    $fclose(fd);
+
+    // CVTBF on every BF16 code
+    fd = open_file("fmt_cvtbf.txt");
+    for (int code = 0; code < 65536; code++)
+      $fdisplay(fd, "%04h %08h", code, bf16_to_f32(16'(code)));
+    $fclose(fd);
+
+    // CVTFB on every exponent with edge and random mantissas
+    fd = open_file("fmt_cvtfb.txt");
+    for (int e = 0; e < 256; e++) begin
+      bit [22:0] mantissas[$] = '{
+          23'h0,
+          23'h7fffff,
+          23'h008000,
+          23'h018000,
+          23'h007fff,
+          23'h008001,
+          23'h7f8000,
+          23'h7f7fff,
+          23'h7fc000,
+          23'h000001
+      };
+      for (int i = 0; i < 40; i++) mantissas.push_back(23'($urandom));
+      foreach (mantissas[i])
+      for (int s = 0; s < 2; s++) begin
+        f32_t value = {1'(s), 8'(e), mantissas[i]};
+        $fdisplay(fd, "%08h %04h", value, f32_to_bf16(value));
+      end
+    end
+    $fclose(fd);
+
+    // exp2 and reciprocal, for an accuracy check against float64
+    fd = open_file("fmt_func.txt");
+    for (int i = 0; i < 20000; i++) begin
+      f32_t y = real_to_f32(random_real(-130.0, 130.0));
+      f32_t x = {1'($urandom), 8'($urandom_range(253, 1)), 23'($urandom)};
+      case (i % 8)
+        0: y = {1'($urandom), 8'($urandom_range(126, 1)), 23'($urandom)};  // below 1
+        1: y = real_to_f32(real'($urandom_range(254)) - 127.0);  // whole numbers
+        2: y = {1'($urandom), 8'($urandom_range(133, 126)), 23'($urandom)};  // near the ends
+        default: ;
+      endcase
+      $fdisplay(fd, "exp2 %08h %08h", y, f32_exp2(y));
+      $fdisplay(fd, "recip %08h %08h", x, f32_recip(x));
+    end
+    $fclose(fd);
+
+    // FP32 arithmetic and QK group sums, for an exact recomputation
+    fd = open_file("fmt_arith.txt");
+    for (int i = 0; i < 20000; i++) begin
+      f32_t a = random_operand();
+      f32_t b = random_operand();
+      if (i % 4 == 0) b = {~a[31], a[30:23], 23'($urandom)};  // cancellation
+      if (i % 4 == 1) b = {a[31], 8'(a[30:23] - $urandom_range(30)), 23'($urandom)};
+      $fdisplay(fd, "add %08h %08h %08h", a, b, f32_add(a, b));
+      $fdisplay(fd, "mul %08h %08h %08h", a, b, f32_mul(a, b));
+      $fdisplay(fd, "max %08h %08h %08h", a, b, f32_max(a, b));
+      $fdisplay(fd, "ceil %08h %08h", a, f32_ceil(a));
+    end
+    for (int i = 0; i < 4000; i++) begin
+      int count = (i % 2) ? 64 : 32;
+      bf16_t q[] = new[count];
+      bf16_t k[] = new[count];
+      string line = $sformatf("qk %0d", count);
+      foreach (q[e]) begin
+        q[e] = random_bf16(4.0);
+        k[e] = (i % 2) ? int8_to_bf16(8'($urandom)) : random_bf16(4.0);
+        if ($urandom_range(15) == 0) k[e] = {1'($urandom), 8'($urandom_range(40, 1)), 7'($urandom)};
+        if (i % 200 == 0 && e == 3) k[e] = 16'h7f80;
+        line = {line, $sformatf(" %04h %04h", q[e], k[e])};
+      end
+      $fdisplay(fd, "%s %08h", line, qk_group_sum(q, k));
+    end
+    $fclose(fd);
+  endtask
+
+  function f32_t random_operand();
+    case ($urandom_range(
+        9
+    ))
+      0: return random_f32_special(100.0);
+      1: return {1'($urandom), 8'($urandom_range(4, 0)), 23'($urandom)};
+      2: return {1'($urandom), 8'($urandom_range(255, 250)), 23'($urandom)};
+      3: return real_to_f32(random_real(-8.0, 8.0));
+      default: return {1'($urandom), 8'($urandom_range(254, 1)), 23'($urandom)};
+    endcase
+  endfunction
+endclass
