@@ -24,9 +24,12 @@ TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-
 # NUMERIC CHECKS AGAINST NUMPY, on what the top-level tests wrote
 PY_TESTS := py-formats py-attn
 
-ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS)
+# FORMAL PROPERTIES RUN IN THE SIMULATOR
+FV_TESTS := fv-qos fv-gather
 
-.PHONY: lint test elab clean
+ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
+
+.PHONY: lint test elab formal clean
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -56,6 +59,14 @@ py-formats: top-large-formats
 py-attn: $(filter %attn_bf16_1ctx %attn_4ctx,$(TOP_TESTS))
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_attn.py \
 	  $(wildcard $(BUILD_DIR)/test/top-*-attn_bf16_1ctx/*_ctx*.txt $(BUILD_DIR)/test/top-*-attn_4ctx/*_ctx*.txt)
+
+fv-%:
+	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/formal/tb_$*_fv.f --top tb_$*_fv --seed $(SEED)
+
+# FORMAL PROOFS
+formal:
+	sby -f dv/formal/elk_qos.sby -d $(BUILD_DIR)/formal/qos
+	sby -f dv/formal/elk_gather.sby -d $(BUILD_DIR)/formal/gather
 
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(BUILDS))

@@ -1,0 +1,97 @@
+Formal proofs
+=============
+
+Two parts of the read path are proved with SymbiYosys, because random simulation reaches their corner cases too rarely: the scheduler's byte-metered WFQ mode and the reuse of read tags. Each proof instantiates the unit in a small environment module that drives its inputs from free variables, and binds a checker module into the unit. Both proofs are k-induction of depth 2, so every property below holds in every reachable state, not only to a bounded depth. Induction needs the property set to be inductive, so each checker also states the invariants of the unit's internal state that the properties rest on. These invariants are proved along with the rest.
+
+The proof engines take a clocked assertion of one expression only. Every property is therefore written twice in its checker, as that expression for the proof and as concurrent SVA with implications for simulation. A short testbench per proof drives the same environment with random inputs, binds the same checker, and prints PASS when no property failed and enough interesting events were seen.
+
+Scheduler
+---------
+
+The proof takes the small build (16 read tags, 8 classes, class queues of 16 bursts, 26-bit tags) and the scheduler as it is. Its environment offers bursts to classes 0 to 2 only, so the other five queues stay empty and the finish-tag arithmetic concerns three classes. Tags are returned by a per-class model: a beat returns while its class owes beats, and a tag is freed once the beats still owed fit in the class's other tags. Commits, flushes, walks, ``ARREADY`` and register writes of weight, quota and credit are free.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Statement
+   * - ``grant_within_credit``
+     - A granted class is eligible by the rule of the specification (section Class queues and eligibility), recomputed from the register writes and the grants and returns seen at the ports. No grant takes a class past its quota or credit.
+   * - ``eligible_as_specified``
+     - The scheduler's eligibility equals that rule in every cycle.
+   * - ``grant_takes_head``
+     - The granted burst is the live head of its class queue.
+   * - ``grant_once``
+     - The environment marks at most one accepted burst by its address. The marked burst is granted at most once, and never before it was accepted.
+   * - ``tags_counted``, ``beats_counted``
+     - The scheduler's tag and beat counters equal the grants less the returns, so they never wrap or go negative.
+   * - ``restamp_on_return``
+     - In the first eligible cycle after an ineligible one, the finish tag is the virtual time plus the cost of the head burst.
+   * - ``finish_near_vtime``
+     - The finish tag of every eligible class lies between the virtual time and the virtual time plus the cost of its head burst.
+   * - ``service_within_share``
+     - From the cycle a class becomes eligible, the cost granted to it never exceeds the advance of the virtual time since then. A class that was blocked thus carries no service forward.
+   * - ``grant_first_finish``, ``grant_least_ahead``
+     - The granted class has the first finish tag under the ordering of the specification, ties to the lower class.
+
+The invariants proved with them cover the queue pointers, the stale flags, the start tags against the checker's record of service, the tag grid and the environment's counters.
+
+The restrictions of the proof are these:
+
+- Weights are written as powers of two from 1 to 128, so every stride, and so every tag, is a multiple of 2^9. With arbitrary weights the induction did not finish in 10 minutes, and a bounded check took three minutes for its sixth cycle.
+- A weight is written only in a cycle in which its class is not eligible. A weight change of an eligible class moves its finish tag, which the specification allows and the proof does not cover.
+- ``QOS_MODE`` stays 0 and the two-level tables are not written.
+- Walks may take AR at any time, but the AR channel itself is not checked here.
+
+The testbench runs 30,000 cycles with one reset in mid-traffic, any weight from 0 to 255, and small quotas and credits so that classes block and come back often.
+
+Read tags
+---------
+
+The proof takes ``elk_gather_tags`` and ``elk_gather_preg`` with a build package of its own: the small build with 4 read tags and 8 physical registers, which keeps the per-register counts small enough to state exactly. The environment grants the offered tag whenever it asks for one. Memory answers any granted tag in any order, the beats of one tag in order and with random errors. Zero and scale writes, commits and flushes are free. Only grants and releases reach the register counts, each grant with its own accept, so the pending bit of a register is set exactly while one of its bursts holds a tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Statement
+   * - ``tag_granted_free``
+     - A granted tag is not in use: it owes no beat and has no drain read or register write in flight.
+   * - ``tag_freed_done``
+     - A tag is released only after all its beats arrived, with no drain read in flight, and with every kept beat drained unless the tag was discarded.
+   * - ``beat_on_used_tag``, ``buffer_write_on_used_tag``
+     - No R beat, and so no write of the read reorder buffer, meets a free tag.
+   * - ``drain_to_pending``
+     - Every drain write to the register file goes to a register whose pending bit is set.
+   * - ``table_tracks_use``
+     - The busy bits of the tag table equal the grants less the releases.
+
+The invariants proved with them tie the received, issued and drained counts of each tag to the beats owed and to the drain stages, the register carried by each drain stage to its tag, and the register counts to the busy tags.
+
+What is not proved: the address generator, the burst pool and the translator in front of the tags, tag counts of 16 and 64, and the data written. Planting a release that ignores the drained count, or one that ignores the arrived count, gave a counterexample within 6 cycles in a bounded run.
+
+The testbench runs 30,000 cycles with 4 tags, one reset in mid-traffic and flushes in 3% of cycles. The register counts' own intake checks are turned off in it, because its environment skips the pushes and accepts that they expect.
+
+Running
+-------
+
+The commands below run from the repository root, because the proof scripts name their sources from there. A proof that ends in anything but PASS is a failure.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Command
+     - Result and time
+   * - ``sby -f dv/formal/elk_qos.sby -d build/formal/qos``
+     - PASS, 3 minutes
+   * - ``sby -f dv/formal/elk_gather.sby -d build/formal/gather``
+     - PASS, under 10 seconds
+   * - the simulator on ``dv/formal/tb_qos_fv.f``, top ``tb_qos_fv``
+     - PASS on seeds 1 to 3, 2 seconds each
+   * - the simulator on ``dv/formal/tb_gather_fv.f``, top ``tb_gather_fv``
+     - PASS on seeds 1 to 3, 2 seconds each
+
+To check that the assumptions leave the proofs something to prove, we added an assertion that no grant ever happens, and one that no tag is ever released. Induction failed on both, and a bounded run reached a grant 4 cycles after reset.
