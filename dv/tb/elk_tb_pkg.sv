@@ -28,6 +28,11 @@ package elk_tb_pkg;
   `include "elk_test_reset.svh"
   `include "elk_test_traps.svh"
   `include "elk_test_corner.svh"
+  `include "elk_test_review_order.svh"
+  `include "elk_test_review_flush.svh"
+  `include "elk_test_qchannel.svh"
+  `include "elk_test_qos_top.svh"
+  `include "elk_test_counters.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -66,6 +71,26 @@ package elk_tb_pkg;
       end
       "corner": begin
         elk_test_corner test = new(env);
+        return test;
+      end
+      "review_order": begin
+        elk_test_review_order test = new(env);
+        return test;
+      end
+      "review_flush": begin
+        elk_test_review_flush test = new(env);
+        return test;
+      end
+      "qchannel": begin
+        elk_test_qchannel test = new(env);
+        return test;
+      end
+      "qos_top": begin
+        elk_test_qos_top test = new(env);
+        return test;
+      end
+      "counters": begin
+        elk_test_counters test = new(env);
         return test;
       end
       default: return null;

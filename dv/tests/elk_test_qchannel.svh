@@ -1,0 +1,235 @@
+class elk_test_qchannel extends elk_test_directed;
+  bit hold_retention_check;  // set while a word is offered to a quiescent block
+  int rule_errors;
+  longint unsigned busy_cycles;
+
+  function new(elk_env env);
+    super.new(env, "qchannel");
+  endfunction
+
+  // qactive_o and ret_req_o against the work seen at the ports. A cycle with a word
+  // offered, a valid on AR, AW or W, or a transaction outstanding is not idle.
+  task watch_activity();
+    int reads_open[int];
+    int writes_open[int];
+    int open_reads = 0;
+    int open_writes = 0;
+    bit busy_before = 0;
+    forever begin
+      bit busy;
+      @(posedge env.vif.clk);
+      if (!env.vif.rst_n) begin
+        busy_before = 0;
+        continue;
+      end
+      if (busy_before && env.vif.qactive !== 1'b1) begin
+        rule_errors++;
+        if (rule_errors <= 4) env.fail("qactive_o low in the cycle after a cycle with work");
+      end
+      if (busy_before && !hold_retention_check && env.vif.qacceptn === 1'b1 &&
+          env.vif.ret_req !== '0) begin
+        rule_errors++;
+        if (rule_errors <= 4)
+          env.fail($sformatf("ret_req_o %b in the cycle after a cycle with work", env.vif.ret_req));
+      end
+      busy = env.vif.cmd_valid || env.vif.arvalid || env.vif.awvalid || env.vif.wvalid ||
+          open_reads != 0 || open_writes != 0;
+      busy_cycles += busy;
+      if (env.vif.arvalid && env.vif.arready) begin
+        reads_open[env.vif.arid] = 1;
+        open_reads++;
+      end
+      if (env.vif.rvalid && env.vif.rready && env.vif.rlast && reads_open.exists(env.vif.rid)) begin
+        reads_open.delete(env.vif.rid);
+        open_reads--;
+      end
+      if (env.vif.awvalid && env.vif.awready) begin
+        writes_open[env.vif.awid] = writes_open.exists(env.vif.awid) ?
+            writes_open[env.vif.awid] + 1 : 1;
+        open_writes++;
+      end
+      if (env.vif.bvalid && env.vif.bready && writes_open.exists(
+              env.vif.bid
+          ) && writes_open[env.vif.bid] != 0) begin
+        writes_open[env.vif.bid]--;
+        open_writes--;
+      end
+      busy_before = busy;
+    end
+  endtask
+
+  // Outputs as they stand after the next edge.
+  task edge_after();
+    @(posedge env.vif.clk);
+    #1;
+  endtask
+
+  // Request, then wait for the answer. Returns 1 for an accept.
+  task request(string label, output bit accepted, output int answer_edge, input bit check_readies);
+    int readies_low_edge = -1;
+    answer_edge = -1;
+    accepted = 0;
+    @(negedge env.vif.clk);
+    env.vif.qreqn = 1'b0;
+    for (int edge_count = 1; edge_count <= 64; edge_count++) begin
+      edge_after();
+      if (env.vif.cmd_ready === '0 && readies_low_edge < 0) readies_low_edge = edge_count;
+      if (env.vif.qacceptn === 1'b0 && env.vif.qdeny === 1'b1)
+        env.fail($sformatf("%s: qacceptn_o low and qdeny_o high together", label));
+      if (env.vif.qacceptn === 1'b0) begin
+        accepted = 1;
+        answer_edge = edge_count;
+        if (env.vif.ret_req !== '1)
+          env.fail($sformatf("%s: ret_req_o %b in the cycle qacceptn_o fell", label, env.vif.ret_req
+                   ));
+        if (log.writes_outstanding() != 0)
+          env.fail($sformatf(
+                   "%s: accepted with %0d writes outstanding", label, log.writes_outstanding()));
+        break;
+      end
+      if (env.vif.qdeny === 1'b1) begin
+        answer_edge = edge_count;
+        break;
+      end
+    end
+    if (answer_edge < 0)
+      env.fail($sformatf("%s: no accept or deny within 64 cycles of qreqn_i falling", label));
+    if (check_readies && accepted && (readies_low_edge < 0 || readies_low_edge > 3))
+      env.fail($sformatf(
+               "%s: command readies low only at edge %0d after the request, expected 3 at most",
+               label,
+               readies_low_edge
+               ));
+    $display("%s: %s at edge %0d, readies low at edge %0d", label, accepted ? "accept" : "deny",
+             answer_edge, readies_low_edge);
+  endtask
+
+  task release_request(string label, bit accepted);
+    int exit_edge = -1;
+    @(negedge env.vif.clk);
+    env.vif.qreqn = 1'b1;
+    for (int edge_count = 1; edge_count <= 8; edge_count++) begin
+      edge_after();
+      if (accepted ? env.vif.qacceptn === 1'b1 : env.vif.qdeny === 1'b0) begin
+        exit_edge = edge_count;
+        break;
+      end
+    end
+    if (exit_edge < 0) begin
+      env.fail($sformatf("%s: no exit within 8 cycles of qreqn_i rising", label));
+    end else if (accepted && env.vif.cmd_ready !== '1) begin
+      env.fail($sformatf("%s: cmd_ready_o %b in the cycle qacceptn_o rose", label, env.vif.cmd_ready
+               ));
+    end
+    $display("%s: exit at edge %0d", label, exit_edge);
+  endtask
+
+  // Quiescent: readies low, a word offered is not taken, qactive_o rises, then exit.
+  task idle_request();
+    bit [63:0] words[$];
+    bit accepted;
+    int answer_edge;
+    int hold = $urandom_range(80, 30);
+    bit old_blind = env.cmd.blind;
+    int old_withdraw = env.cmd.withdraw_pct;
+    longint unsigned taken_before;
+    env.start_model();
+    finish();
+    request("idle", accepted, answer_edge, 1);
+    if (!accepted) begin
+      env.fail("idle: the idle block denied");
+      release_request("idle", 0);
+      return;
+    end
+
+    env.cmd.blind = 1;
+    env.cmd.withdraw_pct = 0;
+    hold_retention_check = 1;
+    taken_before = env.cmd.accepted[0];
+    words.push_back(enc_cfg_vl(8, KV_BF16));
+    env.issue_all(0, words);
+    for (int i = 0; i < hold; i++) begin
+      edge_after();
+      if (env.vif.cmd_ready !== '0)
+        env.fail($sformatf("idle: cmd_ready_o %b while quiescent", env.vif.cmd_ready));
+      if (env.vif.qacceptn !== 1'b0 || env.vif.qdeny !== 1'b0)
+        env.fail("idle: qacceptn_o or qdeny_o changed while qreqn_i is low");
+    end
+    if (env.cmd.accepted[0] != taken_before) env.fail("idle: a word was taken while quiescent");
+    release_request("idle", 1);
+    finish();
+    hold_retention_check = 0;
+    env.cmd.blind = old_blind;
+    env.cmd.withdraw_pct = old_withdraw;
+  endtask
+
+  // A partial combining line is written out before the accept.
+  task partial_line_request();
+    elk_attn kernel = new(0, KV_INT8, 16);
+    longint unsigned ring = kernel.region + 'hf0_0000;
+    bit [63:0] words[$];
+    bit [31:0] status;
+    bit accepted;
+    int answer_edge;
+    int old_min = env.axi.write_latency_min;
+    int old_max = env.axi.write_latency_max;
+    kernel.build_memory(env.mem);
+    prepare(kernel, 1);
+    words.push_back(enc_cfg_rbase(2, ring));
+    words.push_back(enc_cfg_rsize(2, 4096, 64 * $urandom_range(10)));
+    env.issue_all(0, words);
+    finish();
+
+    env.axi.write_latency_min = 10;
+    env.axi.write_latency_max = 20;
+    words.delete();
+    words.push_back(kernel.cfg_vl(32));
+    words.push_back(enc_scatter(8, 2, 0));
+    env.issue_all(0, words);
+    // The status is read only after the last word was taken, or it may predate that word.
+    do begin
+      while (!env.cmd.empty()) @(posedge env.vif.clk);
+      env.apb.read(APB_CTX_STATUS, status);
+    end while (!env.cmd.empty() || !status[1] || !status[2]);
+    $display("partial_line: request at cycle %0d, %0d writes on the bus so far, %0d outstanding",
+             log.cycle, log.writes.size(), log.writes_outstanding());
+    request("partial_line", accepted, answer_edge, 1);
+    if (!accepted) env.fail("partial_line: denied with only a partial line to write");
+    env.wait_cycles(10);
+    release_request("partial_line", accepted);
+    finish();
+    env.axi.write_latency_min = old_min;
+    env.axi.write_latency_max = old_max;
+  endtask
+
+  // Reads outstanding: deny, then the program completes.
+  task busy_request();
+    int formats[$] = '{KV_INT8};
+    elk_test_attn attn = new(env, "qchannel_busy", formats, 64);
+    bit accepted;
+    int answer_edge;
+    attn.build();
+    env.start_model();
+    attn.issue();
+    while (log.reads_outstanding() < 4) @(posedge env.vif.clk);
+    request("busy", accepted, answer_edge, 0);
+    if (accepted) env.fail("busy: accepted with reads outstanding");
+    env.wait_cycles(20);
+    if (env.vif.qdeny !== 1'b1 && !accepted) env.fail("busy: qdeny_o fell while qreqn_i is low");
+    release_request("busy", accepted);
+    finish();
+    expect_no_trap();
+  endtask
+
+  task run();
+    start_log();
+    fork
+      watch_activity();
+    join_none
+    idle_request();
+    partial_line_request();
+    busy_request();
+    idle_request();
+    $display("qchannel: %0d cycles with work checked against qactive_o and ret_req_o", busy_cycles);
+  endtask
+endclass
