@@ -9,3 +9,6 @@ ELAB_FLAGS := --rules chip --no-latches --blackbox elk_clock_gate --threads 4
 SYNTH      := gatesyn
 ROUTER     := laypnr
 EQUIV      := eqcheck
+
+# Synthesis and layout of whole builds
+include tools/pnr.mk
