@@ -1,0 +1,280 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+BUILD_DIR=${BUILD_DIR:-build}
+SEED=${SEED:-1}
+JOBS=${JOBS:-$(nproc)}
+MIN_LINE=${MIN_LINE:-90}
+MIN_BRANCH=${MIN_BRANCH:-90}
+
+out=$BUILD_DIR/coverage
+waivers=dv/coverage_waivers.txt
+top_tests="formats smoke attn_bf16_1ctx attn_4ctx reset traps corner"
+
+fail() {
+  echo "coverage: FAIL: $*" >&2
+  exit 1
+}
+
+# TOOLS AND INPUTS
+for tool in verilator verilator_coverage python3; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
+done
+[[ -f $waivers ]] || fail "$waivers not found"
+[[ -f dv/tb/tb_large.f ]] || fail "dv/tb/tb_large.f not found"
+
+rm -rf "$out"/*.dat "$out"/run "$out"/annotate
+mkdir -p "$out/run"
+
+# Lint and style warnings are the lint target's business, so they do not stop the build.
+# Each model runs on one thread, because the runs themselves go in parallel.
+vflags=(--binary --timing --coverage-line --coverage-user --assert -O3 -Wno-fatal -Wno-lint
+  -Wno-style)
+runflags=(+verilator+error+limit+1000000 +verilator+seed+"$SEED")
+
+# Keeps at most JOBS background jobs.
+throttle() {
+  while (($(jobs -rp | wc -l) >= JOBS)); do
+    wait -n || true
+  done
+}
+
+build() {
+  local name=$1 list=$2 top=$3 jobs=$4
+  rm -f "$out/obj_$name/built"
+  verilator "${vflags[@]}" --build-jobs "$jobs" -f "$list" --top-module "$top" -Mdir "$out/obj_$name" \
+    -o "V$top" -CFLAGS -O1 >"$out/run/build_$name.log" 2>&1 && touch "$out/obj_$name/built"
+}
+
+run() {
+  local name=$1 exe=$2
+  shift 2
+  "$exe" "${runflags[@]}" +verilator+coverage+file+"$out/$name.dat" "$@" >"$out/run/$name.log" 2>&1
+}
+
+# BUILDS
+units=()
+for list in dv/unit/*/tb_large.f; do
+  units+=("$(basename "$(dirname "$list")")")
+done
+((${#units[@]} > 0)) || fail "no unit testbenches found"
+build top dv/tb/tb_large.f tb_elk "$JOBS" &
+for unit in "${units[@]}"; do
+  throttle
+  build "$unit" "dv/unit/$unit/tb_large.f" "tb_$unit" 1 &
+done
+wait
+for name in top "${units[@]}"; do
+  [[ -f $out/obj_$name/built ]] || fail "build of $name failed, see $out/run/build_$name.log"
+done
+
+# RUNS
+runs=()
+for test in $top_tests; do
+  throttle
+  mkdir -p "$out/run/top-$test"
+  run "top-$test" "$out/obj_top/Vtb_elk" +test="$test" +outdir="$out/run/top-$test" &
+  runs+=("top-$test")
+done
+for unit in "${units[@]}"; do
+  throttle
+  run "unit-$unit" "$out/obj_$unit/Vtb_$unit" &
+  runs+=("unit-$unit")
+done
+wait
+
+# A failing test is reported and its coverage still counts, because the test target is where
+# it fails CI. A run that leaves no coverage file fails the check.
+missing=0
+for name in "${runs[@]}"; do
+  log=$out/run/$name.log
+  result=FAIL
+  if grep -q '^PASS' "$log" && ! grep -q '^FAIL' "$log"; then
+    result=PASS
+  fi
+  if [[ ! -s $out/$name.dat ]]; then
+    result="$result, no coverage file"
+    missing=1
+  fi
+  printf 'coverage: %-28s %s\n' "$name" "$result"
+done
+((missing == 0)) || fail "a run wrote no coverage file, see $out/run"
+
+# MERGE
+verilator_coverage --write "$out/merged.dat" "$out"/*.dat >"$out/run/merge.log" 2>&1 ||
+  fail "merge failed, see $out/run/merge.log"
+verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat" \
+  >"$out/run/annotate.log" 2>&1 || fail "annotation failed, see $out/run/annotate.log"
+
+# REPORT
+# Points are summed over instances and runs before they are counted. A line of rtl/ is hit
+# when any point whose line range names it was hit. A branch is an arm of a decision (the
+# points if, else, elsif, case and the two arms of ?:), and block points count as lines only.
+set +e
+python3 - "$out/merged.dat" "$waivers" rtl/elk_vpu_large.f "$MIN_LINE" "$MIN_BRANCH" \
+  >"$out/report.txt" <<'EOF'
+
+import collections, glob, re, sys
+
+merged, waiver_file, file_list, min_line, min_branch = sys.argv[1:]
+BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+# waivers: path, or path:first-last, then the reason
+whole, ranges = set(), collections.defaultdict(list)
+for number, text in enumerate(open(waiver_file), 1):
+    text = text.strip()
+    if not text or text.startswith("#"):
+        continue
+    fields = text.split(None, 1)
+    if len(fields) < 2:
+        sys.exit(f"coverage: FAIL: {waiver_file}:{number} has no reason")
+    target = fields[0]
+    match = re.fullmatch(r"(.+):(\d+)-(\d+)", target) or re.fullmatch(r"(.+):(\d+)", target)
+    if match:
+        first = int(match.group(2))
+        last = int(match.group(3)) if match.lastindex == 3 else first
+        ranges[match.group(1)].append((first, last))
+    else:
+        whole.add(target)
+
+def waived(path, line):
+    return path in whole or any(a <= line <= b for a, b in ranges.get(path, ()))
+
+def line_set(spec, line):
+    lines = set()
+    for part in (spec or str(line)).split(","):
+        if "-" in part:
+            a, b = part.split("-")
+            lines.update(range(int(a), int(b) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+# points summed over instances and runs
+points = collections.defaultdict(int)
+info = {}
+covers = collections.defaultdict(int)
+for text in open(merged, encoding="latin-1"):
+    match = re.match(r"C '(.*)' (\d+)\s*$", text)
+    if not match:
+        continue
+    keys = dict(kv.split("\x02", 1) for kv in match.group(1).split("\x01") if "\x02" in kv)
+    count = int(match.group(2))
+    page, path = keys.get("page", ""), keys.get("f", "")
+    line, column, kind = int(keys.get("l", 0)), keys.get("n", ""), keys.get("o", "")
+    if keys.get("t") in ("line", "branch"):
+        if not path.startswith("rtl/"):
+            continue
+        key = (path, line, column, kind)
+        points[key] += count
+        info[key] = line_set(keys.get("S"), line)
+    elif keys.get("t") not in ("toggle", "expr"):
+        covers[(path, line, kind)] += count
+if not points:
+    sys.exit("coverage: FAIL: the merged file holds no line coverage of rtl/")
+
+# per file
+lines_hit = collections.defaultdict(dict)
+branches = collections.defaultdict(lambda: [0, 0])
+for (path, line, column, kind), count in points.items():
+    if waived(path, line):
+        continue
+    for number in info[(path, line, column, kind)]:
+        if waived(path, number):
+            continue
+        lines_hit[path][number] = lines_hit[path].get(number, False) or count > 0
+    if kind in BRANCH_KINDS:
+        branches[path][0] += count > 0
+        branches[path][1] += 1
+
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
+def percent(hit, total):
+    return f"{100.0 * hit / total:6.1f}" if total else "     -"
+
+def row(name, lh, lt, bh, bt):
+    print(f"{name:40s} {lh:6d}/{lt:<6d} {percent(lh, lt)}   {bh:6d}/{bt:<6d} {percent(bh, bt)}")
+
+listed = [t.strip() for t in open(file_list) if t.strip().startswith("rtl/") and t.strip().endswith(".sv")]
+files = sorted(set(lines_hit) | set(branches))
+print(f"{'file':40s} {'lines hit/total':>20s}   {'branches hit/total':>20s}")
+totals = [0, 0, 0, 0]
+for unit in sorted({unit_of(p) for p in files}):
+    sums = [0, 0, 0, 0]
+    for path in (p for p in files if unit_of(p) == unit):
+        lh = sum(lines_hit[path].values())
+        lt = len(lines_hit[path])
+        bh, bt = branches[path]
+        row("  " + path, lh, lt, bh, bt)
+        for index, value in enumerate((lh, lt, bh, bt)):
+            sums[index] += value
+    row(f"unit {unit}", *sums)
+    totals = [a + b for a, b in zip(totals, sums)]
+row("TOTAL", *totals)
+
+# largest runs of missed lines, skipping lines that hold no point
+gaps = []
+for path in files:
+    measured = sorted(lines_hit[path])
+    run = []
+    for number in measured + [None]:
+        if number is not None and not lines_hit[path][number]:
+            run.append(number)
+            continue
+        if run:
+            gaps.append((len(run), path, run[0], run[-1]))
+        run = []
+print()
+print("largest missed areas (missed lines, file:first-last)")
+for size, path, first, last in sorted(gaps, key=lambda gap: (-gap[0], gap[1], gap[2]))[:25]:
+    print(f"  {size:4d}  {path}:{first}-{last}")
+print()
+
+silent = [p for p in listed if p not in files and p not in whole and not p.endswith("_pkg.sv")]
+for path in silent:
+    print(f"coverage: {path} has no line points (not elaborated, or no procedural code)")
+
+# cover points named in the sources
+named = {}
+for path in sorted(glob.glob("rtl/**/*.sv", recursive=True) + glob.glob("dv/**/*.sv", recursive=True)):
+    source = open(path).read()
+    for match in re.finditer(r"`ELK_COVER\(\s*(\w+)", source):
+        named[(path, match.group(1))] = source.count("\n", 0, match.start()) + 1
+hit_names = collections.defaultdict(int)
+for (path, line, kind), count in covers.items():
+    hit_names[(path, kind.split(".")[-1])] += count
+print()
+print("cover points")
+missed = 0
+for (path, name), line in sorted(named.items()):
+    if (path, name) in hit_names:
+        count = hit_names[(path, name)]
+        state = "hit" if count else "MISSED"
+        missed += count == 0
+    else:
+        count, state = 0, "not built"
+    print(f"  {state:9s} {count:8d}  {path}:{line} {name}")
+for (path, name), count in sorted(hit_names.items()):
+    if (path, name) not in named:
+        state = "hit" if count else "MISSED"
+        missed += count == 0
+        print(f"  {state:9s} {count:8d}  {path} {name}")
+print(f"cover points: {sum(1 for c in hit_names.values() if c)} hit, {missed} missed")
+
+line_ok = totals[1] and 100.0 * totals[0] / totals[1] >= float(min_line)
+branch_ok = totals[3] and 100.0 * totals[2] / totals[3] >= float(min_branch)
+print()
+print(f"coverage: lines {percent(totals[0], totals[1]).strip()}% (target {min_line}%), "
+      f"branches {percent(totals[2], totals[3]).strip()}% (target {min_branch}%)")
+sys.exit(0 if line_ok and branch_ok else 2)
+EOF
+result=$?
+set -e
+cat "$out/report.txt"
+case $result in
+  0) echo "coverage: PASS" ;;
+  2) fail "under target" ;;
+  *) fail "report could not be computed" ;;
+esac
