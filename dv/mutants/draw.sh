@@ -4,7 +4,7 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 seed=${1:-elkhorn-mutants}
-per_class=15
+declare -A rows=([control]=${2:-15} [datapath]=${3:-15})
 
 # The seed stream makes every draw repeatable from its seed alone.
 random_stream() {
@@ -98,13 +98,15 @@ if [[ ! -f $table ]]; then
   } >"$table"
 fi
 taken=$(awk -F'\t' '!/^#/ { print $2 ":" $3 }' "$table")
-next_id=$(($(grep -vc '^#' "$table" || true) + 1))
+# Rows leave the table when their line is gone, so new ids follow the highest one drawn.
+last_id=$(grep -v '^#' "$table" | cut -f1 | tr -d m | sort -n | tail -1)
+next_id=$((10#${last_id:-0} + 1))
 
 for class in control datapath; do
   candidates "$class" | shuf --random-source=<(random_stream) | mutate |
     while IFS=$'\t' read -r file line old new; do
       grep -qxF "$file:$line" <<<"$taken" || printf '%s\t%s\t%s\t%s\t%s\n' "$file" "$line" "$old" "$new" "$(test_of "$file")"
-    done | head -n "$per_class" || true
+    done | head -n "${rows[$class]}" || true
 done | while IFS= read -r row; do
   printf 'm%02d\t%s\n' "$next_id" "$row"
   next_id=$((next_id + 1))

@@ -6,6 +6,7 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work=${MUTANT_DIR:-build/mutants}
 limit=${MUTANT_TIMEOUT:-300}
 results=$work/results.tsv
+waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 
 # Top-level tests are named top-BUILD-TEST. This rule stands in while the Makefile has none.
 top_rule='top-%: ; @dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/tb/tb_$(word 1,$(subst -, ,$*)).f --top tb_elk --seed $(SEED) +test=$(word 2,$(subst -, ,$*))'
@@ -80,7 +81,14 @@ for id in $ids; do
       fail) verdict=killed ;;
       pass) verdict=survived ;;
     esac
-    detail=$(first_fault "$dir" "$test")
+
+    # A survivor proved equivalent, or one of the two waived, is listed with its reason.
+    if [[ $verdict == survived && -f $waivers ]]; then
+      verdict=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$waivers")
+      detail=$(awk -F'\t' -v id="$id" '$1 == id { print $3 }' "$waivers")
+      verdict=${verdict:-survived}
+    fi
+    [[ -n $detail ]] || detail=$(first_fault "$dir" "$test")
   fi
   printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$verdict" "$detail" >>"$results"
   printf '%-4s %-42s %-18s %s\n' "$id" "$file:$line" "$test" "$verdict"
