@@ -30,7 +30,7 @@ FV_TESTS := fv-qos fv-gather
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
 
-.PHONY: lint test elab formal clean
+.PHONY: lint test elab formal mutants coverage synth pnr clean
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -69,6 +69,16 @@ formal:
 	sby -f dv/formal/elk_qos.sby -d $(BUILD_DIR)/formal/qos
 	sby -f dv/formal/elk_gather.sby -d $(BUILD_DIR)/formal/gather
 
+# MUTANTS
+# Deliberate one-line test bugs, each applied to a copy of the design and run against its test.
+mutants:
+	MUTANT_DIR=$(BUILD_DIR)/mutants dv/mutants/run.sh all
+
+# COVERAGE
+# Line and branch coverage of the design under the top-level and unit tests.
+coverage:
+	BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) JOBS=$(JOBS) dv/coverage.sh
+
 # ELABORATION CHECK
 elab: $(addprefix elab-,$(BUILDS))
 
@@ -77,3 +87,16 @@ elab-%:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# FULL-SIZE SYNTHESIS
+# The MAC and vector ALU lanes are built once for all their copies, to fit in memory.
+synth:
+	$(SYNTH_RUN) rtl/elk_vpu_large.f $(BUILD_DIR)/synth/large elk_vpu 4 "elk_mac_lane elk_valu_lane"
+	@cat $(BUILD_DIR)/synth/large/results.txt
+
+# LAYOUT OF THE SMALL BUILD
+pnr:
+	$(SYNTH_RUN) rtl/elk_vpu_small.f $(PNR_DIR)/synth elk_vpu $(SYNTH_THREADS)
+	rm -rf $(PNR_WORK)
+	$(PNR_FLOW) finish
+	$(PNR_REPORT)
