@@ -108,6 +108,7 @@ module elk_issue
   end
 
   // YOUNGEST STORE PER CONTEXT
+  // A fence counts as a store here, so younger gathers wait until it has committed.
   // Every uncommitted store of a flushed context is squashed, so its record is cleared.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -117,7 +118,7 @@ module elk_issue
       for (int c = 0; c < NUM_CTX; c++) begin
         if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
           store_seen_q[c] <= 1'b0;
-        end else if (store_ins && (dsp_i.dec.op == OP_SCATTER) && (dsp_ctx == CTX_W'(c))) begin
+        end else if (store_ins && (dsp_i.dec.op inside {OP_SCATTER, OP_FENCE}) && (dsp_ctx == CTX_W'(c))) begin
           store_seen_q[c] <= 1'b1;
           store_num_q[c]  <= dsp_i.dec.inum;
         end

@@ -321,7 +321,7 @@ module tb_issue;
       if (!class_prev[x.uop.dec.cfg.qos_class]) return 0;
       if (scatter_cmt_cycle[c] == prev) return 0;
       for (int j = 0; j < i; j++) begin
-        if (rob[c][j].uop.dec.op == OP_SCATTER) return 0;
+        if (rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) return 0;
       end
     end
     return 1;
@@ -373,7 +373,7 @@ module tb_issue;
       if (!class_prev[x.uop.dec.cfg.qos_class])
         fail($sformatf("ctx %0d inum %0d issued without class room", c, x.uop.dec.inum));
       for (int j = 0; j < i; j++) begin
-        if ((rob[c][j].uop.dec.op == OP_SCATTER) && rob[c][j].uop.dec.queue == Q_STORE)
+        if ((rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) && rob[c][j].uop.dec.queue == Q_STORE)
           fail($sformatf(
                "ctx %0d read inum %0d before store inum %0d committed",
                c,
@@ -478,7 +478,7 @@ module tb_issue;
         end
         if ((dsp.dec.queue == Q_LOAD) && read_op(dsp.dec.op)) begin
           for (int j = 0; j < rob[c].size() - 1; j++) begin
-            if (rob[c][j].uop.dec.op == OP_SCATTER) n_read_waits++;
+            if (rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) n_read_waits++;
           end
         end
       end
@@ -597,7 +597,7 @@ module tb_issue;
         inst_t x;
         x = rob[cc].pop_front();
         release_regs(x.uop, 1'b1);
-        if (x.uop.dec.op == OP_SCATTER) scatter_cmt_cycle[cc] = cycle;
+        if (x.uop.dec.op inside {OP_SCATTER, OP_FENCE}) scatter_cmt_cycle[cc] = cycle;
         committed[cc]++;
         break;
       end
