@@ -1,0 +1,103 @@
+Design review
+=============
+
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added the last two rows. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix, or reason for none
+     - Covering test or run
+   * - R1
+     - Out-of-order issue let MAC instructions of one context overtake each other: a ``PV`` on a later V group ran before an earlier one, a ``RESCALE`` before an older ``PV``, a ``QLOAD`` for the next head before an older ``QK``. Accumulators and query latches held the wrong values and the reduction order broke.
+     - high
+     - MAC instructions of one context issue in program order. Other contexts and ALU instructions still issue out of order.
+     - ``review_order``, top level, V data of one context returned oldest group last
+   * - R2
+     - The MAC array also had to read probabilities, rescale factors and scales through its KV port, 38 cycles per 32 KV beats, which capped read busy near 84%. A consumer that stalled on an interleaved R beat held the only array.
+     - high
+     - An auxiliary read port fills per-context operand latches while the previous instruction streams. The rescale became a power-of-two exponent change. A consumer issues only when every beat of its source bursts is in the read reorder buffer.
+     - ``attn_perf``, the read-busy target run (target missed, see Known issues); MAC busy and stall counts not yet reported
+   * - R3
+     - The query (2 KiB) and the accumulators (4 KiB) do not fit one register group (1 KiB), and lane query positions depend on the KV format.
+     - medium
+     - ``QLOAD`` and ``ACCRD`` carry a slice number, and ``QLOAD`` records the format in force at decode.
+     - MAC unit test, every query and accumulator slice in every format
+   * - R4
+     - Store S1 left a partial line, a younger gather G hit it, and a store S2 younger than G merged into the line before commit. The line could not be written until S2 committed, and S2 could not commit before G.
+     - medium
+     - Only committed bytes enter the combining lines.
+     - * message model, switch ``FIX_COMMITTED_COMBINE``
+       * ``review_order`` (R4 case) and the scatter unit test; ``scatter_during_walk`` not yet written
+   * - R5
+     - Younger ready scatters took every store-data entry, the oldest scatter found no space, and nothing could commit.
+     - high
+     - Scatters of one context issue in program order, and store-data entries are a pool with a per-context cap.
+     - ``review_flush`` (R5 case), two contexts, oldest scatter's source behind a blocked gather and twelve ready scatters behind it
+   * - R6
+     - A committed gather's bursts sat in a blocked class when a younger instruction trapped. The flush removed every unsent burst of the context, so the register was never written and a reader hung after resume.
+     - high
+     - Queued bursts and tags carry their reorder-buffer entry, and a flush removes only those of squashed gathers.
+     - * message model, switch ``FIX_FLUSH_SQUASHED_ONLY``
+       * ``review_flush`` (R6 case) and ``corner`` (a context flushed with every tag outstanding)
+   * - R7
+     - A gather committed with bursts still queued, a younger write of the same architectural register committed and freed its register, another context took it, and the late burst landed in it.
+     - high
+     - Each physical register counts the bursts queued or in flight that target it, and is freed only when the count is zero.
+     - * message model, switch ``FIX_PENDING_COUNT``
+       * tag pipeline model, switch ``FIX_QUEUED_ZERO``
+       * ``review_flush`` (R7 case); ``flush_frees_registers`` not yet written
+       * formal property that no drain targets a register whose pending bit is clear (``make formal``)
+   * - R8
+     - A gather committed with its burst queued, a fence completed, a scatter to the same line committed and was written, and the burst then read the new data.
+     - high
+     - A line is not written while an older overlapping gather burst of its context is queued or in flight, and a fence waits for older reads as well as writes.
+     - * message model, switch ``FIX_GATHER_BEFORE_STORE``
+       * ``review_order`` (R8 case), a ring that wraps onto slots just gathered
+   * - R9
+     - A small-build register is 64 B and an INT8 token 128 B, so a ``QK`` on one register never saw a whole token.
+     - medium
+     - MAC instructions take a register group that holds whole tokens, and the head dimension is fixed at 128.
+     - ``attn_bf16_1ctx`` and ``attn_4ctx`` in the small build, BF16, FP8 and INT8
+   * - R10
+     - An error response on a write after the last commit of a program produced no record and no interrupt.
+     - medium
+     - The bus error record and interrupt are raised when the response arrives.
+     - ``review_flush`` (R10 case) and ``traps``
+   * - R11
+     - Walks started only on a miss, so each context lost about 175 cycles per block-table line, 7% of the time or more.
+     - high
+     - The translator fetches the next line of a sequence when a line is first used.
+     - ``attn_perf`` (walks were seen hidden when probed; the run does not yet report walk counts)
+   * - R12
+     - INT8 at head dimension 64 revisits each accumulator every cycle, so a two-stage adder ran ``PV`` at half rate and capped read busy at 67%.
+     - high
+     - The head dimension is fixed at 128, where every token spans at least two groups.
+     - none beyond the format tests, because the mode no longer exists
+   * - R13
+     - The register budget left out queueing on R and in the MAC array. A register is held about 221 cycles, so 11 registers a context gave 80% read busy.
+     - medium
+     - The kernel keeps 17 registers of gathers in flight per context with 32-token softmax blocks, and the class quotas allow 62 tags.
+     - ``attn_perf`` at latency 100 to 250 (target missed); the run at 250 is not yet written
+   * - R14
+     - Lane state is about 98,000 flops in the small build, read as over the 40,000-cell limit on a whole-block layout.
+     - low
+     - None. The requirements allow a whole layout and use that figure only to permit splitting. Synthesis reports the cell count, and the small build is laid out whole first.
+     - synthesis and layout runs of the small build
+   * - R15
+     - A flush found squashed bursts by reorder-buffer entry. A committed gather's entry was reused by a younger gather that then trapped, so the flush discarded the committed gather's reads.
+     - high
+     - Every queued burst and tag has a committed bit, set when its gather commits (also in the cycle it is granted). A flush touches only bursts and tags with the bit clear.
+     - * message model, switch ``FIX_COMMITTED_BIT``
+       * tag pipeline model, switches ``FIX_GRANT_CMT_BYPASS`` and ``FIX_FLUSH_SEES_CMT``
+       * ``review_flush`` (R15 case); ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle`` not yet written
+   * - R16
+     - Store S1 left line L partial, a younger gather G1 had to wait for L and committed, and a store S2 younger than G1 combined into L. L then waited for G1's read and G1 for L, forever.
+     - high
+     - A burst closes the lines it waits for to combining when it is generated, before its gather completes. Later stores to those addresses take a new line, ordered behind the burst.
+     - * message model, switches ``FIX_CLOSE_ON_WAIT``, ``FIX_WAIT_CLEAR_ON_ACK`` and ``FIX_OLDER_ONLY``
+       * ``review_order`` (R16 case and ``line_reuse_wait``)

@@ -1,0 +1,1149 @@
+Elkhorn-VPU interface specification
+===================================
+
+Elkhorn-VPU runs decode attention for up to four hardware contexts. A control core writes 64-bit instruction words into one command queue per context. The block fetches paged key and value data through its own block-table translator, multiplies it against query heads held in the MAC array, runs the online softmax in its vector ALU and writes results into ring buffers in memory. This document defines everything that is visible at the ports and in the registers, in enough detail to write a reference model from it alone.
+
+Two builds share the RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large
+     - Small
+   * - Contexts
+     - 4
+     - 2
+   * - MAC lanes
+     - 16
+     - 4
+   * - AXI data width, element group, beat
+     - 512 bits, 64 B
+     - 128 bits, 16 B
+   * - Vector register (four element groups)
+     - 256 B
+     - 64 B
+   * - Physical registers
+     - 160
+     - 80
+   * - Read tags, largest burst
+     - 64, 256 B
+     - 16, 64 B
+
+In what follows ``GB`` is the element-group size in bytes (64 or 16) and ``RB = 4 * GB`` the register size in bytes.
+
+Ports
+-----
+
+Every port is synchronous to ``clk_i`` except ``rst_ni`` and ``qreqn_i``. Widths that differ between the builds are given for both.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 8 10 10 38
+
+   * - Port
+     - Dir
+     - Large
+     - Small
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - 1
+     - clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - 1
+     - asynchronous reset, active low
+   * - ``cmd_valid_i``
+     - in
+     - 1
+     - 1
+     - command word offered
+   * - ``cmd_ctx_i``
+     - in
+     - 2
+     - 1
+     - context of the offered word
+   * - ``cmd_word_i``
+     - in
+     - 64
+     - 64
+     - instruction word
+   * - ``cmd_ready_o``
+     - out
+     - 4
+     - 2
+     - bit ``c``: context ``c`` takes a word this cycle
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - 16
+     - byte address
+   * - ``pwdata_i``
+     - in
+     - 32
+     - 32
+     - write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - 4
+     - ignored
+   * - ``pprot_i``
+     - in
+     - 3
+     - 3
+     - ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - 32
+     - read data
+   * - ``pready_o``, ``pslverr_o``
+     - out
+     - 1 each
+     - 1 each
+     - APB4 response
+   * - ``m_axi_arvalid_o``, ``m_axi_arready_i``
+     - out, in
+     - 1 each
+     - 1 each
+     - AR handshake
+   * - ``m_axi_arid_o``
+     - out
+     - 7
+     - 7
+     - read tag or walk
+   * - ``m_axi_araddr_o``
+     - out
+     - 40
+     - 40
+     - byte address
+   * - ``m_axi_arlen_o``
+     - out
+     - 8
+     - 8
+     - beats minus one, 0 to 3
+   * - ``m_axi_arsize_o``, ``m_axi_arburst_o``
+     - out
+     - 3, 2
+     - 3, 2
+     - full width, INCR
+   * - ``m_axi_arlock_o``
+     - out
+     - 1
+     - 1
+     - 0
+   * - ``m_axi_arcache_o``, ``m_axi_arprot_o``, ``m_axi_arqos_o``
+     - out
+     - 4, 3, 4
+     - 4, 3, 4
+     - see Memory interface
+   * - ``m_axi_rvalid_i``, ``m_axi_rready_o``
+     - in, out
+     - 1 each
+     - 1 each
+     - R handshake
+   * - ``m_axi_rid_i``
+     - in
+     - 7
+     - 7
+     -
+   * - ``m_axi_rdata_i``
+     - in
+     - 512
+     - 128
+     -
+   * - ``m_axi_rresp_i``, ``m_axi_rlast_i``
+     - in
+     - 2, 1
+     - 2, 1
+     -
+   * - ``m_axi_awvalid_o``, ``m_axi_awready_i``
+     - out, in
+     - 1 each
+     - 1 each
+     - AW handshake
+   * - ``m_axi_awid_o``
+     - out
+     - 7
+     - 7
+     - combining line
+   * - ``m_axi_awaddr_o``
+     - out
+     - 40
+     - 40
+     - line address
+   * - ``m_axi_awlen_o``
+     - out
+     - 8
+     - 8
+     - 0 (large), 3 (small)
+   * - ``m_axi_awsize_o``, ``m_axi_awburst_o``
+     - out
+     - 3, 2
+     - 3, 2
+     - full width, INCR
+   * - ``m_axi_awlock_o``
+     - out
+     - 1
+     - 1
+     - 0
+   * - ``m_axi_awcache_o``, ``m_axi_awprot_o``, ``m_axi_awqos_o``
+     - out
+     - 4, 3, 4
+     - 4, 3, 4
+     - see Memory interface
+   * - ``m_axi_wvalid_o``, ``m_axi_wready_i``
+     - out, in
+     - 1 each
+     - 1 each
+     - W handshake
+   * - ``m_axi_wdata_o``
+     - out
+     - 512
+     - 128
+     -
+   * - ``m_axi_wstrb_o``
+     - out
+     - 64
+     - 16
+     - bytes written
+   * - ``m_axi_wlast_o``
+     - out
+     - 1
+     - 1
+     -
+   * - ``m_axi_bvalid_i``, ``m_axi_bready_o``
+     - in, out
+     - 1 each
+     - 1 each
+     - B handshake
+   * - ``m_axi_bid_i``
+     - in
+     - 7
+     - 7
+     -
+   * - ``m_axi_bresp_i``
+     - in
+     - 2
+     - 2
+     -
+   * - ``irq_o``
+     - out
+     - 1
+     - 1
+     - a context holds an enabled trap record
+   * - ``qreqn_i``
+     - in
+     - 1
+     - 1
+     - quiescence request, active low, asynchronous
+   * - ``qacceptn_o``
+     - out
+     - 1
+     - 1
+     - quiescence accepted, active low
+   * - ``qdeny_o``
+     - out
+     - 1
+     - 1
+     - quiescence denied
+   * - ``qactive_o``
+     - out
+     - 1
+     - 1
+     - work present or offered
+   * - ``ret_req_o``
+     - out
+     - 4
+     - 4
+     - bit ``b``: retention request for register-file bank ``b``
+
+Command port
+~~~~~~~~~~~~
+
+A word for context ``c`` is accepted in a cycle in which ``cmd_valid_i`` is high, ``cmd_ctx_i`` equals ``c`` and ``cmd_ready_o[c]`` is high. ``cmd_ready_o[c]`` depends only on the state of context ``c`` and never on ``cmd_valid_i``, ``cmd_ctx_i`` or the readiness of another context, so the control core can choose a ready context before it drives the word. Unlike AXI, the core may withdraw a word or change its context in any cycle, and nothing is taken without the handshake.
+
+``cmd_ready_o[c]`` is high whenever the context's command queue of 16 words has a free entry or the context is trapped, and the block is out of reset and not quiescing. A trapped context takes words and drops them without numbering them (see Traps and restart).
+
+APB
+~~~
+
+The APB4 slave completes every access with at most two wait states. ``PPROT`` and ``PSTRB`` are ignored. No access inside the QoS window (0x0400 to 0x13ff) answers ``PSLVERR``. A write to a read-only register and a read of a write-only register complete without an error, the write being ignored and the read returning zero.
+
+``irq_o`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a set bit in common. It follows a change of either within one cycle.
+
+
+Architectural state
+-------------------
+
+Each context has its own copy of the following state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Contents
+     - After reset
+   * - Vector registers v0 to v31
+     - ``RB`` bytes each
+     - undefined
+   * - ``vl``
+     - element count for ALU operations and scatters, 16 bits
+     - 0
+   * - ``fmt``
+     - KV format: BF16, FP8 E4M3 or INT8
+     - BF16
+   * - Sequence
+     - sequence id (8 bits), length in tokens (16 bits), block-table base (40-bit byte address, 64-byte aligned)
+     - 0
+   * - Page geometry
+     - ``page_shift``, ``head_shift``, ``k_off``, ``v_off``
+     - 0
+   * - Rings 0 to 3
+     - base (40 bits), size (24 bits), write pointer (24 bits)
+     - 0
+   * - QoS class
+     - 3 bits
+     - 0
+   * - Query image
+     - 8 heads x 128 dimensions, BF16 (2 KiB), and the format it was loaded under
+     - undefined, BF16
+   * - Accumulators
+     - 8 heads x 128 dimensions, FP32 (4 KiB), and the format they were cleared under
+     - undefined, BF16
+   * - Instruction number
+     - 32 bits, number of the next accepted word
+     - 0
+
+A register group is one to four consecutive registers ``v[b]`` to ``v[b+n-1]``, seen as one byte array with ``v[b]`` first. A group that would run past v31 is an illegal instruction. Byte ``k`` of an element group is byte ``k`` of the AXI beat and bytes are little-endian, so element ``e`` of size ``s`` occupies bytes ``e*s`` to ``e*s+s-1`` of the group.
+
+A row is one query head. Wherever FP32 elements of an ALU operand stand for scores or probabilities, element ``e`` belongs to row ``e mod 8``.
+
+Instruction encoding
+--------------------
+
+Every instruction word has the same frame. Fields that an instruction does not use are ignored.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:58
+     - opcode
+   * - 57:53
+     - ``vd``
+   * - 52:48
+     - ``vs1``
+   * - 47:43
+     - ``vs2``
+   * - 42:38
+     - ``vs3``
+   * - 37:36
+     - ``n - 1``, registers in the group
+   * - 35:0
+     - operation fields, below
+
+An opcode not listed is an illegal instruction.
+
+Configuration
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields
+   * - 0x01
+     - ``CFG_VL``
+     - ``vl`` in 15:0, ``fmt`` in 17:16 (0 BF16, 1 FP8 E4M3, 2 INT8; 3 is illegal)
+   * - 0x02
+     - ``CFG_SEQ``
+     - sequence id in 57:50, length in tokens in 49:34, block-table base bits 39:6 in 33:0
+   * - 0x03
+     - ``CFG_GEOM``
+     - ``page_shift`` in 4:0 (12 to 24, otherwise illegal), ``head_shift`` in 12:8, ``k_off`` in 23:16 and ``v_off`` in 31:24 (both in 4 KiB units)
+   * - 0x04
+     - ``CFG_RBASE``
+     - ring in 57:56, base in 39:0
+   * - 0x05
+     - ``CFG_RSIZE``
+     - ring in 57:56, size in 47:24, write pointer in 23:0
+   * - 0x06
+     - ``CFG_QOS``
+     - class in 2:0
+
+A configuration instruction takes effect for every younger instruction of its context. It never traps except as an illegal instruction.
+
+Memory
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields
+   * - 0x08
+     - ``GATHER``
+     - ``vd``, ``n``, K or V in 31 (0 K, 1 V), KV head in 30:27, token count ``nt`` in 23:16, first token ``t0`` in 15:0
+   * - 0x09
+     - ``SGATHER``
+     - ``vd`` (one register), K or V in 31, ``nt`` in 23:16, ``t0`` in 15:0
+   * - 0x0a
+     - ``LOAD``
+     - ``vd``, ``n``, byte address bits 39:6 in 33:0
+   * - 0x0c
+     - ``SCATTER``
+     - ``vs1`` (one register), ring in 35:34, log2 element size ``es`` in 33:32 (0, 1 or 2; 3 is illegal)
+   * - 0x0d
+     - ``FENCE``
+     - none
+
+A token is one KV head's vector of 128 elements: 256 B in BF16 and 128 B in FP8 and INT8. The token capacity of a group is ``T = n * RB / token_bytes``, which must be a whole number of at least one, otherwise the instruction is illegal. In the small build a BF16 gather therefore needs ``n = 4`` and an INT8 or FP8 gather ``n`` of 2 or 4.
+
+``GATHER`` reads tokens ``t0`` to ``t0 + nt - 1`` of the context's sequence for one KV head, K or V. Token ``j`` of the range fills group bytes ``j * token_bytes`` onwards. Tokens from ``nt`` to ``T - 1`` of the group are written as zero and are not read. ``nt = 0`` or ``nt > T`` is illegal. The byte address of token ``t`` is::
+
+   frame(t >> 4) << page_shift
+     + (K ? k_off : v_off) << 12
+     + head << head_shift
+     + (t & 15) * token_bytes
+
+where ``frame(b)`` is the frame number of logical block ``b`` in the block table. Software keeps ``head << head_shift`` a multiple of 64 bytes; the block does not check it, and the result of a gather that breaks this rule is undefined. The gather traps with a bounds error, before any translation, if ``t0 + nt`` exceeds the sequence length. It traps with a block-table fault if the entry of any block it touches is invalid, or if the walk that fetched it got an AXI error.
+
+``SGATHER`` writes, for ``i < nt``, the BF16 K or V scale of the block-table entry of token ``t0 + i`` into BF16 element ``i`` of ``vd``. Later elements are zero. No data is read. ``nt = 0`` or ``nt > RB / 2`` is illegal. Bounds and faults are as for ``GATHER``.
+
+``LOAD`` reads ``n * RB`` bytes from a 64-byte aligned address into the group.
+
+``SCATTER`` writes the first ``vl * 2^es`` bytes of ``vs1`` to the ring. Byte ``k`` goes to ``base + ((wptr + k) mod size)``, and the write pointer then advances by ``vl * 2^es`` modulo ``size``. ``vl = 0`` or ``vl * 2^es > RB`` is illegal. The scatter traps with a ring misalignment, before anything is written, if the ring's base or size is not a multiple of 64, the size is zero or less than ``vl * 2^es``, the write pointer is not below the size, or the write pointer is not a multiple of ``2^es``.
+
+``FENCE`` completes when every older read and write of its context has finished, its data written to registers or acknowledged on B.
+
+MAC array
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Fields
+   * - 0x10
+     - ``QLOAD``
+     - ``vs1``, ``n``, slice in 4:0
+   * - 0x11
+     - ``QK``
+     - ``vd`` (one register), ``vs1``, ``n``, ``vs3`` (one register, INT8 scales), scale offset ``so`` in 6:0
+   * - 0x12
+     - ``PV``
+     - ``vs1``, ``n``, ``vs2`` (one register, probabilities), ``vs3`` (one register, INT8 scales), probability offset ``po`` in 11:8, scale offset ``so`` in 6:0
+   * - 0x13
+     - ``RESCALE``
+     - ``vs2`` (one register)
+   * - 0x14
+     - ``ACCRD``
+     - ``vd``, ``n``, slice in 5:0
+   * - 0x15
+     - ``ACCCLR``
+     - none
+
+The query image holds query head ``h``, dimension ``d`` at BF16 element ``h * 128 + d``. The accumulator image holds the same position at FP32 element ``h * 128 + d``.
+
+``QLOAD`` copies the group into query-image bytes ``slice * RB`` onwards, and records the current ``fmt`` as the query's format. ``(slice + n) * RB > 2048`` is illegal.
+
+``QK`` computes, for every token ``j < T`` of the K group in ``vs1`` and every head ``h``, the score defined under Numerics and writes it as FP32 element ``j * 8 + h`` of ``vd``. Later elements of ``vd`` are zero. If ``fmt`` differs from the query's format the instruction is illegal. In INT8, ``so + T > RB / 2`` is illegal.
+
+``PV`` adds, for every token ``j < T`` of the V group in order, the probability times the token's V vector into the accumulators of every head. The probability of token ``j`` and head ``h`` is BF16 element ``(po + j) * 8 + h`` of ``vs2``. ``(po + T) * 16 > RB`` is illegal, and so are a format that differs from the accumulators' format and, in INT8, ``so + T > RB / 2``.
+
+``RESCALE`` multiplies every accumulator of head ``h`` by ``2^k(h)``, where ``k(h)`` is FP32 element ``h`` of ``vs2`` truncated toward zero to an integer and clamped to -255 to 255. A NaN element gives 0.
+
+``ACCRD`` copies accumulator-image bytes ``slice * RB`` onwards into the group. ``(slice + n) * RB > 4096`` is illegal.
+
+``ACCCLR`` sets every accumulator to +0 and records the current ``fmt`` as the accumulators' format.
+
+Vector ALU
+~~~~~~~~~~
+
+ALU operations work on FP32 elements ``e < vl`` of register groups of ``n`` registers and write every register of the ``vd`` group. Elements from ``vl`` on are written as zero. ``vl = 0`` or ``vl > n * RB / 4`` is illegal. An operand called ``row`` is one register, ``vs2``, whose element ``e mod 8`` is used for element ``e``. An immediate is the FP32 value in bits 31:0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Opcode
+     - Name
+     - Result element ``e``
+   * - 0x20, 0x21, 0x22
+     - ``VADD``, ``VMUL``, ``VMAX``
+     - ``vs1[e] op vs2[e]``, both groups of ``n``
+   * - 0x24, 0x25, 0x26
+     - ``VADDR``, ``VMULR``, ``VMAXR``
+     - ``vs1[e] op row``
+   * - 0x28, 0x29, 0x2a
+     - ``VADDI``, ``VMULI``, ``VMAXI``
+     - ``vs1[e] op imm``
+   * - 0x2c
+     - ``EXP2``
+     - ``exp2(vs1[e] * imm + row)``, the multiply and the add each rounded
+   * - 0x2d
+     - ``RECIP``
+     - ``1 / vs1[e]``
+   * - 0x2e
+     - ``CEIL``
+     - ``vs1[e]`` rounded up to a whole number
+   * - 0x2f
+     - ``VMOV``
+     - ``vs1[e]``, bit for bit
+   * - 0x30
+     - ``RMAX``
+     - elements 0 to 7: the maximum of row ``e``; later elements zero
+   * - 0x31
+     - ``RSUM``
+     - elements 0 to 7: the sum of row ``e``; later elements zero
+   * - 0x32
+     - ``CVTFB``
+     - BF16 element ``e`` of ``vd`` is ``vs1[e]`` rounded to BF16; bytes from ``2 * vl`` on are zero
+   * - 0x33
+     - ``CVTBF``
+     - FP32 element ``e`` of ``vd`` is BF16 element ``e`` of ``vs1``
+
+Numerics
+--------
+
+FP32 and BF16 follow IEEE 754 binary32 and its 16-bit truncation, with these exceptions, which apply to every operation in the block:
+
+- Subnormal inputs are read as zero of the same sign.
+- A result is rounded to nearest even as if the exponent range were unbounded. A rounded result below ``2^-126`` in magnitude is flushed to zero of the same sign, and one above the largest finite value becomes infinity.
+- Every NaN result is the canonical NaN, 0x7FC00000 in FP32 and 0x7FC0 in BF16.
+- ``VMAX`` and ``RMAX`` return NaN if an input is NaN. The maximum of +0 and -0 is +0.
+
+KV elements are converted to BF16 before they are multiplied. BF16 data is used as is. FP8 E4M3 (bias 7, subnormals, NaN at exponent and mantissa all ones, no infinity) converts exactly. INT8 is a two's complement integer and converts exactly.
+
+QK
+~~
+
+For one head ``h`` and one element group ``g`` of a token, let ``E = GB / element_bytes`` be the elements of the group and ``P_i = q[h][d_i] * k[d_i]`` their products, where ``d_i = g * E + i``. A product is exact. If any operand of these products is infinite or NaN, the group sum is NaN. Otherwise, write each nonzero product as ``(-1)^s * M * 2^x``, where ``M = Mq * Mk`` is the product of the two 8-bit significands (hidden bit included) and ``x = eq + ek - 268`` from the biased exponents. Let ``X`` be the largest ``x`` of the nonzero products. Each product is aligned to ``X`` and truncated toward zero to 30 bits:
+
+``A_i = (-1)^s * floor(M * 2^(x - X + 14))``
+
+The group sum is the integer ``S = sum A_i``, converted once to FP32 as ``S * 2^(X - 14)``, with the rounding and flushing above. All products zero gives +0.
+
+The token's dot product is the group sums added in group order, ``((G_0 + G_1) + G_2) + ...``, each addition rounded. In INT8 it is then multiplied by the K scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded.
+
+PV
+~~
+
+For token ``j`` and head ``h`` the probability ``p`` is read from ``vs2``. In INT8 it is first multiplied by the V scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded. Then for every dimension ``d``, ``acc[h][d] = acc[h][d] + p * v[d]``, with the product and the sum each rounded, tokens in order. The products are exact in every format unless they overflow or flush.
+
+Rescale
+~~~~~~~
+
+``acc * 2^k`` changes only the exponent. Zero, infinity and NaN are unchanged. A biased exponent that reaches 0 or below gives zero of the same sign, and one that reaches 255 or above gives infinity of the same sign.
+
+Row reductions
+~~~~~~~~~~~~~~
+
+For row ``r``, let ``x_j = vs1[r + 8j]`` for the ``j`` with ``r + 8j < vl``. ``RMAX`` starts from negative infinity. ``RSUM`` keeps four partial sums, each starting at +0: ``S_k`` adds the ``x_j`` with ``j mod 4 = k`` in increasing ``j``. The result is ``(S_0 + S_1) + (S_2 + S_3)``, every addition rounded.
+
+exp2
+~~~~
+
+Let ``y`` be the rounded argument. NaN gives NaN. ``y >= 128`` gives +infinity and ``y < -126`` gives +0. Otherwise:
+
+#. ``F = floor(y * 2^16)``, an exact integer; ``m_e = F >> 16`` (arithmetic), ``f = F & 0xffff``.
+#. ``i = f >> 10``, ``r = f & 0x3ff``.
+#. ``u = (r * 11629080) >> 16``, where 11629080 is ``round(ln 2 * 2^24)``.
+#. ``v = (u * u) >> 25``.
+#. ``p = 2^24 + u + v``.
+#. ``m = (T[i] * p) >> 24``, limited to ``2^24 - 1``, where ``T[i] = round(2^(i/64) * 2^23)``, halves rounded up.
+#. The result is the FP32 number with sign 0, biased exponent ``m_e + 127`` and mantissa ``m - 2^23``.
+
+Reciprocal
+~~~~~~~~~~
+
+NaN gives NaN, zero gives infinity of the same sign and infinity gives zero of the same sign. Otherwise let ``x = (-1)^s * 2^(E - 127) * (1 + M / 2^23)``:
+
+#. ``i = M >> 16``, ``r = M & 0xffff``.
+#. ``w = (r * R[i]) >> 23``, where ``R[i] = round(2^24 / (1 + i / 128))``, halves rounded up.
+#. ``q = (w * w) >> 24``.
+#. ``y = (R[i] * (2^24 - w + q)) >> 24``.
+#. If ``y >= 2^24`` the result has mantissa 0 and biased exponent ``254 - E``. Otherwise ``y`` is limited below to ``2^23``, and the result has mantissa ``y - 2^23`` and biased exponent ``253 - E``.
+#. The sign is ``s``. A biased exponent of 0 or below gives zero of that sign.
+
+Round up and conversions
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``CEIL`` rounds toward positive infinity. Infinity, zero and values of magnitude ``2^23`` or more are unchanged, NaN gives the canonical NaN, and a value between -1 and 0 gives -0.
+
+``CVTFB`` rounds to nearest even to BF16. ``CVTBF`` is exact, except that a subnormal BF16 input gives zero of its sign and a NaN gives the canonical NaN.
+
+Traps and restart
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Cause
+     - Kind
+     - Information word
+   * - 1
+     - illegal instruction
+     - precise
+     - 0
+   * - 2
+     - block-table fault
+     - precise
+     - the lowest faulting logical block
+   * - 3
+     - bounds
+     - precise
+     - ``t0``
+   * - 4
+     - ring misalignment
+     - precise
+     - the ring number
+   * - 5
+     - AXI error response
+     - imprecise
+     - the address of the burst or line
+
+Each context numbers the words it accepts, from 0 after reset. A precise trap is taken when the trapping instruction is its context's oldest. Nothing of it or of any younger instruction changes architectural state. Every uncommitted instruction of the context is discarded, the words in its command queue are discarded, the context's trap record is written with the trapping instruction's number and the interrupt is raised. The context then discards every new word until software writes its bit in ``RESUME``, and the next word it accepts gets the trapping instruction's number, so software restarts by resending from there.
+
+An AXI error response on a read or a write is reported when the response arrives, whether or not the instruction has committed. The context stops committing, its uncommitted instructions are discarded as for a precise trap, and the record holds the number of its oldest uncommitted instruction with the imprecise flag set. Registers and configuration are restored as for a precise trap, but the lane state is not: a ``QLOAD``, ``PV``, ``RESCALE`` or ``ACCCLR`` that had started may have changed the query or accumulators, so software reloads them before it restarts. A record is kept until resume. A second trap of a trapped context is not recorded.
+
+Registers
+---------
+
+The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, accesses are single words, and ``PSTRB`` is ignored. An access to an address that is not listed reads zero, ignores writes and answers ``PSLVERR`` high. Counters are 64 bits, low word first, and a read of the low word latches the high word for the next read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Fields
+     - Reset
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 31:8 0x454c4b, 7:4 contexts, 3:0 build (0 large, 1 small)
+     - as built
+   * - 0x0004
+     - ``CTRL``
+     - RW
+     - 0 counter clear (write 1, reads 0)
+     - 0
+   * - 0x0008
+     - ``IRQ_STATUS``
+     - RO
+     - bit ``c``: context ``c`` holds a trap record
+     - 0
+   * - 0x000c
+     - ``IRQ_ENABLE``
+     - RW
+     - bit ``c``: context ``c`` may raise ``irq_o``
+     - all ones
+   * - 0x0010
+     - ``RESUME``
+     - WO
+     - bit ``c``: clear context ``c``'s record and accept its words again
+     - 0
+   * - 0x0014
+     - ``XLATE_INV``
+     - WO
+     - 7:0 sequence id; the write invalidates the sequence's translations
+     - 0
+   * - 0x0018
+     - ``RET_IDLE``
+     - RW
+     - idle cycles before retention is requested; 0 never requests it
+     - 1024
+   * - 0x001c
+     - ``CTX_STATUS``
+     - RO
+     - byte ``c``: 0 trapped, 1 command queue empty, 2 no uncommitted instruction
+     - per state
+   * - 0x0020 + 4c
+     - ``CAPS[c]``
+     - RW
+     - 7:0 reorder-buffer entries, 15:8 entries of each issue queue, 23:16 registers renamed and not yet committed, 31:24 store-data entries
+     - 48, 12, 16 (8 small), 8
+   * - 0x0040 + 16c
+     - ``TRAP[c]``
+     - RO
+     - +0: 2:0 cause, 8 imprecise, 31 valid; +4: instruction number; +8: information 31:0; +12: information 39:32
+     - 0
+   * - 0x0100
+     - ``CNT_CYCLES``
+     - RO
+     - cycles out of reset
+     - 0
+   * - 0x0108
+     - ``CNT_RBEATS``
+     - RO
+     - R beats accepted for read tags
+     - 0
+   * - 0x0110
+     - ``CNT_RBUSY``
+     - RO
+     - cycles with ``RVALID`` high
+     - 0
+   * - 0x0118
+     - ``CNT_MACS``
+     - RO
+     - multiply-accumulates performed by QK and PV
+     - 0
+   * - 0x0120
+     - ``CNT_VRF_RD``
+     - RO
+     - register-file element-group reads
+     - 0
+   * - 0x0128
+     - ``CNT_WALKS``
+     - RO
+     - block-table walks issued
+     - 0
+   * - 0x0130
+     - ``CNT_XL_STALL``
+     - RO
+     - cycles a gather waited for a walk
+     - 0
+   * - 0x0140 + 8c
+     - ``CNT_COMMITS[c]``
+     - RO
+     - instructions committed by context ``c``
+     - 0
+   * - 0x0180 + 8k
+     - ``CNT_CLASS[k]``
+     - RO
+     - R beats of QoS class ``k``
+     - 0
+   * - 0x0400 to 0x13ff
+     - QoS scheduler
+     - RW
+     - see Memory QoS
+     - see there
+
+Counters and targets
+~~~~~~~~~~~~~~~~~~~~
+
+Every counter counts from reset or from the last write of ``CTRL`` bit 0. Events in the cycle of that write are not counted. The events are exact for the counters below, and the others (``CNT_VRF_RD``, ``CNT_XL_STALL``) depend on the microarchitecture and are only compared against targets.
+
+- ``CNT_RBEATS`` counts R handshakes with ``RID`` below the number of read tags, including beats that are discarded. ``CNT_CLASS[k]`` counts the same beats by the class of their burst.
+- ``CNT_RBUSY`` counts cycles with ``RVALID`` high, for any ``RID``.
+- ``CNT_MACS`` grows by ``1024 * T`` for every ``QK`` and ``PV``, where ``T`` is the token capacity of the KV group.
+- ``CNT_COMMITS[c]`` counts committed instructions of context ``c``, configuration instructions included and discarded words excluded.
+
+The read-busy target is measured as ``CNT_RBEATS / CNT_CYCLES``. The testbench clears the counters when every context has its first gather word accepted, and reads both counters once the last data beat of the run has arrived. It must reach 0.90 in the run defined by the requirements (decode attention over 4,096 INT8 tokens per context, four contexts, randomly permuted block tables, read latency uniform over 100 to 250 cycles). The register-read target is ``CNT_VRF_RD / CNT_MACS``, taken over the same window, and must not exceed 1/8.
+
+Memory interface
+----------------
+
+The block is one AXI4 master. Reads are data bursts of gathers and loads, and block-table walks. Writes carry store lines of the scatter unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Reads
+     - Writes
+   * - ID
+     - read tag (0 to tags - 1) for data, ``WALK_ID_BASE + w`` for walk ``w`` (0 to 3), where ``WALK_ID_BASE`` equals the number of tags (64, or 16 in the small build)
+     - combining line (0 to 7)
+   * - LEN
+     - 0 to 3 for data, ``64 / GB - 1`` for walks
+     - ``64 / GB - 1``
+   * - SIZE, BURST
+     - ``log2(GB)``, INCR
+     - ``log2(GB)``, INCR
+   * - LOCK, CACHE, PROT
+     - 0, 0b0011, 0b000
+     - 0, 0b0011, 0b000
+   * - QOS
+     - class of the context, 15 for walks
+     - class of the context
+
+Read rules:
+
+- A data burst carries at most one register and never crosses a page boundary, a 4 KiB boundary or the boundary between two destination registers. Its beats fill consecutive element groups of one register.
+- A walk reads one 64-byte aligned line of a block table.
+- An ``ARID`` is not reused before the last beat of its previous burst has been received, so the IDs of outstanding reads are distinct.
+- The AR channel is registered, so a request stays unchanged while ``ARVALID`` is high and ``ARREADY`` low, and a new request enters it in the cycle the previous one is accepted.
+- ``RREADY`` is high in every cycle out of reset. Beats of different IDs may interleave in any way.
+- A data beat with ``SLVERR`` or ``DECERR`` raises the imprecise bus error of the context that owns the tag, with the burst address as information. The bytes of that beat in the register are undefined. An error on a beat of a discarded tag is ignored.
+- A walk error raises no bus error. The gathers that need an entry of that line take a block-table fault.
+
+Write rules:
+
+- Every write is one 64-byte aligned line. ``WSTRB`` marks exactly the bytes stored into the line, and a beat without such bytes has a zero strobe. A line holds bytes of one context only.
+- A line is written once it is full. A partial line is written when a gather burst hits it, when the next store of its ring starts another line, when a store finds no free line, when a ``FENCE`` of its context is waiting, on a quiescence request, or after 64 cycles in which no store joined it.
+- The block never has two writes of one line address outstanding (AW sent and B not yet received).
+- ``BREADY`` is high in every cycle out of reset.
+- ``SLVERR`` or ``DECERR`` on B raises the imprecise bus error of the context that owns the line, with the line address as information.
+
+Addresses are computed modulo 2^40.
+
+Block table
+~~~~~~~~~~~
+
+The entry of logical block ``b`` is the 64-bit little-endian word at byte ``64 * base + 8 * b``, where ``base`` is the block-table base of ``CFG_SEQ``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 27:0
+     - frame number
+   * - 30:28
+     - ignored
+   * - 31
+     - valid
+   * - 47:32
+     - K scale, BF16
+   * - 63:48
+     - V scale, BF16
+
+Translations are shared by every context that names the same sequence id, so contexts that name one sequence id must give it one block-table base. The block never writes a block table and does not see writes to one, so software writes ``XLATE_INV`` after it changes a table. The next-line fetch can read the 64 bytes after the end of a table, and the memory must answer there.
+
+A gather whose word is accepted after the ``XLATE_INV`` access has completed uses only entries read from memory after that access. A gather accepted earlier may use old or new entries, block by block, and bursts that were translated before the invalidate keep their addresses.
+
+Block-table translator
+~~~~~~~~~~~~~~~~~~~~~~
+
+The translator caches 64 block-table entries, tagged by sequence id and logical block. We keep them as 8 lines of 8 entries, because a walk always brings in a whole 64-byte line. A line is tagged by the sequence id and ``b >> 3``, and any line can hold any tag. Each entry holds the frame number, the K and V scales and a fault flag.
+
+Lookups
+^^^^^^^
+
+The gather unit can look up one block every cycle, and the response comes in the next cycle with one of three results:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - When
+     - Carries
+   * - ``XL_HIT``
+     - the line is cached and the entry is valid
+     - frame, K scale, V scale
+   * - ``XL_FAULT``
+     - the line is cached and the entry was invalid in memory, or the walk that read the line got an error response
+     - nothing
+   * - ``XL_MISS``
+     - the line is not cached
+     - walk number
+
+A gather that misses is parked and looks up the same block again after ``walk_done`` names its walk. The walk named by a miss is chosen in this order:
+
+1. a walk of the same line that is in flight and not cancelled by an invalidate, which the lookup joins,
+2. the lowest-numbered free walk of the four, which starts a walk of the line,
+3. with all four busy, the oldest walk still waiting for data, and no walk is started. The retry after its done then finds a free walk.
+
+``walk_done`` of a walk comes at least one cycle after every response that names the walk, so the gather never sees a done in the cycle of the miss it belongs to. A walk number is not reused before its done.
+
+Walks
+^^^^^
+
+A walk of the line holding block ``b`` of a table with base ``base`` reads one 64-byte line at byte address ``64 * (base + (b >> 3))``, with one AR of ``64 / GB`` beats and ``ARID = WALK_ID_BASE + w``. Walks go to the scheduler in the order they start. On the last R beat the translator installs all 8 entries of the line. A valid entry is installed with its frame and scales, and an invalid one as a fault. If any beat of the walk had a response other than OKAY, the whole line is installed as faults. ``walk_done`` follows two cycles after the last beat, and lookups from the cycle after the last beat hit the new line.
+
+When a lookup hits a line for the first time after its install, the translator also starts a walk of the next line of the same table (line ``(b >> 3) + 1``), if that line is neither cached nor being walked and at least two walks are free. A prefetch therefore never takes the last free walk from a demand miss. No prefetch follows the last possible line of a table (``b >> 3`` equal to 511), and a line gets one chance of a prefetch, taken or not.
+
+Replacement
+^^^^^^^^^^^
+
+An install takes the lowest-numbered line that is not valid. With every line valid it takes the victim of a 7-bit tree pseudo-LRU, using the tree as it stood at the start of the cycle. The tree is updated on every hit and then on every install, each time to point away from the line touched.
+
+Invalidate
+^^^^^^^^^^
+
+``XLATE_INV`` with sequence id ``s`` removes every cached line of ``s`` in one cycle. Every walk of ``s`` in flight is cancelled. It still completes on AXI and still pulses ``walk_done``, but installs nothing, so the gathers waiting on it look up again and walk again. A lookup in the cycle of the invalidate is ordered after it. A walk of ``s`` that completes in that cycle installs nothing, and a walk started by a lookup in that cycle is not cancelled.
+
+Software must invalidate a sequence after any change to its block table, including entries appended past the old end, and after a block-table fault before it resumes the context. A line cached as faulting, from an invalid entry or a walk that got an error response, faults again until it is invalidated. The next-line fetch may already have cached a line of the table that was read before the change.
+
+Counters
+^^^^^^^^
+
+``CNT_WALKS`` counts walk requests accepted on AR, demand walks and next-line fetches alike, including walks that were cancelled.
+
+Memory ordering
+---------------
+
+Within a context, memory operations take effect as if performed one at a time in program order, with two exceptions that software can see. A gather commits before its data arrives, and the bytes of a committed store can reach memory late. Across contexts order is free. The cases below are those in which requests meet on one address or resource. "Older" and "younger" refer to instruction numbers of one context, and "gather" includes ``LOAD`` wherever reads are concerned.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - Store, then a younger gather of the same bytes
+     - The gather returns the store's bytes. Its burst is sent only after the B response of every write that carries those bytes. A partial combining line that the burst hits is closed and written at once.
+   * - Gather, then a younger store to the same bytes
+     - The gather never returns the younger store's bytes, although the gather commits before its reads are sent. A line is written only after the last beat of every older gather burst of its context that overlaps it. The block may wait for more reads of the context than these, but never for a burst that is itself waiting for a store line.
+   * - Partial line ``L`` from store S1, a younger gather G that reads it, a still younger contiguous store S2
+     - G's burst closes ``L`` to combining when it is generated, before G completes. ``L`` is written with S1's bytes, G reads after its B, and S2 opens a new line at the same address that is written after G's last beat. G returns S1's bytes and not S2's, and memory ends with both stores.
+   * - Two stores of one context to the same bytes, on one ring or two
+     - Memory ends with the younger store's bytes. Stores enter the combining lines at commit, in program order, and a line address has at most one write outstanding.
+   * - Two gathers of one address, in one context or two
+     - Free. With no store in between both return the same bytes.
+   * - R beats of different tags
+     - Free. Every beat reaches its own register group exactly once, or is dropped if its tag is discarded.
+   * - Accesses of different contexts
+     - Free, unless software orders them. ``FENCE`` orders only its own context. Software that passes data from context A to context B puts a ``FENCE`` after A's stores, waits until ``CTX_STATUS`` shows A with no uncommitted instruction, and only then sends B's gathers.
+   * - ``FENCE`` and younger accesses
+     - No younger gather, load or store of the context is sent on AXI before the fence has completed.
+   * - Commit of a gather and its data
+     - The data may arrive after commit. A younger reader of the register waits for it, and a younger writer of the same architectural register gets a new register. ``CTX_STATUS`` can show no uncommitted instruction while reads are outstanding, so software uses ``FENCE`` to wait for data.
+   * - Flush of a context with tags outstanding
+     - Beats of squashed gathers are dropped as they arrive. Bursts of squashed gathers still queued are removed and never granted, while those granted before the flush may still appear on AR. Bursts and tags of committed gathers always complete and their registers are written, even after a trap. Committed stores are always written, uncommitted ones never.
+   * - Commit and flush of one context in the same cycle
+     - The committing instruction counts as committed, and its bursts and stores are kept.
+   * - ``XLATE_INV`` while gathers of the sequence are translating
+     - As given under Block table.
+   * - Configuration instruction and younger instructions
+     - Program order. Every younger instruction of the context sees the new value, bursts already queued keep their class, and older instructions never see it.
+   * - APB write of ``CAPS`` or a QoS register while instructions run
+     - Takes effect within two cycles for new allocations. Nothing already allocated is taken back.
+   * - ``RESUME`` and a word offered in the same cycle
+     - A word whose handshake falls before or in the cycle in which the ``RESUME`` access completes (``PREADY`` high) is dropped. The first word accepted after that cycle gets the trapping instruction's number.
+   * - An unexpected response
+     - An R beat or B response whose ID has no outstanding transaction is a protocol error of the fabric, and the block's behavior is undefined.
+
+The outcomes above rely on the following rules. The protocol models showed each of them to be necessary, because removing any one gives a deadlock, lost data or a wrong result.
+
+- Only committed bytes enter a combining line.
+- A burst is compared with the store lines when it is generated, after every older store of its context has reached the lines and before its gather completes, and it closes every line it hits to combining. A store to the address of a closed line takes a new line.
+- A line never waits for a burst that is itself waiting for a store line.
+- If a burst waits for its lines after it has been queued, so that its gather can commit first, two more rules are needed. A line then waits only for bursts of gathers older than its youngest store, since a single busy level per context would include the waiting burst. And a burst waits only for the lines that held bytes when it was generated, its wait on a line ending with that line's B even if the line's entry is reused at once. A burst that waits before it is queued needs neither, because no younger store can commit while its gather waits.
+- A flush removes or discards only bursts and tags whose committed bit is clear, never finding them by reorder-buffer entry. A burst granted in its gather's commit cycle gets the bit in that cycle.
+- A discarded tag is freed only after its last beat has arrived.
+- A register is freed only when no burst, queued or in flight, targets it, and a flush zeroes the queued count of the registers of squashed gathers.
+
+Memory QoS
+----------
+
+The scheduler decides which queued burst goes on AR next. Block-table walks bypass it. ``QOS_MODE`` selects byte-metered credit-aware weighted fair queueing (0, after reset) or the two-level arbitration table with a high-priority limit (1).
+
+Scheduler registers
+~~~~~~~~~~~~~~~~~~~
+
+Offsets are relative to ``0x0400``. Bits not listed read as zero and are ignored on write, and so are offsets not listed. A write takes effect from the cycle after the register bus delivers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 20 10 18 36
+
+   * - Offset
+     - Name
+     - Bits
+     - Reset
+     - Meaning
+   * - 0x000 + 4k
+     - ``QOS_WEIGHT[k]``
+     - 7:0
+     - 1
+     - weight of class ``k`` in byte-metered mode
+   * - 0x020 + 4k
+     - ``QOS_QUOTA[k]``
+     - 7:0
+     - 64 (16 small)
+     - read tags that class ``k`` may hold
+   * - 0x040 + 4k
+     - ``QOS_CREDIT[k]``
+     - 15:0
+     - 256 (64 small)
+     - beats that class ``k`` may have in flight
+   * - 0x060
+     - ``QOS_HP_LIMIT``
+     - 7:0
+     - 0
+     - high-priority limit in 4 KiB units, 255 unlimited
+   * - 0x064
+     - ``QOS_MODE``
+     - 0
+     - 0
+     - 0 byte-metered WFQ, 1 two-level table
+   * - 0x100 + 4e
+     - ``QOS_HIGH_TBL[e]``
+     - 2:0, 15:8
+     - 0
+     - class and weight (64-byte units) of high-table entry ``e``
+   * - 0x200 + 4e
+     - ``QOS_LOW_TBL[e]``
+     - 2:0, 15:8
+     - 0
+     - class and weight of low-table entry ``e``
+
+Class queues and eligibility
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every burst waits in the queue of its class, which holds 16 bursts. The load queue hands a gather to the address generator only when the class queue has room for 8 bursts, the most that one four-register gather can make, so a class that is blocked never holds up the gathers of other classes. Bursts of one class leave in queue order.
+
+A class is eligible in a cycle when all of the following hold:
+
+- the burst at the head of its queue has not been removed by a flush,
+- the read tags held by the class (granted and not yet freed) are fewer than ``QOS_QUOTA``,
+- the beats in flight of the class (granted and not yet returned on R) plus the beats of the head burst are at most ``QOS_CREDIT``.
+
+A class whose ``QOS_QUOTA`` is 0, or whose ``QOS_CREDIT`` is below the beats of its head burst, is never eligible, and its gathers wait until software raises the register.
+
+A grant needs an eligible class, a free read tag and room in the AR register, which is free or being emptied in that cycle. One burst is granted in a cycle at most, and the granted burst takes the free tag as its ``ARID``. A block-table walk that is offered takes AR ahead of every class and needs no tag or credit.
+
+A flush of a context removes every queued burst of that context whose gather has not committed. A commit of a ``GATHER`` or ``LOAD`` in the same cycle counts first, so its bursts are kept. A removed burst is never granted, including in the flush cycle. Removed bursts leave the head of their queue one a cycle, and the class is not eligible in a cycle in which its head is a removed burst. Bursts of committed gathers are never removed.
+
+Byte-metered weighted fair queueing
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We follow the minimum-bandwidth egress scheduler of "Providing QoS over Advanced Switching", section 3.3.2, in the credit-aware form of its section 5.4. Service is metered in beats, so a class is charged for bytes and not for requests. A class that is blocked on credit earns nothing while blocked.
+
+Each class ``k`` has a stride ``s[k] = floor(65536 / w)`` for a weight ``w`` of 1 to 255, and ``s[k] = 2^20`` for weight 0, which gives the class no reserved share beyond that of a weight of 1/16. The stride is looked up in a constant table when the weight is written. A burst of ``n`` beats costs ``n * s[k]``.
+
+The scheduler keeps a virtual time ``V``, and for each class a start tag ``S[k]`` and a stale flag. All tags are 26-bit and all tag arithmetic is modulo 2^26. After reset ``V`` and every ``S[k]`` are zero and every class is stale.
+
+In every cycle each eligible class has the finish tag
+
+``F[k] = (stale[k] ? V : S[k]) + n * s[k]``
+
+for its head burst of ``n`` beats. ``F[a]`` precedes ``F[b]`` when ``F[a] - F[b]``, taken as a 26-bit two's complement number, is negative, or when it is zero and ``a < b``. The eligible class whose finish tag precedes every other is granted whenever a grant is possible, so the scheduler is work-conserving.
+
+At the end of the cycle:
+
+- the granted class sets ``S[k] = F[k]`` and clears its stale flag, and ``V`` becomes that ``F[k]``,
+- a class that was not eligible sets its stale flag and keeps ``S[k]``,
+- an eligible class that was stale and not granted sets ``S[k]`` to the value ``V`` had during the cycle and clears the flag.
+
+A class that comes back from an empty queue, or from a lack of slot or fabric credit, is therefore stamped from the virtual time of its first eligible cycle, as if its burst had arrived then. A burst costs at most 2^22, so eligible finish tags lie within 2^22 of ``V`` and within a few costs of each other even right after a weight change, far inside the 2^25 that the modular comparison can order. While ``QOS_MODE`` is 1 every class is held stale and ``V`` does not move, so all classes restart from the same virtual time when the mode returns to 0. Weight and mode changes apply from the next cycle to bursts already queued, and no burst is lost or granted twice by them.
+
+The unit testbench reproduces the single-switch case of "Providing QoS over Advanced Switching", section 5.5.1, with the weights set to the reserved fractions times 128 and the offered loads halved, and each class lands on its assigned share.
+
+Two-level table
+~~~~~~~~~~~~~~~
+
+The table mode follows the InfiniBand virtual-lane arbitration table as summarized in "Filling InfiniBand Arbitration Tables", section 2.1. Each of the high and low tables has 64 entries of a class and a weight from 0 to 255 in units of 64 bytes. An entry of weight 0 is skipped. A class is listed in a table when some entry of that table names it with a non-zero weight, and a class listed in neither table is never granted in this mode. Bursts are always sent whole.
+
+Each table has a current entry, with its index and the bytes it has left. While ``QOS_MODE`` is 0 both tables have no current entry, their index is 63 and the high-priority byte count is zero, so table mode always starts its search at entry 0.
+
+The high-priority byte count adds the bytes of every high-table grant, saturating at 2^21 - 1, and is cleared by every low-table grant. High-table service is allowed when ``QOS_HP_LIMIT`` is 255, when the count is zero, or when the count is below ``QOS_HP_LIMIT * 4096``. A limit of 0 thus lets one burst through, and the last burst of a run may pass the limit.
+
+In each cycle one table is served:
+
+- the high table, if one of its listed classes is eligible and either high-table service is allowed or no listed class of the low table is eligible,
+- otherwise the low table, if one of its listed classes is eligible.
+
+In the served table, a current entry with bytes left and an eligible class is granted when a grant is possible, and the burst's bytes (beats times the element-group size) are subtracted from the bytes left, which may go negative. A table whose current entry has no bytes left, or whose class is not eligible, moves on instead. The next current entry is the first entry after the current index, wrapping round and reaching the current index last, that has a non-zero weight and whose class was eligible in the previous cycle. It starts with its weight times 64 bytes, and no burst of that table is granted in the cycle of the move. A table that is not served keeps its current entry.
+
+Because the search uses the previous cycle's eligibility, a listed class of the served table that is eligible and stays eligible is granted within 3 cycles, AR and tags permitting.
+
+Reset
+-----
+
+The block has one clock domain and one asynchronous active-low reset, so a reset of that domain is a reset of the whole block. ``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer inside the block. The Q-channel request passes a two-flop synchronizer of its own, which is reset to "no request".
+
+While ``rst_ni`` is low, and until the internal reset is released, every ready and valid output is low, as are ``irq_o``, ``pslverr_o``, ``qactive_o``, ``qdeny_o`` and ``ret_req_o``. Payload outputs are undefined while their valid is low. ``qacceptn_o`` is high, so the channel comes out of reset in the run state, and the power controller must hold ``qreqn_i`` high when it releases reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rising edge of ``clk_i`` after ``rst_ni`` rises
+     - Effect
+   * - 1st
+     - first synchronizer flop set, outputs still as in reset
+   * - 2nd
+     - internal reset released, every bit of ``cmd_ready_o`` high after it
+   * - 3rd
+     - first word accepted, if one was offered after the 2nd edge, and ``RREADY`` and ``BREADY`` high after it
+
+An APB transfer whose setup phase follows the 2nd edge completes normally.
+
+Reset clears all control state: command queues, instruction numbers, the reorder buffer, issue queues, the scoreboard, the translator, read tags, the store buffer, trap records, counters, the configuration of every context to the values under Architectural state, and the registers to the values in their tables. Context ``c`` maps architectural register ``r`` to physical register ``32c + r``, and the other physical registers are free. Register contents, query images and accumulators are undefined after reset, and nothing reads them before they are written.
+
+A reset in mid-traffic abandons every transaction in flight, and stores that had not received B may or may not have reached memory. The AXI fabric must be reset together with the block, so that no response to a transaction from before the reset arrives after it.
+
+Power and quiescence
+--------------------
+
+The block counts as idle in a cycle when every command queue is empty, no instruction is uncommitted, no burst is queued, no AXI transaction is outstanding, the store buffer is empty and ``cmd_valid_i`` is low.
+
+- Lane-group clocks. The enable of a lane group falls within 16 cycles of the last commit once no queued or running MAC instruction needs the group, and rises at least one cycle before the group is used. These enables are internal and are observed on the power controller in the testbench.
+- Retention. After ``RET_IDLE`` consecutive idle cycles (never, if ``RET_IDLE`` is 0) every bit of ``ret_req_o`` rises. They fall in the cycle after the first cycle that is not idle.
+- ``qactive_o`` is high in the cycle after every cycle that is not idle.
+
+The Q-channel follows the AMBA Low Power Interface. Its timing is counted from the edge of ``qreqn_i`` at the pin, so it includes the two synchronizer cycles.
+
+- Request. If, when the request arrives, the block has no command, queued or uncommitted work and no read outstanding, it starts to quiesce. It drops every ``cmd_ready_o`` within 3 cycles, writes out every partial combining line and waits for its writes. Otherwise it denies at once.
+- Accept. The quiescing block drives ``qacceptn_o`` low once the store buffer is empty and no write is outstanding, and raises every ``ret_req_o`` in the same cycle. A block that is idle when the request arrives therefore always accepts. The clock may then be stopped, and the block keeps its state. The command readies stay low until the exit.
+- Deny. A quiescing block whose writes have not finished 48 cycles after it started, or that finds new work, drives ``qdeny_o`` high instead. Its command readies return at the deny. Either answer comes within 64 cycles of ``qreqn_i`` falling.
+- Exit. When ``qreqn_i`` rises, the block raises ``qacceptn_o`` (after an accept) or lowers ``qdeny_o`` (after a deny) within 8 cycles, and after an accept its command readies return in the same cycle. From then on ``ret_req_o`` follows the retention rule above, so it stays high only while the block stays idle.
+
+Attention kernel
+----------------
+
+The throughput target assumes that software is written as follows, for the large build and INT8 KV.
+
+- Each context keeps 17 registers of gathers in flight, for example four four-register KV groups and one scale register. A gather is issued into a group as soon as the instruction that reads the group's previous contents has been issued, since renaming removes the write-after-read hazard.
+- Softmax runs in blocks of 32 tokens.
+- The running maximum ``m`` of each head is kept as a whole number in the log2 domain, so every ``RESCALE`` is by a power of two and is exact.
+- Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2``, so no separate multiply pass is needed.
+
+One 32-token block of one context, tokens ``t0`` to ``t0 + 31``, with ``vl = 64``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 45 15
+
+   * - Step
+     - Instructions
+     - Count
+   * - Scores
+     - ``QK`` of each eight-token K group into score registers ``s0`` to ``s3``, K scales at ``so = 0, 8, 16, 24``
+     - 4
+   * - Refill
+     - ``GATHER`` of V into the four groups just read, ``SGATHER`` of the V scales
+     - 5
+   * - Block maximum
+     - ``VMAX`` of the four score registers pairwise, ``RMAX``
+     - 4
+   * - New running maximum
+     - ``VMULI`` by ``c``, ``CEIL``, ``VMAX`` with ``m`` giving ``m'``, ``VMULI`` by -1 giving ``-m'``
+     - 4
+   * - Rescale
+     - ``VADD`` giving ``d = m - m'``, ``RESCALE`` by ``d``, ``EXP2`` with ``vs1 = d``, immediate 0 and row ``d`` giving ``2^d``, ``VMUL`` of the running sum ``l`` by it
+     - 4
+   * - Probabilities
+     - ``EXP2`` of each score register with immediate ``c`` and row ``-m'``
+     - 4
+   * - Row sum
+     - three ``VADD``, ``RSUM``, ``VADD`` into ``l``
+     - 5
+   * - Output
+     - ``CVTFB`` of each probability register, ``PV`` of each V group with ``po = 0`` and V scales at ``so = 0, 8, 16, 24``
+     - 8
+   * - Refill
+     - ``GATHER`` of K of the next block into the four groups, ``SGATHER`` of its K scales
+     - 5
+
+Before the first block, ``m`` holds -126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).
+
+Departures from the architecture
+--------------------------------
+
+We kept to the architecture except in these points, each of which the microarchitecture document describes in full.
+
+- A gather that misses in the translator waits in a parking buffer of the gather unit rather than in the load queue. The load queue then needs no replay path, and other gathers pass the miss.
+- The translator holds 8 lines of 8 entries with one tag a line, rather than 64 separately tagged entries. A walk installs a whole line anyway, so a lookup compares 8 tags instead of 64.
+- The translator caches invalid entries and failed walks as faults, so that the gathers waiting on the walk see the fault when they look up again. Software invalidates the sequence after correcting the table, as the translator section says.
+- The next-line fetch starts only when two walks are free, so that it never takes the last walk from a demand miss.
+- The scoreboard keeps one ready bit per register, and chaining at element groups is done by the register file's written bits, which gate each read.
+- A combining line waits for the older reads of its whole context, tracked by store generations. The architecture left the choice between this and a check per address open.

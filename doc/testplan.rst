@@ -1,0 +1,127 @@
+Test plan
+=========
+
+The top-level testbench runs programs through the command port against the transaction-level reference model, with an AXI4 memory model of random latency and backpressure. Every test below is self-checking, runs on fixed seeds and has a cycle watchdog, so a hang fails the test. A class is blocked in a test by writing its ``QOS_QUOTA`` to 0 and restored by writing the old value back, which gives a class whose credits return after a chosen time.
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - How it is checked
+   * - Every read tag delivers its data exactly once, to the right register and element group.
+     - The scoreboard matches every R beat to its AR by ID and every register-file write of the drain to an expected beat. Assertions in the gather unit check that a tag is allocated only when free and that a slot is written once per allocation. The message and tag pipeline models prove it at their sizes.
+   * - Nothing younger than a trapping instruction changes architectural state.
+     - The reference model stops the context at the trap. The testbench compares every committed register value, every AW line and strobe, and the trap record, and flags any write carrying bytes of a younger store.
+   * - A blocked class accrues no service.
+     - The scheduler testbench blocks a class for thousands of cycles and checks that its first grant after the block is ordered from the virtual time at its return. A formal property proves the scheduler's memorylessness at small sizes.
+
+Tests from model counterexamples
+--------------------------------
+
+Each counterexample of the protocol models is a directed top-level test. A ring is placed over a KV page, so that a scatter writes the token slot that a later gather reads, and every scatter below writes 32 bytes (``es = 0``, ``vl = 32``) so that it leaves a partial line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 38 28 16
+
+   * - Test
+     - Program
+     - What must happen
+     - Model case
+   * - ``combine_gather_combine``
+     - Block the class. ``SCATTER`` S1 to the start of a slot's line, ``GATHER`` of that slot, ``SCATTER`` S2 to the next 32 bytes. Restore the class after 2,000 cycles.
+     - The line with S1 is written with 32 strobes before the gather's AR. The gather returns S1's bytes and the old bytes after them. S2 is written in a second write of the same line after the gather's last R beat. No hang.
+     - ``FIX_CLOSE_ON_WAIT``, ``FIX_OLDER_ONLY``
+   * - ``line_reuse_wait``
+     - As ``combine_gather_combine``, with write latency 20 cycles and read latency 250, so that S1's line is acknowledged and its combining line taken by S2 while the gather's burst still waits in the blocked class.
+     - The gather's burst goes as soon as the class returns. No hang, same data as above.
+     - ``FIX_WAIT_CLEAR_ON_ACK``
+   * - ``gather_then_scatter``
+     - Block the class. ``GATHER`` of a slot, then ``SCATTER`` to the same bytes. Restore the class after 2,000 cycles.
+     - The gather returns the old bytes. The AW of the scatter's line comes after the gather's last R beat.
+     - ``FIX_GATHER_BEFORE_STORE``
+   * - ``scatter_during_walk``
+     - Invalidate the sequence so the gather misses. ``GATHER`` of a slot, then ``SCATTER`` to the same bytes, issued while the walk is in flight.
+     - The gather returns the old bytes and the program ends without a hang.
+     - ``FIX_COMMITTED_COMBINE``
+   * - ``flush_committed_queued``
+     - Block the class. ``GATHER`` into v0, an illegal word. After the trap, ``RESUME``, restore the class, then ``VMOV`` v1 from v0 and ``SCATTER`` v1.
+     - The trap record holds the illegal word's number. The scatter writes the gathered data.
+     - ``FIX_FLUSH_SQUASHED_ONLY``
+   * - ``flush_rob_reuse``
+     - Block the class. Enough gathers and ALU instructions to cycle every reorder-buffer entry while the first gathers' bursts are still queued, then an illegal word. Restore the class.
+     - Every gather that committed before the trap has its data written. None of the squashed gathers' data reaches a register.
+     - ``FIX_COMMITTED_BIT``
+   * - ``register_reuse_blocked_class``
+     - Block context 0's class. Context 0 runs ``GATHER`` into v0 and then ``VMOV`` into v0. Context 1 runs a stream of ALU instructions that allocate every free register. Restore the class.
+     - Context 1's results match the model. Context 0's v0 holds the ``VMOV`` result.
+     - ``FIX_PENDING_COUNT``
+   * - ``flush_all_tags``
+     - Fill every read tag with gathers of one context under 250-cycle latency, some committed and some behind an illegal word, and keep one committed gather queued in a blocked class.
+     - Beats of squashed gathers are dropped, every committed gather is written, no ``ARID`` is reused before its last beat, and the context runs a new program after ``RESUME``.
+     - ``FIX_TAG_AFTER_BEATS``
+   * - ``commit_and_flush_same_cycle``
+     - An error response on a committed gather's burst, timed so that the flush falls in the cycle another gather of the same context commits.
+     - The committing gather's data is written. The trap record is the imprecise bus error.
+     - ``FIX_FLUSH_SEES_CMT``
+   * - ``flush_frees_registers``
+     - Context 0 traps with gathers still queued, resumes and runs a program that needs its whole register cap, twice.
+     - Both runs end, because every register of the squashed gathers returned to the free list.
+     - ``FIX_QUEUED_ZERO``
+
+The tag pipeline's commit-and-grant case is hard to time from the top level, so it is a directed case of the gather unit testbench (``cmt_grant_same_cycle``): a burst is granted in the cycle its gather commits, the context is flushed in the next cycle, and the burst's beats must still be written.
+
+Tests from the design review
+----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Program and check
+   * - ``mac_program_order``
+     - Random attention programs with the V data of one context returned in reverse order. Accumulators and query latches match the model.
+   * - ``read_busy``
+     - The target run of the Counters and targets section, at latency 100 to 250 and at 250, reporting read busy, MAC busy and stall counts, walks and translator stalls.
+   * - ``query_slices``
+     - Every query slice loaded and every accumulator slice read, in each KV format.
+   * - ``store_buffer_order``
+     - Two contexts, the oldest scatter's source behind a blocked gather and four ready scatters behind it. Both contexts finish.
+   * - ``small_formats``
+     - Attention in every KV format on the small build, against the model and against float64 within the requirements' bound for BF16.
+   * - ``bus_error_late``
+     - An error response on the last write of a program and on a read of a committed gather. The trap record and interrupt follow each response.
+
+Corner cases
+------------
+
+Each corner case of the requirements is a cover point, and the random tests must hit all of them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Cover point
+     - Hit when
+   * - Block-table entry invalid halfway through a gather
+     - a gather whose first block translates and whose later block is invalid, with a burst of the first block already queued when the fault is found
+   * - Ring wrap inside one burst
+     - a scatter whose bytes run past the ring end, so its data is split into a write at the end and a write at the base
+   * - Tail page of one token
+     - a gather of the last token of a sequence whose length leaves one token on its last page
+   * - Context flushed with every tag outstanding
+     - a flush while all read tags are in flight and at least one belongs to a committed gather of that context
+   * - Class whose credits return after thousands of cycles
+     - a class holds queued bursts with no credit for at least 2,000 cycles and is then granted
+
+The models' same-cycle cases are also cover points in the gather unit: a grant in its gather's commit cycle, a commit and a flush of one context in one cycle, a burst closing a line to combining, a wait ending by B on a line whose entry is then reused, and R beats of two tags interleaved.
+
+Status
+------
+
+None of the tests above is written yet. The protocol models run with ``make model``.
