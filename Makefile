@@ -30,7 +30,7 @@ FV_TESTS := fv-qos fv-gather
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
 
-.PHONY: lint test elab formal mutants coverage synth pnr clean
+.PHONY: lint test elab formal mutants coverage model synth pnr clean
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -100,3 +100,6 @@ pnr:
 	rm -rf $(PNR_WORK)
 	$(PNR_FLOW) finish
 	$(PNR_REPORT)
+
+# PROTOCOL MODELS (outside CI)
+include dv/model/model.mk
