@@ -1,0 +1,227 @@
+Verification
+============
+
+The top-level testbench drives the block through its ports only and checks it against a transaction-level reference model written from the interface specification. Everything the model predicts is compared bit for bit. NumPy with ml-dtypes checks the model itself: its format conversions against an independent implementation and its attention output against float64.
+
+Testbench structure
+-------------------
+
+The testbench top is ``tb_elk`` (dv/tb/tb_elk.sv). It instantiates ``elk_vpu``, one interface holding every port (``elk_tb_if``), the port assertions and a cycle watchdog, and runs one test chosen by ``+test=NAME``. The classes live in package ``elk_tb_pkg``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Class
+     - Job
+   * - ``elk_model``
+     - Reference model of every context's architectural state (registers, configuration, rings, query image, accumulators and their formats, instruction number, trap record) over its own memory image
+   * - ``elk_mem``
+     - Sparse byte memory in 64-byte lines, used by the AXI slave and, as a copy, by the model
+   * - ``elk_axi_slave``
+     - AXI4 memory with random read latency, R interleaving across IDs, R and B gaps, AR, AW and W backpressure, slow address regions, injected ``SLVERR`` and the protocol checks below
+   * - ``elk_apb_driver``
+     - APB4 master, checks the two-wait-state limit
+   * - ``elk_cmd_driver``
+     - Control-core driver with one word queue per context, offers a word only to a context whose ready is high, or to any context in blind mode
+   * - ``elk_attn``
+     - Builds one context's attention run: block table of randomly permuted pages, KV data in the chosen format, query, constants, ring geometry and the program
+   * - ``elk_env``
+     - Holds the parts above and the end-of-program checks
+   * - ``elk_test_*``
+     - One class per test, in dv/tests/
+
+A test writes its memory image, takes a copy for the model, and then hands each word of a context's program to the model and to the driver. The model runs the program at once in program order, so the expected state is known before the design starts. The test then waits until every word has been sent, ``CTX_STATUS`` shows each context trapped or with an empty queue and nothing uncommitted, ``qactive_o`` is low and the AXI slave holds no transaction. The wait for ``qactive_o`` matters after a trap, because the bytes of a committed store can reach memory late and only an idle block has an empty store buffer.
+
+Registers are not visible at the ports. Tests expose them by scattering them to a ring, and the memory comparison then covers them.
+
+End-of-program checks
+---------------------
+
+- Memory. Every byte of every line that the slave or the model holds is compared. A mismatch names the context and instruction number of the scatter that last wrote the byte in the model.
+- Trap records. ``TRAP[c]``, ``IRQ_STATUS`` and ``irq_o`` against the model's records. For an imprecise record the cause, flag and information are compared exactly and the instruction number against the oldest uncommitted instruction.
+- Instruction numbers. ``CNT_COMMITS[c]`` against the model's commits, and every trap record's number.
+- Counters that the specification defines exactly. ``CNT_RBEATS``, ``CNT_RBUSY``, ``CNT_WALKS`` and ``CNT_CLASS[k]`` against the slave's own counts, and ``CNT_MACS`` against the model while no trap has been taken.
+
+The AXI slave checks on every transfer:
+
+- burst type INCR, full-width size, beat-aligned address, no 4 KiB crossing,
+- data reads of at most four beats, walks of exactly one 64-byte line with ``ARID`` from the walk range,
+- no ``ARID`` reused while its burst is outstanding,
+- writes of exactly one aligned 64-byte line with a store-line ``AWID``, never two writes of one line outstanding, ``WLAST`` on the last beat only.
+
+Concurrent assertions in ``tb_elk`` check that AR, AW and W payloads hold still under backpressure, that control outputs are never unknown out of reset, the ``AxLOCK``, ``AxCACHE``, ``AxPROT`` and walk ``ARQOS`` values, and that ``RREADY`` and ``BREADY`` are high from the second edge after reset. A separate check flags any ready or valid output, ``irq_o``, ``qactive_o``, ``qdeny_o`` or ``ret_req_o`` high, or ``qacceptn_o`` low, while ``rst_ni`` is low.
+
+The watchdog stops the run with ``$fatal`` after 30,000 cycles without a handshake on the command port or any AXI channel (``+stall_limit=N``), or after 4,000,000 cycles in all (``+cycle_limit=N``).
+
+Reference model
+---------------
+
+The model follows the interface specification instruction by instruction. Notes on how it is built:
+
+- FP32 and BF16 arithmetic is integer code, not the simulator's floating point, so flushing, rounding with an unbounded exponent and the canonical NaN are exact. One rounding routine serves FP32 and BF16.
+- QK forms each group sum from the integer significand products aligned to the largest exponent and truncated to 30 bits, converts the sum once, and adds the group sums of a token in group order.
+- exp2 and the reciprocal run the specification's integer steps, with their tables computed from the formulas at run time.
+- Gathers translate through the block table in the model's memory. Caching is not modelled, since software must write ``XLATE_INV`` after changing a table. A walk that is to see an AXI error is given to the model as a faulting line.
+- Bursts, tags and splits are not modelled. The model reads a token's bytes at the address formula when it runs the gather.
+- A trap writes the record and discards every word of the context until ``RESUME``, and the instruction number restarts at the trapping instruction. An imprecise record is entered by the test, with the oldest uncommitted instruction that the program implies.
+
+Attention kernel
+----------------
+
+``elk_attn`` writes the kernel that the specification gives, generalized to every format and to the small build:
+
+- Four four-register KV groups and one scale register are in flight. A block is four groups, 32 tokens in INT8 and FP8 and 16 in BF16 on the large build (8 and 4 on the small one).
+- Each block runs QK, the V refill, the block maximum, the new integer running maximum through ``CEIL``, ``RESCALE`` by ``d = m - m'``, ``EXP2`` with the input scale 0x3E0293EE, the row sums, ``CVTFB``, ``PV``, and the K refill of the next block.
+- A partial last group is reduced with ``vl`` cut to its tokens, so the zero tokens that the gather fills in take no part in the maximum or the sum.
+- After the last block each head's accumulator row is read out, converted to BF16 and written to a staging ring. After a ``FENCE`` the accumulators are cleared in BF16 and one ``PV`` per group of staged tokens, with ``1/l`` on the diagonal of the probabilities, divides. The result is read out and scattered to ring 0, whose base, size and write pointer are random, so the output can wrap.
+
+Page geometry (``page_shift`` 15 or 16, K and V offsets swapped at random, KV head 0 to 3), sequence ids and the output ring are drawn per run. Sequence ids are unique within a run, so no stale translation can be shared.
+
+NumPy checks
+------------
+
+The ``formats`` test writes the model's conversions and function values to the folder given by ``+outdir=DIR``. dv/py/check_formats.py compares them with ml-dtypes (``bfloat16``, ``float8_e4m3fn``, ``int8``):
+
+- every FP8 E4M3 and INT8 code converted to BF16,
+- every BF16 code converted to FP32 (``CVTBF``),
+- 25,600 FP32 values rounded to BF16 (``CVTFB``), edge mantissas of every exponent and random ones, with the flushing rule applied to the ml-dtypes result,
+- exp2 and the reciprocal against float64. exp2 reads its argument to 2^-16, so it is compared with the exact power of that argument.
+- 20,000 each of FP32 add, multiply, max and round up, and 4,000 QK group sums of 32 or 64 products, recomputed in exact rational arithmetic from the Numerics section.
+
+Every attention test writes one dump per context (query, K and V as BF16 with their scales, output as FP32). dv/py/check_attn.py computes softmax(qK^T / sqrt(128)) V in float64 and requires a relative L2 error below 2^-7. ml-dtypes comes from PyPI (``pip install ml-dtypes``).
+
+Running a test
+--------------
+
+The file lists dv/tb/tb_large.f and dv/tb/tb_small.f include the build's RTL list and then the testbench. A test is compiled and run by the simulator with top ``tb_elk``, the file list, a seed and ``+test=NAME``. tools/ gives the simulator's own command line. The options are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Plusarg
+     - Effect
+   * - ``+test=NAME``
+     - test to run, ``smoke`` by default
+   * - ``+outdir=DIR``
+     - folder for dumps, the current one by default
+   * - ``+tokens=N``
+     - tokens per context of the attention tests
+   * - ``+lat_min=N``, ``+lat_max=N``
+     - read latency range, 100 to 250 cycles by default
+   * - ``+stall_limit=N``, ``+cycle_limit=N``
+     - watchdog bounds
+   * - ``+model_verbose=1``
+     - prints every instruction the model runs
+
+A run prints one ``PASS NAME`` or ``FAIL NAME`` line. The simulator's exit status also reports failed assertions, which the line does not count. Then, for the attention tests::
+
+   python3 dv/py/check_attn.py DIR/attn_bf16_1ctx_ctx0.txt
+   python3 dv/py/check_formats.py DIR
+
+The testbench also builds with Verilator 5.052 for coverage. Verilator stops at the first failed assertion unless it is given a larger error limit::
+
+   verilator --binary --timing -Wno-fatal --top-module tb_elk -f dv/tb/tb_large.f -o tb_elk
+   obj_dir/tb_elk +test=attn_bf16_1ctx +verilator+seed+1 +verilator+error+limit+1000000
+
+Tests
+-----
+
+Each test runs on fixed seeds, the large build first and then the small one.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Test
+     - What it checks
+   * - ``formats``
+     - Writes the model's conversion tables for check_formats.py; needs no design activity
+   * - ``smoke``
+     - Register reset values and access rules, a ``LOAD`` of known memory scattered to a ring, every ALU operation on random data with special values and random ``n`` and ``vl``, ``QLOAD``, ``QK``, ``PV``, ``RESCALE`` and ``ACCRD`` in all three formats, retention after ``RET_IDLE`` idle cycles
+   * - ``attn_bf16_1ctx``
+     - Attention over 256 BF16 tokens on context 0, bit-exact against the model and within 2^-7 of float64
+   * - ``attn_4ctx``
+     - Attention on every context at once, in BF16, INT8 and FP8 (INT8 and FP8 on the small build), 128 tokens each. Prints the read-beat busy fraction and register reads per MAC over the window the specification defines, as information
+   * - ``reset``
+     - ``rst_ni`` asserted between edges during attention traffic on every context. A word is offered through reset and an APB read of ``ID`` starts in the first cycle after it. Checks the outputs at the first three edges, that exactly the offered word is taken at the third, and reruns the programs against a fresh model
+   * - ``traps``
+     - A block-table entry invalid halfway through a gather, a walk that gets an AXI error, bounds, ring misalignment and an illegal instruction: the record, that younger scatters changed nothing, and restart from the recorded number after ``RESUME``. Then ``SLVERR`` on the last write of a program and on a read of a committed gather, each followed by ``RESUME`` and more work
+   * - ``corner``
+     - Ring wrap inside one burst with every element size, a tail page of one token, a context flushed by an illegal instruction while committed gathers hold every read tag and younger gathers wait (the V data under the squashed gathers changes before they are sent again), and a QoS class with a credit of 8 beats and 2,500-cycle latency beside a normal class
+   * - ``attn_perf``
+     - Attention over 4,096 INT8 tokens on every context, the run of the throughput target, reporting the read-beat busy fraction and register reads per MAC
+   * - ``review_order``
+     - Review rows R1, R4, R8 and R16. Attention with context 0's V groups returned oldest last (slow regions of 150 to 1,050 cycles), so ``PV`` order is checked by the model. A scatter, a gather of its slot and a contiguous scatter on a ring with an unaligned write pointer. The same with the class blocked for 2,000 cycles and AW held back 80% of the time, where the bus must show S1's line acknowledged before the gather's AR and S2's write after the gather's last beat. Again with write latency 20 and read latency 250, so that S1's line is acknowledged and its entry reused while the gather waits. A gather of two slots followed by a ring that wraps from the second slot onto the first under a blocked class, where every write to those lines must follow the gather's last beat
+   * - ``review_flush``
+     - Review rows R5, R6, R7, R10 and R15. Two contexts whose oldest scatter waits on a gather in a blocked class with twelve ready scatters behind it. A committed gather held in a blocked class across an illegal-instruction trap and ``RESUME``, then read by ``VMOV``. The same after ALU work that cycles every reorder-buffer entry, with the trap held back by a 3,000-cycle walk. A gather in a blocked class whose target a younger ``VMOV`` overwrites while the other context renames every free register. ``SLVERR`` on the last write of a program and on the read of its last gather, neither followed by a ``FENCE``. No burst of a blocked class may appear on AR
+   * - ``qchannel``
+     - Q-channel requests while idle (accept within 64 cycles, readies low within 3, ``ret_req_o`` high with the accept, no word taken while quiescent, exit within 8 with readies back), with one committed partial combining line (accept expected), and with reads outstanding (deny within 64, exit within 8). Throughout, ``qactive_o`` must be high after every cycle with a word offered, a valid on AR, AW or W, or a transaction outstanding, and ``ret_req_o`` low then. The lane-group enables are internal and not checked here
+   * - ``qos_top``
+     - Streams of gathers from every context in its own class. Reports the beat share of each class under weights 1, 4, 16 and 64 as information. A class blocked for 3,000 cycles gets no AR meanwhile, and afterwards takes at most half of the next 64 bursts (three quarters on the small build, with two classes). A class with ``QOS_QUOTA`` 3 never holds more than 3 tags on the bus and one with ``QOS_CREDIT`` 8 never more than 8 beats
+   * - ``counters``
+     - Every counter reads zero after a clear while idle, and ``CNT_CYCLES`` matches the edges since the clear within the APB access time. After attention on every context and after a trap with a cancelled walk and resume, ``CNT_RBEATS``, ``CNT_RBUSY``, ``CNT_WALKS`` and ``CNT_CLASS[k]`` match the slave and ``CNT_MACS`` and ``CNT_COMMITS[c]`` the model, counted from the clear
+
+Status
+------
+
+The model and the NumPy checks were first brought up against a stand-in for the design that runs the model itself behind the command and APB ports. On the integrated design we ran every test on seeds 1 and 2 of the large build and seeds 1 and 2 of the small build, then check_attn.py on every dump (40 dumps, relative L2 error 2.4e-3 to 3.5e-3) and check_formats.py on the tables. Results were the same on every seed and build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 15 65
+
+   * - Test
+     - Result
+     - Notes
+   * - ``formats``
+     - pass
+     - check_formats.py passes: every conversion matches ml-dtypes, and add, multiply, max, round up, QK group sums, exp2 and reciprocal match the exact recomputation
+   * - ``smoke``
+     - pass
+     - every ALU op, the MAC ops in three formats, register reset values and retention
+   * - ``attn_bf16_1ctx``
+     - pass
+     - bit-exact against the model and within 2^-7 of float64
+   * - ``attn_4ctx``
+     - pass
+     - bit-exact and within 2^-7. Read-beat busy fraction 0.36 to 0.38 on the large build with 128 tokens a context in mixed formats, which is not the target run
+   * - ``reset``
+     - pass
+     - The command readies are high after the second edge and ``RREADY`` and ``BREADY`` after the third, as the Reset section gives, and the word offered in the first cycle is taken. The rerun after reset is bit-exact
+   * - ``traps``
+     - pass
+     - Every precise trap and both imprecise errors. After a walk error the test invalidates the sequence before ``RESUME``, as the translator section requires, and the resent gather then walks the line again
+   * - ``corner``
+     - pass
+     - 63 or 64 of the 64 read tags (16 of 16 on the small build) were outstanding when the trap record appeared
+   * - ``review_order``
+     - pass
+     - In every combining case S1's line had its B before the gather's AR, and the gather's AR followed the class's return within three cycles
+   * - ``review_flush``
+     - pass
+     - No blocked class sent an AR across a trap, and every committed gather's register held its data after ``RESUME``. Whether a squashed gather's burst was ever queued in the reorder-buffer case is not visible at the ports
+   * - ``qchannel``
+     - pass
+     - A request with nothing but a committed partial combining line writes the line and accepts. The idle and busy cases and the ``qactive_o`` and ``ret_req_o`` rules pass. The test reads ``CTX_STATUS`` only after its last word was taken, since an earlier read may predate that word
+   * - ``qos_top``
+     - pass
+     - With weights 1, 4, 16 and 64 the large build gave beat shares of 0.10, 0.28 to 0.29, 0.30 to 0.31 and 0.30 to 0.31 (0.38 to 0.40 and 0.60 to 0.62 for weights 1 and 4 on the small build). A trial with AR held back 85% of the time gave the same shares. We read this as the free registers beyond the architectural ones, recycled only as data returns, limiting how many bursts a context can queue, so no class stays backlogged long enough for its weight to show at the ports. The returned class took 16 of the next 64 bursts (40 on the small build)
+   * - ``counters``
+     - pass
+     - Only one or two reads were on the bus at the trap, because the younger gathers wait behind the one on the slow walk, so few beats of squashed gathers are counted here
+
+``make test`` runs every test above on seed 1 of both builds, and ``attn_perf`` on the large build. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
+
+Readings of the specification
+-----------------------------
+
+Where the specification leaves a choice, the model takes the reading below.
+
+- ``VMOV`` copies bits, so it neither flushes subnormals nor makes NaNs canonical.
+- ``RESCALE`` takes an infinite element as the clamp of its sign.
+- ``QK`` and ``PV`` are illegal when ``T`` is not a whole number of at least one, as for gathers.
+- An APB read whose setup phase falls before the second edge after reset waits for ``PREADY`` and then completes normally.
+- The AXI slave writes the data of a write it answers with ``SLVERR``, so memory comparisons stay meaningful.
+- Of a read error on a committed gather followed by ``FENCE``, the record may name either instruction, depending on whether the gather had committed when the beat arrived.

@@ -1,0 +1,83 @@
+# Elkhorn-VPU
+
+Elkhorn-VPU is an out-of-order vector unit for language-model decode attention. It sits beside a scalar control core, takes 64-bit instruction words from up to four hardware contexts, gathers paged key and value data through its own block-table translator, multiplies it against eight query heads held in its MAC lanes, runs the online softmax in a vector ALU and writes results into ring buffers. Its AXI4 reads are scheduled by a byte-metered, credit-aware QoS arbiter.
+
+```
+                 command words (4 contexts)            APB4
+                          |                              |
+                +---------v------------------------------v--+
+                | front end: queues, decode, configuration, |
+                | registers, counters, traps                |
+                +---------+---------------------------------+
+                          |
+                +---------v--------+     +-------------------+
+                | rename           |     | power: lane clock |
+                | 160 x 2048 bits  |     | enables, Q-channel|
+                +---------+--------+     +-------------------+
+                          |
+                +---------v--------+
+                | commit: 64-entry |<----------- completions
+                | reorder buffer   |
+                +---------+--------+
+                          |
+                +---------v-----------------------------+
+                | issue: load, store, arithmetic queues |
+                +---+---------------+-----------+-------+
+                    |               |           |
+          +---------v----+   +------v-----+  +--v-----------------+
+          | gather       |   | scatter    |  | MAC array | ALU    |
+          | + translator |   | ring, write|  | 16 lanes  | 16 x   |
+          | read tags,   |   | combining  |  | x 32 MACs | FP32   |
+          | reorder buf  |   +------+-----+  +--+-----------------+
+          +---+------^---+          |           |
+              |      |              |    +------v------------+
+          +---v----+ |              |    | register file     |
+          | QoS    | |              |    | 4 banks, 1R1W     |
+          +---+----+ |              |    +-------------------+
+              | AR   | R            | AW, W, B
+          ====v======+==============v==========  AXI4 master
+```
+
+## Features
+
+- Two builds from one RTL, chosen by file list: large (4 contexts, 16 lanes, 512-bit AXI, 160 physical registers, 64 read tags) and small (2 contexts, 4 lanes, 128-bit AXI, 80 registers, 16 tags). Every unit of the architecture is in the top level in both.
+- KV in BF16, FP8 E4M3 or INT8 with a per-page BF16 scale, BF16 queries, FP32 accumulation in the reduction order the specification fixes, with query and accumulators held in the MAC lanes.
+- Hardware block-table translation with four walks in flight and next-line fetch, page-split bursts, 64 read tags and a read reorder buffer allocated at grant.
+- Ring-buffer scatter with wrap inside a burst, write combining of committed bytes, and store-to-gather ordering in both directions.
+- Credit-aware weighted fair queueing over bytes, and a two-level arbitration table mode.
+- Precise traps on block-table fault, bounds, ring misalignment and illegal instructions, imprecise bus errors, and restart by instruction number.
+- Lane-group clock enables, idle retention requests and an AMBA Q-channel.
+
+The specification is [doc/interface.rst](doc/interface.rst), the inside of the block is described in [doc/microarchitecture.rst](doc/microarchitecture.rst), and the testbench in [doc/verification.rst](doc/verification.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst). Open problems are listed in [doc/known_issues.rst](doc/known_issues.rst).
+
+## Use
+
+```
+make lint       # Verilator -Wall and slang on both builds
+make test       # unit and top-level tests on fixed seeds, both builds, and the NumPy checks
+make elab       # synthesis reads the design: no latch, loop, undriven or multiply driven net
+make formal     # SymbiYosys proofs of read-tag reuse and scheduler memorylessness
+make mutants    # thirty deliberate one-line test bugs, each run against its test
+make coverage   # line and branch coverage under Verilator
+make model      # Murphi models of the read-tag and store-ordering rules (outside CI)
+make synth      # synthesis of the large build at the slow corner (outside CI)
+make pnr        # layout of the small build (outside CI)
+```
+
+`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage.
+
+## Measured results
+
+| Target | Requirement | Measured | Make target |
+| --- | --- | --- | --- |
+| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.4e-3 to 3.5e-3 | `make test` (top-*-attn_*, py-attn) |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.49, missed | `make test` (top-large-attn_perf) |
+| Register-file reads per MAC | at most 1/8 | 0.0044 | `make test` (top-large-attn_perf) |
+| Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
+| Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
+| Line and branch coverage | 90% | 99.1% lines, 97.5% branches, 5 cover points missed | `make coverage` |
+| Mutants | every one caught, at most two waived | 28 killed, 1 equivalent, 1 waived | `make mutants` |
+| Clock, large build | 360 MHz at the slow corner | missed by 217 ps, 2.75 million cells | `make synth` |
+| Layout, small build | routed, no DRC, no negative slack | every net routed, 229 DRC violations | `make pnr` |
+
+The lane-clock target (every lane enable down within 16 cycles of the last commit) is checked only in the power controller's unit test, because the enables are not visible at the ports.
