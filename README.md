@@ -77,6 +77,8 @@ make pnr        # layout of the small build (outside CI)
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
 | Line and branch coverage | 90% | 99.1% lines, 97.5% branches, 5 cover points missed | `make coverage` |
 | Mutants | every one caught, at most two waived | 28 killed, 1 equivalent, 1 waived | `make mutants` |
+| Read-tag reuse and scheduler memorylessness | proved at small sizes | proved by k-induction; the scheduler for weights that are powers of two | `make formal` |
+| Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, every run under five minutes | `make model` |
 | Clock, large build | 360 MHz at the slow corner | missed by 217 ps, 2.75 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | every net routed, 229 DRC violations | `make pnr` |
 
