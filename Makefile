@@ -11,6 +11,9 @@ BUILDS       := large small
 LINT_WAIVERS := rtl/lint.vlt
 KNOWN        := dv/known_failures.txt
 
+# Results and logs of the tests, shared with dv/run_test.sh and dv/summarize.sh
+export TEST_DIR := $(BUILD_DIR)/test
+
 # UNIT TESTS
 # Each is dv/unit/<unit>/tb_<build>.f with testbench top tb_<unit>.
 UNIT_LISTS := $(sort $(wildcard dv/unit/*/tb_large.f dv/unit/*/tb_small.f))
@@ -41,7 +44,7 @@ lint-%:
 
 # TESTS
 test:
-	@rm -rf $(BUILD_DIR)/test
+	@rm -rf $(TEST_DIR)
 	@$(MAKE) --no-print-directory -k -j$(JOBS) $(ALL_TESTS); true
 	@dv/summarize.sh $(KNOWN) $(ALL_TESTS)
 
@@ -50,16 +53,16 @@ unit-%:
 	  --top tb_$(word 1,$(subst -, ,$*)) --seed $(SEED)
 
 top-%:
-	@mkdir -p $(BUILD_DIR)/test/$@
+	@mkdir -p $(TEST_DIR)/$@
 	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/tb/tb_$(word 1,$(subst -, ,$*)).f --top tb_elk \
-	  --seed $(SEED) +test=$(word 2,$(subst -, ,$*)) +outdir=$(BUILD_DIR)/test/$@
+	  --seed $(SEED) +test=$(word 2,$(subst -, ,$*)) +outdir=$(TEST_DIR)/$@
 
 py-formats: top-large-formats
-	@dv/run_test.sh $@ $(PYTHON) dv/py/check_formats.py $(BUILD_DIR)/test/top-large-formats
+	@dv/run_test.sh $@ $(PYTHON) dv/py/check_formats.py $(TEST_DIR)/top-large-formats
 
 py-attn: $(filter %attn_bf16_1ctx %attn_4ctx,$(TOP_TESTS))
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_attn.py \
-	  $(wildcard $(BUILD_DIR)/test/top-*-attn_bf16_1ctx/*_ctx*.txt $(BUILD_DIR)/test/top-*-attn_4ctx/*_ctx*.txt)
+	  $(wildcard $(TEST_DIR)/top-*-attn_bf16_1ctx/*_ctx*.txt $(TEST_DIR)/top-*-attn_4ctx/*_ctx*.txt)
 
 fv-%:
 	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/formal/tb_$*_fv.f --top tb_$*_fv --seed $(SEED)

@@ -4,7 +4,7 @@
 set -u
 name=$1
 shift
-dir=build/test
+dir=${TEST_DIR:-build/test}
 mkdir -p "$dir"
 log=$dir/$name.log
 

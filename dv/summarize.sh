@@ -4,7 +4,7 @@
 set -u
 known=$1
 shift
-dir=build/test
+dir=${TEST_DIR:-build/test}
 bad=0
 for name in "$@"; do
   result=$(cat "$dir/$name.result" 2>/dev/null || echo MISSING)
