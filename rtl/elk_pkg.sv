@@ -64,6 +64,17 @@ package elk_pkg;
 
   localparam int unsigned ROOM_MARGIN = 4;  // pool slots a context needs before it is picked
 
+  // EXECUTION STREAMS
+  localparam int unsigned EPOCH_W = 2;  // flush epoch of a context
+  localparam int unsigned MAC_SLOT_DEPTH = 4;  // MAC instructions one context's slot holds
+  localparam int unsigned ALU_SLOT_DEPTH = 4;  // ALU instructions one context's slot holds
+  localparam int unsigned NUM_VRF_WRITERS = 3;  // gather drain, MAC array, ALU
+
+  // CLASS QUEUE ROOM
+  localparam int unsigned CLASS_Q_DEPTH = 16;
+  localparam int unsigned CLASS_FREE_W = $clog2(CLASS_Q_DEPTH + 1);
+  localparam int unsigned MAX_GATHER_BURSTS = 2 * MAX_GROUP_REGS;  // a register can straddle a page
+
   // INSTRUCTION ENCODING
   typedef enum logic [5:0] {
     OP_CFG_VL    = 6'h01,
@@ -99,7 +110,9 @@ package elk_pkg;
     OP_RMAX      = 6'h30,
     OP_RSUM      = 6'h31,
     OP_CVTFB     = 6'h32,
-    OP_CVTBF     = 6'h33
+    OP_CVTBF     = 6'h33,
+    OP_EXP2B     = 6'h34,
+    OP_RSUMB     = 6'h35
   } elk_op_e;
 
   typedef enum logic [1:0] {
@@ -295,7 +308,20 @@ package elk_pkg;
     logic [GROUP_W-1:0] data;
   } elk_vrf_wr_t;
 
+  // MAC and ALU writes carry the flush epoch of their context, and a stale one is dropped.
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [EPOCH_W-1:0] epoch;
+    elk_vrf_wr_t        wr;
+  } elk_vrf_ewr_t;
+
   localparam int unsigned VRF_RD_LAT = 2;  // grant to data
+
+  // Group g of physical register p is held in bank (g + p) mod 4.
+  function automatic logic [GRP_W-1:0] vrf_bank(input logic [PREG_W-1:0] preg,
+                                                input logic [GRP_W-1:0] group);
+    return group + GRP_W'(preg);
+  endfunction
 
   // INTERNAL REGISTER BUS, FRONT END TO UNITS
   typedef struct packed {
@@ -324,6 +350,7 @@ package elk_pkg;
   localparam logic [APB_ADDR_W-1:0] APB_RET_IDLE    = 16'h0018;
   localparam logic [APB_ADDR_W-1:0] APB_CTX_STATUS  = 16'h001c;
   localparam logic [APB_ADDR_W-1:0] APB_CAPS        = 16'h0020;  // + 4 * ctx
+  localparam logic [APB_ADDR_W-1:0] APB_RET_WAKE    = 16'h0030;
   localparam logic [APB_ADDR_W-1:0] APB_TRAP        = 16'h0040;  // + 16 * ctx
   localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLES  = 16'h0100;  // 64-bit counters, low word first
   localparam logic [APB_ADDR_W-1:0] APB_CNT_RBEATS  = 16'h0108;
@@ -332,8 +359,17 @@ package elk_pkg;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_VRF_RD  = 16'h0120;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_WALKS   = 16'h0128;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_XL_STALL = 16'h0130;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_TAGS_USED = 16'h0138;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_COMMITS = 16'h0140;  // + 8 * ctx
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_MAC_BUSY = 16'h0160;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_ALU_BUSY = 16'h0168;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_MAC_WAIT = 16'h0170;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_ALU_WAIT = 16'h0178;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_CLASS   = 16'h0180;  // + 8 * class
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_ROB  = 16'h01c0;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_PREG = 16'h01c8;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_IQ   = 16'h01d0;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_KV_CONFLICT = 16'h01d8;
   localparam logic [APB_ADDR_W-1:0] APB_QOS_BASE    = 16'h0400;  // 4 KiB forwarded to the scheduler
 
   // Scheduler registers, offsets inside APB_QOS_BASE.
