@@ -509,12 +509,20 @@ ALU operations work on FP32 elements ``e < vl`` of register groups of ``n`` regi
    * - 0x31
      - ``RSUM``
      - elements 0 to 7: the sum of row ``e``; later elements zero
+   * - 0x35
+     - ``RSUMB``
+     - as ``RSUM``, over BF16 elements of ``vs1``
    * - 0x32
      - ``CVTFB``
      - BF16 element ``e`` of ``vd`` is ``vs1[e]`` rounded to BF16; bytes from ``2 * vl`` on are zero
    * - 0x33
      - ``CVTBF``
      - FP32 element ``e`` of ``vd`` is BF16 element ``e`` of ``vs1``
+   * - 0x34
+     - ``EXP2B``
+     - BF16 element ``e`` of ``vd`` is ``exp2(vs1[e] * imm + row)`` rounded to BF16; bytes from ``2 * vl`` on are zero
+
+Three operations depart from the rule above on the size of ``vd``. ``RMAX``, ``RSUM`` and ``RSUMB`` write the one register ``vd``, and ``n`` sizes only their source. ``EXP2B`` writes a group of ``ceil(n / 2)`` registers, because its BF16 result takes half the bytes of its FP32 source. For ``RSUMB`` the source elements are BF16, so ``vl > n * RB / 2`` is illegal in place of the FP32 limit.
 
 Numerics
 --------
@@ -552,7 +560,7 @@ Rescale
 Row reductions
 ~~~~~~~~~~~~~~
 
-For row ``r``, let ``x_j = vs1[r + 8j]`` for the ``j`` with ``r + 8j < vl``. ``RMAX`` starts from negative infinity. ``RSUM`` keeps four partial sums, each starting at +0: ``S_k`` adds the ``x_j`` with ``j mod 4 = k`` in increasing ``j``. The result is ``(S_0 + S_1) + (S_2 + S_3)``, every addition rounded.
+For row ``r``, let ``x_j = vs1[r + 8j]`` for the ``j`` with ``r + 8j < vl``. For ``RSUMB``, ``x_j`` is BF16 element ``r + 8j`` of ``vs1`` converted to FP32 as ``CVTBF`` does. ``RMAX`` starts from negative infinity. ``RSUM`` keeps four partial sums, each starting at +0: ``S_k`` adds the ``x_j`` with ``j mod 4 = k`` in increasing ``j``. The result is ``(S_0 + S_1) + (S_2 + S_3)``, every addition rounded.
 
 exp2
 ~~~~
@@ -584,7 +592,7 @@ Round up and conversions
 
 ``CEIL`` rounds toward positive infinity. Infinity, zero and values of magnitude ``2^23`` or more are unchanged, NaN gives the canonical NaN, and a value between -1 and 0 gives -0.
 
-``CVTFB`` rounds to nearest even to BF16. ``CVTBF`` is exact, except that a subnormal BF16 input gives zero of its sign and a NaN gives the canonical NaN.
+``CVTFB`` rounds to nearest even to BF16. ``EXP2B`` is ``EXP2`` followed by the rounding of ``CVTFB``, so its result equals the two instructions in sequence. ``CVTBF`` is exact, except that a subnormal BF16 input gives zero of its sign and a NaN gives the canonical NaN.
 
 Traps and restart
 -----------------
