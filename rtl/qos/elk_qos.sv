@@ -38,14 +38,14 @@ module elk_qos
     output logic          [            3:0] arqos_o,
     input  elk_reg_req_t                    reg_req_i,
     output logic          [           31:0] reg_rdata_o,
-    output logic          [NUM_CLASSES-1:0] class_room_o,
-    output logic                            idle_o
+    input  logic                                        hold_i,
+    output logic          [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free_o,
+    output logic                                        idle_o
 );
 
   `include "elk_assert.svh"
 
-  localparam int unsigned QUEUE_DEPTH = 16;
-  localparam int unsigned QUEUE_ROOM = 8;  // bursts of one four-register gather
+  localparam int unsigned QUEUE_DEPTH = CLASS_Q_DEPTH;
   localparam int unsigned STRIDE_W = 21;
   localparam int unsigned VTAG_W = 26;  // finish tags, compared modulo 2^26
   localparam int unsigned USED_W = TAG_W + 1;
@@ -54,6 +54,7 @@ module elk_qos
   localparam int unsigned BYTES_W = $clog2(BURST_BYTES + 1);
   localparam int unsigned TBL_ENTRIES = 64;
   localparam int unsigned TBL_IDX_W = 6;
+  localparam int unsigned AR_DEPTH = 2;
   localparam logic [STRIDE_W-1:0] STRIDE_ONE = STRIDE_W'(65536);
   localparam logic [2:0] AR_SIZE = 3'($clog2(GROUP_BYTES));
   localparam logic [7:0] WALK_LEN = 8'(WALK_BEATS - 1);
@@ -82,6 +83,7 @@ module elk_qos
   logic [   STRIDE_W-1:0]               rom_stride;
   logic [NUM_CLASSES-1:0][         7:0] weight_q;
   logic [NUM_CLASSES-1:0][STRIDE_W-1:0] stride_q;
+  logic [NUM_CLASSES-1:0]               weighted_q;  // weight is not zero
   logic [NUM_CLASSES-1:0][         7:0] quota_q;
   logic [NUM_CLASSES-1:0][CREDIT_W-1:0] credit_q;
   logic [            7:0]               hp_limit_q;
@@ -105,6 +107,7 @@ module elk_qos
     if (!rst_ni) begin
       weight_q <= {NUM_CLASSES{8'd1}};
       stride_q <= {NUM_CLASSES{STRIDE_ONE}};
+      weighted_q <= '1;
       quota_q <= {NUM_CLASSES{8'(NUM_TAGS)}};
       credit_q <= {NUM_CLASSES{CREDIT_W'(NUM_TAGS * BURST_BEATS)}};
       hp_limit_q <= '0;
@@ -114,6 +117,7 @@ module elk_qos
         3'd0: begin
           weight_q[reg_class] <= reg_req_i.wdata[7:0];
           stride_q[reg_class] <= rom_stride;
+          weighted_q[reg_class] <= (reg_req_i.wdata[7:0] != '0);
         end
         3'd1: quota_q[reg_class] <= reg_req_i.wdata[7:0];
         3'd2: credit_q[reg_class] <= reg_req_i.wdata[CREDIT_W-1:0];
@@ -131,21 +135,22 @@ module elk_qos
   end
 
   // CLASS QUEUES
-  logic       [NUM_CLASSES-1:0] head_valid;
-  elk_burst_t [NUM_CLASSES-1:0] head;
-  logic       [NUM_CLASSES-1:0] queue_full;
-  logic       [NUM_CLASSES-1:0] queue_room;
-  logic       [NUM_CLASSES-1:0] queue_empty;
-  logic       [NUM_CLASSES-1:0] pop;
-  logic                         cmt_gather;
+  logic       [NUM_CLASSES-1:0]                   head_live;
+  logic       [NUM_CLASSES-1:0]                   head_valid;
+  elk_burst_t [NUM_CLASSES-1:0]                   head;
+  logic       [NUM_CLASSES-1:0]                   queue_full;
+  logic       [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] queue_free;
+  logic       [NUM_CLASSES-1:0]                   queue_empty;
+  logic       [NUM_CLASSES-1:0]                   pop;
+  logic                                           cmt_gather;
 
   assign cmt_gather = cmt_valid_i && (cmt_i.op == OP_GATHER || cmt_i.op == OP_LOAD);
   assign bq_ready_o = run_q && !queue_full[bq_i.cls];
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_queue
     elk_qos_queue #(
-        .DEPTH(QUEUE_DEPTH),
-        .ROOM (QUEUE_ROOM)
+        .DEPTH (QUEUE_DEPTH),
+        .FREE_W(CLASS_FREE_W)
     ) u_queue (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -157,40 +162,69 @@ module elk_qos
         .cmt_rob_i    (cmt_i.rob),
         .flush_valid_i(flush_valid_i),
         .flush_ctx_i  (flush_ctx_i),
+        .head_live_o  (head_live[c]),
         .head_valid_o (head_valid[c]),
         .head_o       (head[c]),
         .full_o       (queue_full[c]),
-        .room_o       (queue_room[c]),
+        .free_o       (queue_free[c]),
         .empty_o      (queue_empty[c])
     );
   end
 
-  assign class_room_o = {NUM_CLASSES{run_q}} & queue_room;
+  always_comb begin
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      class_free_o[c] = run_q ? queue_free[c] : '0;
+    end
+  end
 
-  // CREDITS AND ELIGIBILITY
+  // ELIGIBILITY
+  // Taken from registered state only. A head removed by a flush in this cycle can still be
+  // picked, and its grant is then cancelled in the next cycle.
   logic [NUM_CLASSES-1:0][  USED_W-1:0] used_q;
   logic [NUM_CLASSES-1:0][FLIGHT_W-1:0] flight_q;
   logic [NUM_CLASSES-1:0][    BEAT_W:0] head_beats;
   logic [NUM_CLASSES-1:0]               slot_ok;
   logic [NUM_CLASSES-1:0]               fabric_ok;
   logic [NUM_CLASSES-1:0]               elig;
+  logic [NUM_CLASSES-1:0]               contend;  // eligible, and weight 0 only if no other is
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       head_beats[c] = {1'b0, head[c].beats_m1} + (BEAT_W + 1)'(1);
       slot_ok[c] = (8'(used_q[c]) < quota_q[c]);
       fabric_ok[c] = (CREDIT_W'(flight_q[c]) + CREDIT_W'(head_beats[c]) <= credit_q[c]);
-      elig[c] = head_valid[c] && slot_ok[c] && fabric_ok[c];
+      elig[c] = head_live[c] && slot_ok[c] && fabric_ok[c];
     end
+    contend = (|(elig & weighted_q)) ? (elig & weighted_q) : elig;
   end
 
+  // PICK STAGE STATE
+  logic                pick_valid_q;
+  logic [ CLASS_W-1:0] pick_class_q;
+  elk_burst_t          pick_burst_q;
+  logic                pick_live_q;
+  logic                pick_table_q;  // picked in table mode
+  logic [  VTAG_W-1:0] saved_start_q;
+  logic                saved_stale_q;
+  logic [  VTAG_W-1:0] saved_vtime_q;
+  logic [AR_DEPTH-1:0] ar_used_q;  // one bit per occupied AR buffer entry, filled from bit 0
+  logic                ar_room;
+  logic                pick_ok;
+  logic                grant_ok;
+  logic                cancel;
+
+  assign ar_room = !ar_used_q[AR_DEPTH-1];
+
   // WFQ FINISH TAGS
-  // A class that is not eligible is marked stale and, in the first cycle it is eligible again,
+  // A class that does not contend is marked stale and, in the first cycle it contends again,
   // starts from the virtual time rather than from its own last finish tag. Blocked time thus
-  // earns no service.
+  // earns no service. A cancelled pick restores the tags it charged before this cycle's update.
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] start_q;
   logic [NUM_CLASSES-1:0]                  stale_q;
   logic [     VTAG_W-1:0]                  vtime_q;
+  logic [NUM_CLASSES-1:0][     VTAG_W-1:0] start_now;
+  logic [NUM_CLASSES-1:0]                  stale_now;
+  logic [     VTAG_W-1:0]                  vtime_now;
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] start_eff;
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] cost;
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] finish;
@@ -222,10 +256,10 @@ module elk_qos
       end
     end
     for (int unsigned i = 0; i < NUM_CLASSES; i++) begin
-      wfq_win[i] = elig[i];
+      wfq_win[i] = contend[i];
       for (int unsigned j = 0; j < NUM_CLASSES; j++) begin
         if (j != i) begin
-          wfq_win[i] &= !elig[j] || not_after[i][j];
+          wfq_win[i] &= !contend[j] || not_after[i][j];
         end
       end
     end
@@ -236,43 +270,45 @@ module elk_qos
   logic [CLASS_W-1:0] tbl_pick_class;
   logic [CLASS_W-1:0] tbl_rd_class;
   logic [        7:0] tbl_rd_weight;
-  logic [BYTES_W-1:0] grant_bytes;
+  logic [BYTES_W-1:0] pick_bytes;
+  logic               pick_fire;
 
   elk_qos_table #(
       .ENTRIES(TBL_ENTRIES),
       .BYTES_W(BYTES_W)
   ) u_table (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (mode_q),
-      .wr_valid_i   (tbl_wr),
-      .wr_high_i    (tbl_high),
-      .wr_index_i   (reg_req_i.addr[TBL_IDX_W+1:2]),
-      .wr_class_i   (reg_req_i.wdata[CLASS_W-1:0]),
-      .wr_weight_i  (reg_req_i.wdata[15:8]),
-      .rd_high_i    (reg_req_i.addr[8]),
-      .rd_index_i   (reg_req_i.addr[TBL_IDX_W+1:2]),
-      .rd_class_o   (tbl_rd_class),
-      .rd_weight_o  (tbl_rd_weight),
-      .hp_limit_i   (hp_limit_q),
-      .elig_i       (elig),
-      .pick_valid_o (tbl_pick_valid),
-      .pick_class_o (tbl_pick_class),
-      .grant_i      (grant_valid_o),
-      .grant_bytes_i(grant_bytes)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (mode_q),
+      .wr_valid_i  (tbl_wr),
+      .wr_high_i   (tbl_high),
+      .wr_index_i  (reg_req_i.addr[TBL_IDX_W+1:2]),
+      .wr_class_i  (reg_req_i.wdata[CLASS_W-1:0]),
+      .wr_weight_i (reg_req_i.wdata[15:8]),
+      .rd_high_i   (reg_req_i.addr[8]),
+      .rd_index_i  (reg_req_i.addr[TBL_IDX_W+1:2]),
+      .rd_class_o  (tbl_rd_class),
+      .rd_weight_o (tbl_rd_weight),
+      .hp_limit_i  (hp_limit_q),
+      .elig_i      (elig),
+      .step_i      (!pick_valid_q),
+      .pick_valid_o(tbl_pick_valid),
+      .pick_class_o(tbl_pick_class),
+      .pick_i      (pick_fire && mode_q),
+      .pick_bytes_i(pick_bytes),
+      .cancel_i    (cancel && pick_table_q)
   );
 
-  // GRANT
-  logic                         ar_free;
-  logic                         walk_take;
+  // PICK
+  // One pick is in flight at most. The read-tag unit offers a single free tag, so a second pick
+  // could not be sure of one. A pick every other cycle is twice the rate that R can drain.
   logic                         sel_valid;
   logic       [NUM_CLASSES-1:0] sel;
   elk_burst_t                   sel_burst;
   logic       [     VTAG_W-1:0] sel_finish;
-
-  assign ar_free = !arvalid_o || arready_i;
-  assign walk_take = run_q && walk_valid_i && ar_free;
-  assign walk_ready_o = run_q && ar_free;
+  logic       [     VTAG_W-1:0] sel_start;
+  logic                         sel_stale;
+  logic                         sel_live;
 
   always_comb begin
     if (mode_q) begin
@@ -280,7 +316,7 @@ module elk_qos
       sel = '0;
       sel[tbl_pick_class] = tbl_pick_valid;
     end else begin
-      sel_valid = |elig;
+      sel_valid = |contend;
       sel = wfq_win;
     end
   end
@@ -288,24 +324,102 @@ module elk_qos
   always_comb begin
     sel_burst  = '0;
     sel_finish = '0;
+    sel_start  = '0;
+    sel_stale  = 1'b0;
+    sel_live   = 1'b0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (sel[c]) begin
         sel_burst |= head[c];
         sel_finish |= finish[c];
+        sel_start |= start_q[c];
+        sel_stale |= stale_q[c];
+        sel_live |= head_valid[c];
       end
     end
   end
 
-  assign grant_valid_o = run_q && ar_free && !walk_valid_i && tag_avail_i && sel_valid;
-  assign pop = {NUM_CLASSES{grant_valid_o}} & sel;
-  assign grant_bytes = BYTES_W'({1'b0, sel_burst.beats_m1} + 1) * BYTES_W'(GROUP_BYTES);
+  assign pick_ok = run_q && !pick_valid_q && !hold_i && tag_avail_i && ar_room;
+  assign pick_fire = pick_ok && sel_valid;
+  assign pick_bytes = BYTES_W'({1'b0, sel_burst.beats_m1} + 1) * BYTES_W'(GROUP_BYTES);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pick_valid_q  <= 1'b0;
+      pick_class_q  <= '0;
+      pick_live_q   <= 1'b0;
+      pick_table_q  <= 1'b0;
+      saved_start_q <= '0;
+      saved_stale_q <= 1'b0;
+      saved_vtime_q <= '0;
+    end else begin
+      pick_valid_q <= pick_fire;
+      if (pick_fire) begin
+        pick_class_q  <= sel_burst.cls;
+        pick_live_q   <= sel_live;
+        pick_table_q  <= mode_q;
+        saved_start_q <= sel_start;
+        saved_stale_q <= sel_stale;
+        saved_vtime_q <= vtime_q;
+      end
+    end
+  end
+
+  // Payload of a pick, read only while pick_valid_q is set.
+  always_ff @(posedge clk_i) begin
+    if (pick_fire) begin
+      pick_burst_q <= sel_burst;
+    end
+  end
+
+  // GRANT
+  // The pick is checked again against this cycle's counters, removals, tag, hold and AR room,
+  // and dropped without effect if any fails. Walks take AR first.
+  logic       [    BEAT_W:0] pick_beats;
+  logic                      pick_committed;
+  logic                      pick_killed;
+  logic                      walk_take;
+  elk_burst_t                grant_burst;
+
+  assign pick_beats = {1'b0, pick_burst_q.beats_m1} + (BEAT_W + 1)'(1);
+  assign pick_committed = pick_burst_q.committed ||
+                          (cmt_gather && cmt_i.ctx == pick_burst_q.ctx && cmt_i.rob == pick_burst_q.rob);
+  assign pick_killed = flush_valid_i && (flush_ctx_i == pick_burst_q.ctx) && !pick_committed;
+
+  assign walk_take = run_q && walk_valid_i && ar_room;
+  assign walk_ready_o = run_q && ar_room;
+
+  assign grant_ok = pick_live_q && !pick_killed &&
+                    (8'(used_q[pick_class_q]) < quota_q[pick_class_q]) &&
+                    (CREDIT_W'(flight_q[pick_class_q]) + CREDIT_W'(pick_beats) <=
+                     credit_q[pick_class_q]) &&
+                    tag_avail_i && !hold_i && ar_room && !walk_valid_i;
+  assign grant_valid_o = pick_valid_q && grant_ok;
+  assign cancel = pick_valid_q && !grant_ok;
+
+  always_comb begin
+    grant_burst = pick_burst_q;
+    grant_burst.committed = pick_committed;
+    pop = '0;
+    pop[pick_class_q] = grant_valid_o;
+  end
 
   always_comb begin
     grant_o.tag   = tag_free_id_i;
-    grant_o.burst = sel_burst;
+    grant_o.burst = grant_burst;
   end
 
   // WFQ STATE
+  always_comb begin
+    start_now = start_q;
+    stale_now = stale_q;
+    vtime_now = vtime_q;
+    if (cancel && !pick_table_q) begin
+      start_now[pick_class_q] = saved_start_q;
+      stale_now[pick_class_q] = saved_stale_q;
+      vtime_now = saved_vtime_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_q <= '0;
@@ -313,21 +427,24 @@ module elk_qos
       vtime_q <= '0;
     end else if (mode_q) begin
       stale_q <= '1;
+      vtime_q <= vtime_now;
     end else begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        if (pop[c]) begin
+        if (pick_fire && sel[c]) begin
           start_q[c] <= finish[c];
           stale_q[c] <= 1'b0;
-        end else if (!elig[c]) begin
+        end else if (!contend[c]) begin
+          start_q[c] <= start_now[c];
           stale_q[c] <= 1'b1;
-        end else if (stale_q[c]) begin
-          start_q[c] <= vtime_q;
+        end else if (stale_now[c]) begin
+          start_q[c] <= vtime_now;
+          stale_q[c] <= 1'b0;
+        end else begin
+          start_q[c] <= start_now[c];
           stale_q[c] <= 1'b0;
         end
       end
-      if (grant_valid_o) begin
-        vtime_q <= sel_finish;
-      end
+      vtime_q <= pick_fire ? sel_finish : vtime_now;
     end
   end
 
@@ -340,55 +457,83 @@ module elk_qos
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         used_q[c] <= used_q[c] + USED_W'(pop[c])
                    - USED_W'(slot_ret_valid_i && (slot_ret_class_i == CLASS_W'(c)));
-        flight_q[c] <= flight_q[c] + (pop[c] ? FLIGHT_W'(head_beats[c]) : '0)
+        flight_q[c] <= flight_q[c] + (pop[c] ? FLIGHT_W'(pick_beats) : '0)
                      - FLIGHT_W'(beat_ret_valid_i && (beat_ret_class_i == CLASS_W'(c)));
       end
     end
   end
 
-  // AR REGISTER
-  logic [AXI_ID_W-1:0] arid_q;
-  logic [  ADDR_W-1:0] araddr_q;
-  logic [         7:0] arlen_q;
-  logic [         3:0] arqos_q;
-  logic                arvalid_q;
+  // AR BUFFER
+  // Two entries, so a grant or walk is taken whenever one is free in the registered state and
+  // never waits on ARREADY in the same cycle.
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0]   addr;
+    logic [7:0]          len;
+    logic [3:0]          qos;
+  } ar_entry_t;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      arvalid_q <= 1'b0;
-      arid_q <= '0;
-      araddr_q <= '0;
-      arlen_q <= '0;
-      arqos_q <= '0;
-    end else if (walk_take) begin
-      arvalid_q <= 1'b1;
-      arid_q <= AXI_ID_W'(WALK_ID_BASE) + AXI_ID_W'(walk_i.walk);
-      araddr_q <= walk_i.addr;
-      arlen_q <= WALK_LEN;
-      arqos_q <= QOS_WALK;
-    end else if (grant_valid_o) begin
-      arvalid_q <= 1'b1;
-      arid_q <= AXI_ID_W'(tag_free_id_i);
-      araddr_q <= sel_burst.addr;
-      arlen_q <= 8'(sel_burst.beats_m1);
-      arqos_q <= {1'b0, sel_burst.cls};
-    end else if (arready_i) begin
-      arvalid_q <= 1'b0;
+  ar_entry_t [AR_DEPTH-1:0] ar_q;
+  ar_entry_t                ar_in;
+  logic                     ar_push;
+  logic                     ar_pop;
+
+  always_comb begin
+    ar_in = '0;
+    if (walk_take) begin
+      ar_in.id   = AXI_ID_W'(WALK_ID_BASE) + AXI_ID_W'(walk_i.walk);
+      ar_in.addr = walk_i.addr;
+      ar_in.len  = WALK_LEN;
+      ar_in.qos  = QOS_WALK;
+    end else begin
+      ar_in.id   = AXI_ID_W'(tag_free_id_i);
+      ar_in.addr = pick_burst_q.addr;
+      ar_in.len  = 8'(pick_burst_q.beats_m1);
+      ar_in.qos  = {1'b0, pick_burst_q.cls};
     end
   end
 
-  assign arvalid_o = arvalid_q;
-  assign arid_o = arid_q;
-  assign araddr_o = araddr_q;
-  assign arlen_o = arlen_q;
+  assign ar_push = walk_take || grant_valid_o;
+  assign ar_pop  = ar_used_q[0] && arready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_used_q <= '0;
+    end else begin
+      unique case ({
+        ar_push, ar_pop
+      })
+        2'b10:   ar_used_q <= {ar_used_q[AR_DEPTH-2:0], 1'b1};
+        2'b01:   ar_used_q <= {1'b0, ar_used_q[AR_DEPTH-1:1]};
+        default: ;
+      endcase
+    end
+  end
+
+  // Entry 0 is the head. Payload only, read while its used bit is set.
+  always_ff @(posedge clk_i) begin
+    if (ar_pop) begin
+      ar_q[0] <= (ar_push && !ar_used_q[1]) ? ar_in : ar_q[1];
+    end else if (ar_push && !ar_used_q[0]) begin
+      ar_q[0] <= ar_in;
+    end
+    if (ar_push && ar_used_q[0] && !ar_pop) begin
+      ar_q[1] <= ar_in;
+    end
+  end
+
+  assign arvalid_o = ar_used_q[0];
+  assign arid_o = ar_q[0].id;
+  assign araddr_o = ar_q[0].addr;
+  assign arlen_o = ar_q[0].len;
   assign arsize_o = AR_SIZE;
   assign arburst_o = BURST_INCR;
   assign arlock_o = 1'b0;
   assign arcache_o = CACHE_MODIFIABLE;
   assign arprot_o = 3'b000;
-  assign arqos_o = arqos_q;
+  assign arqos_o = ar_q[0].qos;
 
-  assign idle_o = (&queue_empty) && !arvalid_q;
+  assign idle_o = (&queue_empty) && !ar_used_q[0] && !pick_valid_q;
 
   // REGISTER READS
   logic [31:0] rdata_d;
@@ -437,27 +582,38 @@ module elk_qos
       bq_valid_i && !bq_ready_o && !(flush_valid_i && bq_i.ctx == flush_ctx_i) |=> bq_valid_i && $stable
       (bq_i))
   `ELK_ASSERT_HS(walk_hold, walk_valid_i, walk_ready_o, walk_i)
-  `ELK_ASSERT(grant_loads_ar, grant_valid_o |=> arvalid_o && (arid_o == AXI_ID_W'($past
-                              (tag_free_id_i))))
-  `ELK_ASSERT(grant_needs_free_ar, grant_valid_o |-> ar_free && !walk_take)
-  `ELK_ASSERT(grant_needs_tag, grant_valid_o |-> tag_avail_i)
-  `ELK_ASSERT(grant_eligible, grant_valid_o |-> $onehot(sel) && ((sel & elig) == sel))
-  `ELK_ASSERT(grant_class, grant_valid_o |-> sel[grant_o.burst.cls])
+  `ELK_ASSERT(ar_fifo_shape, ar_used_q != 2'b10)
+  `ELK_ASSERT(ar_no_overflow, ar_push |-> ar_room)
+  `ELK_ASSERT(one_ar_push, !(walk_take && grant_valid_o))
+  `ELK_ASSERT(grant_after_pick, grant_valid_o |-> $past(pick_fire))
+  `ELK_ASSERT(grant_needs_tag, grant_valid_o |-> tag_avail_i && !hold_i)
+  `ELK_ASSERT(grant_takes_head, grant_valid_o |-> head_valid[pick_class_q] &&
+                                (head[pick_class_q].addr == pick_burst_q.addr))
+  `ELK_ASSERT(grant_class, grant_valid_o |-> pick_class_q == grant_o.burst.cls)
+  `ELK_ASSERT(pick_one_class, pick_fire |-> $onehot(sel) && ((sel & elig) == sel))
+  `ELK_ASSERT(pick_alternates, pick_valid_q |-> !pick_fire)
   `ELK_ASSERT(wfq_one_winner, !mode_q |-> $onehot0(wfq_win))
   `ELK_ASSERT(wfq_work_conserving, !mode_q && (|elig) |-> (|wfq_win))
+  `ELK_ASSERT(wfq_zero_weight_last, !mode_q && pick_fire && !(|(sel & weighted_q)) |->
+                                    !(|(elig & weighted_q)))
+  `ELK_ASSERT(no_grant_on_hold, hold_i |-> !grant_valid_o && !pick_fire)
   `ELK_ASSERT_KNOWN(ar_known, {arvalid_o, grant_valid_o, walk_ready_o})
   `ELK_ASSERT(bq_ready_known, bq_valid_i |-> !$isunknown(bq_ready_o))
   `ELK_ASSERT_INIT(tag_ids_fit, WALK_ID_BASE + NUM_WALKS <= (1 << AXI_ID_W))
-  `ELK_COVER(cover_walk_over_grant, walk_take && tag_avail_i && sel_valid)
+  `ELK_COVER(cover_walk_over_grant, walk_valid_i && pick_valid_q && pick_live_q)
   `ELK_COVER(cover_table_grant, mode_q && grant_valid_o)
-  `ELK_COVER(cover_restamp, !mode_q && (|(stale_q & elig)))
+  `ELK_COVER(cover_restamp, !mode_q && (|(stale_q & contend)))
+  `ELK_COVER(cover_cancel, cancel)
+  `ELK_COVER(cover_ar_full, ar_used_q[1] && !arready_i)
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_credit_check
     `ELK_ASSERT(slot_return_owed,
                 slot_ret_valid_i && (slot_ret_class_i == CLASS_W'(c)) |-> (used_q[c] != '0))
     `ELK_ASSERT(beat_return_owed,
                 beat_ret_valid_i && (beat_ret_class_i == CLASS_W'(c)) |-> (flight_q[c] != '0))
-    `ELK_ASSERT(slot_credit, pop[c] |-> slot_ok[c] && fabric_ok[c])
+    `ELK_ASSERT(within_quota, pop[c] |-> 8'(used_q[c]) < quota_q[c])
+    `ELK_ASSERT(within_credit,
+                pop[c] |-> CREDIT_W'(flight_q[c]) + CREDIT_W'(pick_beats) <= credit_q[c])
   end
 
 endmodule

@@ -2,8 +2,8 @@
 module elk_qos_queue
   import elk_pkg::*;
 #(
-    parameter int unsigned DEPTH = 16,
-    parameter int unsigned ROOM  = 8
+    parameter int unsigned DEPTH  = 16,
+    parameter int unsigned FREE_W = $clog2(DEPTH + 1)
 ) (
     input  logic                   clk_i,
     input  logic                   rst_ni,
@@ -15,10 +15,11 @@ module elk_qos_queue
     input  logic       [ROB_W-1:0] cmt_rob_i,
     input  logic                   flush_valid_i,
     input  logic       [CTX_W-1:0] flush_ctx_i,
+    output logic                   head_live_o,
     output logic                   head_valid_o,
     output elk_burst_t             head_o,
     output logic                   full_o,
-    output logic                   room_o,
+    output logic       [FREE_W-1:0] free_o,
     output logic                   empty_o
 );
 
@@ -38,6 +39,7 @@ module elk_qos_queue
   logic       [PTR_W-1:0] tail_q;
   logic       [CNT_W-1:0] count_q;
   logic       [CNT_W-1:0] count_d;
+  logic       [FREE_W-1:0] free_q;
 
   logic                   enq_committed;
   logic                   enq_kill;
@@ -62,8 +64,9 @@ module elk_qos_queue
   // HEAD
   assign empty_o = (count_q == '0);
   assign full_o = (count_q == CNT_W'(DEPTH));
-  assign room_o = (count_q <= CNT_W'(DEPTH - ROOM));
-  assign head_valid_o = !empty_o && live_q[head_q] && !kill[head_q];
+  assign free_o = free_q;
+  assign head_live_o = !empty_o && live_q[head_q];
+  assign head_valid_o = head_live_o && !kill[head_q];
   assign drain = !empty_o && !live_q[head_q];
   assign pop = pop_i || drain;
 
@@ -93,10 +96,12 @@ module elk_qos_queue
       head_q <= '0;
       tail_q <= '0;
       count_q <= '0;
+      free_q <= FREE_W'(DEPTH);
     end else begin
       live_q <= live_d;
       committed_q <= committed_d;
       count_q <= count_d;
+      free_q <= FREE_W'(CNT_W'(DEPTH) - count_d);
       if (pop) begin
         head_q <= head_q + PTR_W'(1);
       end
@@ -114,10 +119,11 @@ module elk_qos_queue
   end
 
   // ASSERTIONS
-  `ELK_ASSERT_INIT(depth_pow2, (DEPTH & (DEPTH - 1)) == 0 && DEPTH >= ROOM)
+  `ELK_ASSERT_INIT(depth_pow2, (DEPTH & (DEPTH - 1)) == 0)
   `ELK_ASSERT(no_overflow, enq_valid_i |-> !full_o)
   `ELK_ASSERT(pop_live_head, pop_i |-> head_valid_o)
   `ELK_ASSERT(count_bound, count_q <= CNT_W'(DEPTH))
+  `ELK_ASSERT(free_matches, CNT_W'(free_q) == CNT_W'(DEPTH) - count_q)
   `ELK_COVER(cover_drain, drain)
   `ELK_COVER(cover_full, full_o)
 

@@ -6,7 +6,7 @@ module elk_qos_stride_rom (
 
   always_comb begin
     unique case (weight_i)
-      8'd0:   stride_o = 21'd1048576;
+      8'd0:   stride_o = 21'd65536;
       8'd1:   stride_o = 21'd65536;
       8'd2:   stride_o = 21'd32768;
       8'd3:   stride_o = 21'd21845;

@@ -19,10 +19,12 @@ module elk_qos_table
     output logic [                7:0] rd_weight_o,
     input  logic [                7:0] hp_limit_i,
     input  logic [    NUM_CLASSES-1:0] elig_i,
+    input  logic                       step_i,
     output logic                       pick_valid_o,
     output logic [        CLASS_W-1:0] pick_class_o,
-    input  logic                       grant_i,
-    input  logic [        BYTES_W-1:0] grant_bytes_i
+    input  logic                       pick_i,
+    input  logic [        BYTES_W-1:0] pick_bytes_i,
+    input  logic                       cancel_i
 );
 
   `include "elk_assert.svh"
@@ -66,21 +68,19 @@ module elk_qos_table
   end
 
   // CURRENT ENTRY OF EACH LEVEL
-  logic [     LEVELS-1:0]               cur_valid_q;
-  logic [     LEVELS-1:0][   IDX_W-1:0] cur_index_q;
-  logic [     LEVELS-1:0][ CLASS_W-1:0] cur_class_q;
-  logic [     LEVELS-1:0][REMAIN_W-1:0] cur_remain_q;
-  logic [NUM_CLASSES-1:0]               elig_q;
-  logic [       HP_W-1:0]               hp_sent_q;
+  logic [LEVELS-1:0]               cur_valid_q;
+  logic [LEVELS-1:0][   IDX_W-1:0] cur_index_q;
+  logic [LEVELS-1:0][ CLASS_W-1:0] cur_class_q;
+  logic [LEVELS-1:0][REMAIN_W-1:0] cur_remain_q;
+  logic [  HP_W-1:0]               hp_sent_q;
 
-  logic [     LEVELS-1:0]               any;
-  logic [     LEVELS-1:0]               ok;
-  logic [     LEVELS-1:0]               serve;
-  logic [     LEVELS-1:0]               advance;
-  logic [     LEVELS-1:0]               found;
-  logic [     LEVELS-1:0][   IDX_W-1:0] found_index;
-  logic                                 hp_allowed;
-  logic [       HP_W-1:0]               hp_budget;
+  logic [LEVELS-1:0]               any;
+  logic [LEVELS-1:0]               ok;
+  logic [LEVELS-1:0]               serve;
+  logic [LEVELS-1:0]               advance;
+  logic                            hp_allowed;
+  logic [  HP_W-1:0]               hp_budget;
+  logic                            level;
 
   always_comb begin
     for (int unsigned l = 0; l < LEVELS; l++) begin
@@ -91,41 +91,39 @@ module elk_qos_table
   end
 
   // HIGH-PRIORITY LIMIT
-  // The limit counts 4 KiB units of high-priority bytes; 255 is unlimited and 0 still lets one
-  // burst through, since a burst is never cut.
+  // The limit counts 4 KiB units of high-priority bytes and 255 is unlimited. A limit of 0 lets
+  // the high table send only while no listed low-table class is eligible.
   assign hp_budget = HP_W'(hp_limit_i) << 12;
-  assign hp_allowed = (hp_limit_i == 8'hff) || (hp_sent_q == '0) || (hp_sent_q < hp_budget);
+  assign hp_allowed = (hp_limit_i == 8'hff) || (hp_sent_q < hp_budget);
 
   assign serve[HIGH] = any[HIGH] && (hp_allowed || !any[LOW]);
   assign serve[LOW] = !serve[HIGH] && any[LOW];
+  assign level = serve[HIGH];
 
-  assign pick_valid_o = enable_i && ((serve[HIGH] && ok[HIGH]) || (serve[LOW] && ok[LOW]));
-  assign pick_class_o = serve[HIGH] ? cur_class_q[HIGH] : cur_class_q[LOW];
-
-  always_comb begin
-    for (int unsigned l = 0; l < LEVELS; l++) begin
-      advance[l] = enable_i && serve[l] && !ok[l];
-    end
-  end
+  assign pick_valid_o = enable_i && step_i && ((serve[HIGH] && ok[HIGH]) || (serve[LOW] && ok[LOW]));
+  assign pick_class_o = cur_class_q[level];
 
   // NEXT ENTRY SEARCH
-  // The search runs on last cycle's eligibility to keep it off the grant path. A class found
-  // ineligible by then costs one more search cycle.
+  // The search takes two cycles: the entries of eligible classes are registered first, and the
+  // next entry after the current index is found from them and registered in the second. A result
+  // is used only if the current index has not moved since it was started.
+  logic [LEVELS-1:0][ENTRIES-1:0] cand_q;
+  logic [LEVELS-1:0]              found;
+  logic [LEVELS-1:0][  IDX_W-1:0] found_index;
+  logic [LEVELS-1:0]              next_found_q;
+  logic [LEVELS-1:0][  IDX_W-1:0] next_index_q;
+  logic [LEVELS-1:0]              next_fresh_q;
+
   always_comb begin
-    logic [ENTRIES-1:0] cand;
     logic [ENTRIES-1:0] above;
     logic [ENTRIES-1:0] upper;
     for (int unsigned l = 0; l < LEVELS; l++) begin
-      cand = '0;
-      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        cand |= mask_q[l][c] & {ENTRIES{elig_q[c]}};
-      end
       above = ~((ENTRIES'(2) << cur_index_q[l]) - ENTRIES'(1));
-      upper = cand & above;
-      found[l] = |cand;
+      upper = cand_q[l] & above;
+      found[l] = |cand_q[l];
       found_index[l] = '0;
       for (int i = ENTRIES - 1; i >= 0; i--) begin
-        if (cand[i]) begin
+        if (cand_q[l][i]) begin
           found_index[l] = IDX_W'(i);
         end
       end
@@ -137,49 +135,93 @@ module elk_qos_table
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_q <= '0;
+      next_found_q <= '0;
+      next_index_q <= '0;
+      next_fresh_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LEVELS; l++) begin
+        logic [ENTRIES-1:0] cand;
+        cand = '0;
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          cand |= mask_q[l][c] & {ENTRIES{elig_i[c]}};
+        end
+        cand_q[l] <= cand;
+      end
+      next_found_q <= found;
+      next_index_q <= found_index;
+      next_fresh_q <= ~advance & {LEVELS{enable_i}};
+    end
+  end
+
+  always_comb begin
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      advance[l] = enable_i && step_i && serve[l] && !ok[l] && next_fresh_q[l];
+    end
+  end
+
   // STATE UPDATE
+  // A pick is charged at once. A cancelled pick gives back its bytes and the high-priority
+  // count, and the table does not move while a pick waits for its grant.
+  logic                saved_level_q;
+  logic [REMAIN_W-1:0] saved_remain_q;
+  logic [    HP_W-1:0] saved_hp_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= '0;
       cur_index_q <= {LEVELS{IDX_W'(ENTRIES - 1)}};
       cur_class_q <= '0;
       cur_remain_q <= '0;
-      elig_q <= '0;
       hp_sent_q <= '0;
+      saved_level_q <= 1'b0;
+      saved_remain_q <= '0;
+      saved_hp_q <= '0;
+    end else if (!enable_i) begin
+      cur_valid_q <= '0;
+      cur_index_q <= {LEVELS{IDX_W'(ENTRIES - 1)}};
+      hp_sent_q   <= '0;
+    end else if (cancel_i) begin
+      cur_remain_q[saved_level_q] <= saved_remain_q;
+      hp_sent_q <= saved_hp_q;
     end else begin
-      elig_q <= elig_i;
-      if (!enable_i) begin
-        cur_valid_q <= '0;
-        cur_index_q <= {LEVELS{IDX_W'(ENTRIES - 1)}};
-        hp_sent_q   <= '0;
-      end else begin
-        for (int unsigned l = 0; l < LEVELS; l++) begin
-          if (advance[l]) begin
-            cur_valid_q[l] <= found[l];
-            if (found[l]) begin
-              cur_index_q[l]  <= found_index[l];
-              cur_class_q[l]  <= class_q[l][found_index[l]];
-              cur_remain_q[l] <= REMAIN_W'(weight_q[l][found_index[l]]) << 6;
-            end
-          end else if (grant_i && serve[l]) begin
-            cur_remain_q[l] <= cur_remain_q[l] - REMAIN_W'(grant_bytes_i);
+      for (int unsigned l = 0; l < LEVELS; l++) begin
+        if (advance[l]) begin
+          cur_valid_q[l] <= next_found_q[l];
+          if (next_found_q[l]) begin
+            cur_index_q[l]  <= next_index_q[l];
+            cur_class_q[l]  <= class_q[l][next_index_q[l]];
+            cur_remain_q[l] <= REMAIN_W'(weight_q[l][next_index_q[l]]) << 6;
           end
         end
-        if (grant_i && serve[LOW]) begin
+      end
+      if (pick_i) begin
+        saved_level_q <= level;
+        saved_remain_q <= cur_remain_q[level];
+        saved_hp_q <= hp_sent_q;
+        cur_remain_q[level] <= cur_remain_q[level] - REMAIN_W'(pick_bytes_i);
+        if (level == 1'b0) begin
           hp_sent_q <= '0;
-        end else if (grant_i && serve[HIGH]) begin
-          hp_sent_q <= (hp_sent_q > ~HP_W'(grant_bytes_i)) ? '1 : hp_sent_q + HP_W'(grant_bytes_i);
+        end else begin
+          hp_sent_q <= (hp_sent_q > ~HP_W'(pick_bytes_i)) ? '1 : hp_sent_q + HP_W'(pick_bytes_i);
         end
       end
     end
   end
 
   // ASSERTIONS
-  `ELK_ASSERT(grant_picked, grant_i && enable_i |-> pick_valid_o)
+  `ELK_ASSERT(pick_offered, pick_i |-> pick_valid_o)
   `ELK_ASSERT(pick_eligible, pick_valid_o |-> elig_i[pick_class_o])
   `ELK_ASSERT(one_level, !(serve[HIGH] && serve[LOW]))
+  `ELK_ASSERT(no_move_while_waiting, !step_i |-> (advance == '0) && !pick_i)
+  `ELK_ASSERT(cancel_after_pick, cancel_i && enable_i |-> $past(pick_i))
+  `ELK_ASSERT(high_within_limit,
+              pick_i && level && any[LOW] |-> hp_limit_i == 8'hff || hp_sent_q < hp_budget)
   `ELK_COVER(cover_high_limited, enable_i && any[HIGH] && !hp_allowed && any[LOW])
   `ELK_COVER(cover_overdraw,
-             enable_i && grant_i && serve[HIGH] && (cur_remain_q[HIGH] < REMAIN_W'(grant_bytes_i)))
+             enable_i && pick_i && level && (cur_remain_q[HIGH] < REMAIN_W'(pick_bytes_i)))
+  `ELK_COVER(cover_cancel, enable_i && cancel_i)
 
 endmodule

@@ -5,7 +5,7 @@ import argparse
 from pathlib import Path
 
 STRIDE_W = 21
-ZERO_WEIGHT_STRIDE = 1 << 20  # weight 0 behaves as a weight of 1/16
+ZERO_WEIGHT_STRIDE = 1 << 16  # classes of weight 0 share among themselves as if of weight 1
 
 
 def stride(weight):

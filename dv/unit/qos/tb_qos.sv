@@ -36,15 +36,17 @@ interface qos_if (
   logic          [            3:0] arqos;
   elk_reg_req_t                    reg_req;
   logic          [           31:0] reg_rdata;
-  logic          [NUM_CLASSES-1:0] class_room;
+  logic                            hold;
+  logic          [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
   logic                            idle;
 endinterface
 
 module tb_qos;
   import elk_pkg::*;
 
-  localparam int unsigned QUEUE_DEPTH = 16;
-  localparam int unsigned ROOM = 8;
+  localparam int unsigned QUEUE_DEPTH = CLASS_Q_DEPTH;
+  localparam int unsigned ROOM = MAX_GATHER_BURSTS;
+  localparam int unsigned AR_DEPTH = 2;
   localparam int unsigned VTAG_BITS = 26;
   localparam longint unsigned VTAG_MASK = (64'd1 << VTAG_BITS) - 1;
   localparam int unsigned TABLE_ENTRIES = 64;
@@ -90,7 +92,8 @@ module tb_qos;
       .arqos_o         (qif.arqos),
       .reg_req_i       (qif.reg_req),
       .reg_rdata_o     (qif.reg_rdata),
-      .class_room_o    (qif.class_room),
+      .hold_i          (qif.hold),
+      .class_free_o    (qif.class_free),
       .idle_o          (qif.idle)
   );
 
@@ -141,8 +144,11 @@ module tb_qos;
     logic [3:0]             arqos;
     elk_reg_req_t           reg_req;
     logic [31:0]            reg_rdata;
-    logic [NUM_CLASSES-1:0] class_room;
+    logic                   hold;
+    logic [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
     logic                   idle;
+    int unsigned            ar_count;  // AR buffer entries at the start of the cycle
+    bit                     first;  // first cycle out of reset
   } sample_t;
 
   // MODEL QUEUE ENTRY
@@ -182,6 +188,15 @@ module tb_qos;
     logic            [31:0] rd_expect;
     string                  msgs       [          $];
     int unsigned            table_wait;
+    bit                     elig_prev  [NUM_CLASSES];
+    // pick in flight and what it charged
+    bit                     pick_valid;
+    bit                     pick_unsure;  // the scheduler may have been busy with a table pick
+    int                     pick_class;
+    longint unsigned        saved_start;
+    bit                     saved_stale;
+    longint unsigned        saved_vtime;
+    bit                     mode_prev;
 
     function new();
       reset();
@@ -211,10 +226,19 @@ module tb_qos;
       rd_pending = 0;
       msgs.delete();
       table_wait = 0;
+      pick_valid = 0;
+      pick_unsure = 0;
+      pick_class = 0;
+      mode_prev = 0;
+      foreach (elig_prev[c]) elig_prev[c] = 0;
+    endfunction
+
+    function bit pick_pending();
+      return pick_valid && !pick_unsure;
     endfunction
 
     static function longint unsigned stride_of(int unsigned w);
-      return (w == 0) ? (64'd1 << 20) : (64'd65536 / w);
+      return (w == 0) ? 64'd65536 : (64'd65536 / w);
     endfunction
 
     function int unsigned count(int c);
@@ -230,14 +254,28 @@ module tb_qos;
       return s.flush_valid && e.burst.ctx == s.flush_ctx && !(e.committed || cmt_hits(s, e.burst));
     endfunction
 
-    function void eligible(sample_t s, output bit elig[NUM_CLASSES]);
+    // Eligibility is judged on the state at the start of the cycle, before this cycle's flush.
+    function bit credit_ok(int c);
+      return (used[c] < quota[c]) && (flight[c] + queue[c][0].burst.beats_m1 + 1 <= credit[c]);
+    endfunction
+
+    function void eligible(output bit elig[NUM_CLASSES]);
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        elig[c] = 0;
-        if (queue[c].size() != 0 && queue[c][0].live && !killed_now(s, queue[c][0])) begin
-          elig[c] = (used[c] < quota[c]) &&
-                    (flight[c] + queue[c][0].burst.beats_m1 + 1 <= credit[c]);
-        end
+        elig[c] = queue[c].size() != 0 && queue[c][0].live && credit_ok(c);
       end
+    endfunction
+
+    // Classes of weight 0 contend only when no class with a weight is eligible.
+    function void contenders(bit elig[NUM_CLASSES], output bit contend[NUM_CLASSES]);
+      bit weighted = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) if (elig[c] && weight[c] != 0) weighted = 1;
+      for (int c = 0; c < NUM_CLASSES; c++) contend[c] = elig[c] && (weight[c] != 0 || !weighted);
+    endfunction
+
+    // The grant check of a pick against this cycle's inputs and counters.
+    function bit grant_passes(sample_t s, int c);
+      if (queue[c].size() == 0 || !queue[c][0].live || killed_now(s, queue[c][0])) return 0;
+      return credit_ok(c) && s.tag_avail && !s.hold && s.ar_count < AR_DEPTH && !s.walk_valid;
     endfunction
 
     function longint unsigned finish(int c);
@@ -326,33 +364,58 @@ module tb_qos;
 
     function void step(sample_t s);
       bit elig[NUM_CLASSES];
+      bit contend[NUM_CLASSES];
       int pick;
-      bit can_grant;
+      bit can_pick;
+      bit busy;
+      bit cancel;
       int gcls;
       bit drain[NUM_CLASSES];
-      longint unsigned gfinish;
+      longint unsigned pfinish;
       bit table_ready;
+      longint unsigned start_now[NUM_CLASSES];
+      bit stale_now[NUM_CLASSES];
+      longint unsigned vtime_now;
 
-      eligible(s, elig);
-      can_grant = (!s.arvalid || s.arready) && !s.walk_valid && s.tag_avail;
+      eligible(elig);
+      contenders(elig, contend);
 
       // register read data
       if (rd_pending && s.reg_rdata !== rd_expect) begin
         msgs.push_back($sformatf("register read data %h, expected %h", s.reg_rdata, rd_expect));
       end
 
-      // grant decision
+      // grant stage
       gcls = s.grant.burst.cls;
-      if (s.grant_valid) begin
-        if (!can_grant) msgs.push_back("grant without tag or free AR register");
-        if (!elig[gcls]) begin
-          msgs.push_back($sformatf("grant to ineligible class %0d", gcls));
-        end else if (s.grant.burst.addr !== queue[gcls][0].burst.addr ||
-                     s.grant.burst.ctx !== queue[gcls][0].burst.ctx ||
-                     s.grant.burst.rob !== queue[gcls][0].burst.rob ||
-                     s.grant.burst.beats_m1 !== queue[gcls][0].burst.beats_m1 ||
-                     s.grant.burst.preg !== queue[gcls][0].burst.preg ||
-                     s.grant.burst.group !== queue[gcls][0].burst.group) begin
+      cancel = 0;
+      busy = pick_valid;
+      if (pick_valid) begin
+        bit expect_grant = grant_passes(s, pick_class);
+        if (s.grant_valid && (!expect_grant || gcls != pick_class)) begin
+          msgs.push_back($sformatf(
+                         "grant to class %0d, expected %s of class %0d",
+                         gcls,
+                         expect_grant ? "grant" : "cancel",
+                         pick_class
+                         ));
+        end else if (!s.grant_valid && expect_grant && !pick_unsure) begin
+          msgs.push_back($sformatf("pick of class %0d not granted", pick_class));
+        end
+        cancel = !s.grant_valid;
+      end else if (s.grant_valid) begin
+        // A table pick, or one made while the model could not see the scheduler's state.
+        if (!(mode || mode_prev) || !elig_prev[gcls] || !grant_passes(s, gcls)) begin
+          msgs.push_back($sformatf("grant to class %0d without a pick", gcls));
+        end
+        busy = 1;
+      end
+      if (s.grant_valid && queue[gcls].size() != 0) begin
+        if (s.grant.burst.addr !== queue[gcls][0].burst.addr ||
+            s.grant.burst.ctx !== queue[gcls][0].burst.ctx ||
+            s.grant.burst.rob !== queue[gcls][0].burst.rob ||
+            s.grant.burst.beats_m1 !== queue[gcls][0].burst.beats_m1 ||
+            s.grant.burst.preg !== queue[gcls][0].burst.preg ||
+            s.grant.burst.group !== queue[gcls][0].burst.group) begin
           msgs.push_back($sformatf(
                          "class %0d granted addr %h, head is %h",
                          gcls,
@@ -365,40 +428,75 @@ module tb_qos;
           msgs.push_back($sformatf(
                          "class %0d burst %h committed bit wrong", gcls, s.grant.burst.addr));
         end
+      end else if (s.grant_valid) begin
+        msgs.push_back($sformatf("grant to class %0d with an empty queue", gcls));
       end
+
+      // WFQ tags as they stand after a cancelled pick gives its charge back
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        start_now[c] = start[c];
+        stale_now[c] = stale[c];
+      end
+      vtime_now = vtime;
+      if (cancel) begin
+        start_now[pick_class] = saved_start;
+        stale_now[pick_class] = saved_stale;
+        vtime_now = saved_vtime;
+      end
+
+      // pick stage
+      can_pick = !s.first && !busy && !s.hold && s.tag_avail && s.ar_count < AR_DEPTH;
+      pick = -1;
       if (!mode) begin
-        pick = wfq_pick(elig);
-        if (can_grant && pick >= 0 && !(s.grant_valid && gcls == pick)) begin
-          msgs.push_back($sformatf(
-                         "WFQ expected class %0d, grant %0b class %0d", pick, s.grant_valid, gcls));
-        end
-        if (s.grant_valid && pick < 0) msgs.push_back("WFQ grant with no eligible class");
+        pick = can_pick ? wfq_pick(contend) : -1;
         table_wait = 0;
       end else begin
         // The table is work-conserving within a few cycles of search.
         table_ready = 0;
         for (int c = 0; c < NUM_CLASSES; c++) if (elig[c] && in_table(c)) table_ready = 1;
-        if (can_grant && table_ready && !s.grant_valid) table_wait++;
-        else table_wait = 0;
-        if (table_wait > 6) msgs.push_back("table mode idle with an eligible class");
+        if (!s.hold && s.tag_avail && s.ar_count < AR_DEPTH && !s.walk_valid && table_ready &&
+            !s.grant_valid) begin
+          table_wait++;
+        end else begin
+          table_wait = 0;
+        end
+        if (table_wait > 10) msgs.push_back("table mode idle with an eligible class");
       end
 
       // WFQ state
-      gfinish = s.grant_valid && elig[gcls] ? finish(gcls) : 0;
+      pfinish = (pick >= 0) ? finish(pick) : 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (mode) begin
           stale[c] = 1;
-        end else if (s.grant_valid && c == gcls) begin
-          start[c] = gfinish;
+        end else if (c == pick) begin
+          start[c] = pfinish;
           stale[c] = 0;
-        end else if (!elig[c]) begin
+        end else if (!contend[c]) begin
+          start[c] = start_now[c];
           stale[c] = 1;
-        end else if (stale[c]) begin
-          start[c] = vtime;
+        end else if (stale_now[c]) begin
+          start[c] = vtime_now;
+          stale[c] = 0;
+        end else begin
+          start[c] = start_now[c];
           stale[c] = 0;
         end
       end
-      if (!mode && s.grant_valid) vtime = gfinish;
+      if (pick >= 0) begin
+        saved_start = start_now[pick];
+        saved_stale = stale_now[pick];
+        saved_vtime = vtime_now;
+        vtime = pfinish;
+      end else begin
+        vtime = vtime_now;
+      end
+      // Right after table mode the scheduler may still hold a table pick, and then it makes
+      // none in this cycle. The model picks anyway and drops its pick if no grant follows.
+      pick_unsure = (pick >= 0) && mode_prev && !mode && !busy;
+      pick_valid = (pick >= 0);
+      pick_class = pick;
+      mode_prev = mode;
+      for (int c = 0; c < NUM_CLASSES; c++) elig_prev[c] = elig[c];
 
       // credits
       if (s.grant_valid) begin
@@ -487,7 +585,7 @@ module tb_qos;
 
     function int next(int burst_bytes);
       int l;
-      bit allowed = (limit == 255) || (hp_sent == 0) || (hp_sent < longint'(limit) * 4096);
+      bit allowed = (limit == 255) || (hp_sent < longint'(limit) * 4096);
       l = (has_entry(1) && (allowed || !has_entry(0))) ? 1 : 0;
       if (!loaded[l] || remain[l] <= 0) begin
         for (int k = 1; k <= TABLE_ENTRIES; k++) begin
@@ -687,6 +785,7 @@ module tb_qos;
       vif.beat_ret_valid <= 1'b0;
       vif.beat_ret_class <= '0;
       vif.arready <= 1'b0;
+      vif.hold <= 1'b0;
       vif.reg_req <= '0;
     endfunction
 
@@ -750,8 +849,11 @@ module tb_qos;
       s.arqos = vif.arqos;
       s.reg_req = vif.reg_req;
       s.reg_rdata = vif.reg_rdata;
-      s.class_room = vif.class_room;
+      s.hold = vif.hold;
+      s.class_free = vif.class_free;
       s.idle = vif.idle;
+      s.ar_count = ar_expect.size();
+      s.first = after_reset;
       return s;
     endfunction
 
@@ -763,14 +865,13 @@ module tb_qos;
 
       // Nothing is accepted in the first cycle out of reset.
       if (after_reset) begin
-        if (s.bq_fire || s.walk_ready || s.grant_valid || s.class_room != '0) begin
+        if (s.bq_fire || s.walk_ready || s.grant_valid || s.class_free != '0) begin
           fail("transfer accepted in the first cycle after reset");
         end
-        s.class_room = '0;
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          s.class_room[c] = (model.count(c) <= QUEUE_DEPTH - ROOM);
+          s.class_free[c] = CLASS_FREE_W'(QUEUE_DEPTH - model.count(c));
         end
-        s.walk_ready = !s.arvalid || s.arready;
+        s.walk_ready = (s.ar_count < AR_DEPTH);
         after_reset  = 0;
       end
 
@@ -778,12 +879,13 @@ module tb_qos;
       any_room_mismatch = 0;
       all_empty = 1;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (s.class_room[c] !== (model.count(c) <= QUEUE_DEPTH - ROOM)) any_room_mismatch = 1;
+        if (s.class_free[c] !== CLASS_FREE_W'(QUEUE_DEPTH - model.count(c))) any_room_mismatch = 1;
         if (model.count(c) != 0) all_empty = 0;
       end
-      if (any_room_mismatch) fail("class_room differs from the queue occupancy");
-      if (s.idle !== (all_empty && !s.arvalid)) fail("idle_o wrong");
-      if (s.walk_ready !== (!s.arvalid || s.arready)) fail("walk_ready differs from AR room");
+      if (any_room_mismatch) fail("class_free differs from the queue occupancy");
+      if (s.idle !== (all_empty && s.ar_count == 0 && !model.pick_pending())) fail("idle_o wrong");
+      if (s.walk_ready !== (s.ar_count < AR_DEPTH)) fail("walk_ready differs from AR room");
+      if (s.arvalid !== (s.ar_count != 0)) fail("arvalid differs from the AR buffer");
       if (s.bq_fire && model.count(s.bq.cls) >= QUEUE_DEPTH) fail("enqueue into a full queue");
 
       // AR channel
@@ -981,7 +1083,7 @@ module tb_qos;
         for (int k = 0; k < NUM_CLASSES; k++) begin
           int c = (start + k) % NUM_CLASSES;
           if (pending[c].size() == 0) continue;
-          if (use_room ? !vif.class_room[c] : model.count(c) >= QUEUE_DEPTH) continue;
+          if (use_room ? vif.class_free[c] < ROOM : model.count(c) >= QUEUE_DEPTH) continue;
           if (model.count(c) < best_count) begin
             best = c;
             best_count = model.count(c);
@@ -1010,7 +1112,7 @@ module tb_qos;
         fail("gather randomization failed");
         return;
       end
-      if (!vif.class_room[g.cls] && $urandom_range(0, 99) >= ignore_room_pct) return;
+      if (vif.class_free[g.cls] < ROOM && $urandom_range(0, 99) >= ignore_room_pct) return;
       g.rob = ROB_W'(rob);
       rob_busy[rob] = 1;
       gathers.push_back(g);
