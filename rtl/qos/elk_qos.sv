@@ -207,6 +207,7 @@ module elk_qos
   logic [  VTAG_W-1:0] saved_start_q;
   logic                saved_stale_q;
   logic [  VTAG_W-1:0] saved_vtime_q;
+  logic [  VTAG_W-1:0] saved_vtime0_q;
   logic [AR_DEPTH-1:0] ar_used_q;  // one bit per occupied AR buffer entry, filled from bit 0
   logic                ar_room;
   logic                pick_ok;
@@ -216,15 +217,20 @@ module elk_qos
   assign ar_room = !ar_used_q[AR_DEPTH-1];
 
   // WFQ FINISH TAGS
-  // A class that does not contend is marked stale and, in the first cycle it contends again,
+  // A class that is not eligible is marked stale and, in the first cycle it is eligible again,
   // starts from the virtual time rather than from its own last finish tag. Blocked time thus
-  // earns no service. A cancelled pick restores the tags it charged before this cycle's update.
+  // earns no service. Classes of weight 0 keep their own virtual time, which moves only when
+  // one of them is picked, so their tags stay near it however long they wait behind the
+  // others. A cancelled pick restores the tags it charged before this cycle's update.
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] start_q;
   logic [NUM_CLASSES-1:0]                  stale_q;
   logic [     VTAG_W-1:0]                  vtime_q;
+  logic [     VTAG_W-1:0]                  vtime0_q;  // of the classes of weight 0
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] start_now;
   logic [NUM_CLASSES-1:0]                  stale_now;
   logic [     VTAG_W-1:0]                  vtime_now;
+  logic [     VTAG_W-1:0]                  vtime0_now;
+  logic [NUM_CLASSES-1:0]                  tier_change;  // weight written across zero
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] start_eff;
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] cost;
   logic [NUM_CLASSES-1:0][     VTAG_W-1:0] finish;
@@ -239,7 +245,7 @@ module elk_qos
         2'd2: cost[c] = VTAG_W'(stride_q[c]) + (VTAG_W'(stride_q[c]) << 1);
         default: cost[c] = VTAG_W'(stride_q[c]) << 2;
       endcase
-      start_eff[c] = stale_q[c] ? vtime_q : start_q[c];
+      start_eff[c] = !stale_q[c] ? start_q[c] : weighted_q[c] ? vtime_q : vtime0_q;
       finish[c] = start_eff[c] + cost[c];
     end
   end
@@ -309,6 +315,7 @@ module elk_qos
   logic       [     VTAG_W-1:0] sel_start;
   logic                         sel_stale;
   logic                         sel_live;
+  logic                         sel_weighted;
 
   always_comb begin
     if (mode_q) begin
@@ -327,6 +334,7 @@ module elk_qos
     sel_start  = '0;
     sel_stale  = 1'b0;
     sel_live   = 1'b0;
+    sel_weighted = 1'b0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (sel[c]) begin
         sel_burst |= head[c];
@@ -334,6 +342,7 @@ module elk_qos
         sel_start |= start_q[c];
         sel_stale |= stale_q[c];
         sel_live |= head_valid[c];
+        sel_weighted |= weighted_q[c];
       end
     end
   end
@@ -351,6 +360,7 @@ module elk_qos
       saved_start_q <= '0;
       saved_stale_q <= 1'b0;
       saved_vtime_q <= '0;
+      saved_vtime0_q <= '0;
     end else begin
       pick_valid_q <= pick_fire;
       if (pick_fire) begin
@@ -360,6 +370,7 @@ module elk_qos
         saved_start_q <= sel_start;
         saved_stale_q <= sel_stale;
         saved_vtime_q <= vtime_q;
+        saved_vtime0_q <= vtime0_q;
       end
     end
   end
@@ -410,13 +421,22 @@ module elk_qos
 
   // WFQ STATE
   always_comb begin
+    tier_change = '0;
+    if (reg_wr_ctrl && reg_group == 3'd0) begin
+      tier_change[reg_class] = (reg_req_i.wdata[7:0] == '0) == weighted_q[reg_class];
+    end
+  end
+
+  always_comb begin
     start_now = start_q;
     stale_now = stale_q;
     vtime_now = vtime_q;
+    vtime0_now = vtime0_q;
     if (cancel && !pick_table_q) begin
       start_now[pick_class_q] = saved_start_q;
       stale_now[pick_class_q] = saved_stale_q;
       vtime_now = saved_vtime_q;
+      vtime0_now = saved_vtime0_q;
     end
   end
 
@@ -425,26 +445,32 @@ module elk_qos
       start_q <= '0;
       stale_q <= '1;
       vtime_q <= '0;
+      vtime0_q <= '0;
     end else if (mode_q) begin
       stale_q <= '1;
       vtime_q <= vtime_now;
+      vtime0_q <= vtime0_now;
     end else begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-        if (pick_fire && sel[c]) begin
+        if (tier_change[c]) begin
+          start_q[c] <= start_now[c];
+          stale_q[c] <= 1'b1;
+        end else if (pick_fire && sel[c]) begin
           start_q[c] <= finish[c];
           stale_q[c] <= 1'b0;
-        end else if (!contend[c]) begin
+        end else if (!elig[c]) begin
           start_q[c] <= start_now[c];
           stale_q[c] <= 1'b1;
         end else if (stale_now[c]) begin
-          start_q[c] <= vtime_now;
+          start_q[c] <= weighted_q[c] ? vtime_now : vtime0_now;
           stale_q[c] <= 1'b0;
         end else begin
           start_q[c] <= start_now[c];
           stale_q[c] <= 1'b0;
         end
       end
-      vtime_q <= pick_fire ? sel_finish : vtime_now;
+      vtime_q <= (pick_fire && sel_weighted) ? sel_finish : vtime_now;
+      vtime0_q <= (pick_fire && !sel_weighted) ? sel_finish : vtime0_now;
     end
   end
 

@@ -184,6 +184,7 @@ module tb_qos;
     longint unsigned        start      [NUM_CLASSES];
     bit                     stale      [NUM_CLASSES];
     longint unsigned        vtime;
+    longint unsigned        vtime0;  // virtual time of the classes of weight 0
     bit                     rd_pending;
     logic            [31:0] rd_expect;
     string                  msgs       [          $];
@@ -196,6 +197,7 @@ module tb_qos;
     longint unsigned        saved_start;
     bit                     saved_stale;
     longint unsigned        saved_vtime;
+    longint unsigned        saved_vtime0;
     bit                     mode_prev;
 
     function new();
@@ -223,6 +225,7 @@ module tb_qos;
       hp_limit = 0;
       mode = 0;
       vtime = 0;
+      vtime0 = 0;
       rd_pending = 0;
       msgs.delete();
       table_wait = 0;
@@ -279,7 +282,7 @@ module tb_qos;
     endfunction
 
     function longint unsigned finish(int c);
-      longint unsigned base = stale[c] ? vtime : start[c];
+      longint unsigned base = !stale[c] ? start[c] : (weight[c] != 0) ? vtime : vtime0;
       return (base + stride[c] * (queue[c][0].burst.beats_m1 + 1)) & VTAG_MASK;
     endfunction
 
@@ -376,6 +379,8 @@ module tb_qos;
       longint unsigned start_now[NUM_CLASSES];
       bit stale_now[NUM_CLASSES];
       longint unsigned vtime_now;
+      longint unsigned vtime0_now;
+      int retier;
 
       eligible(elig);
       contenders(elig, contend);
@@ -438,10 +443,18 @@ module tb_qos;
         stale_now[c] = stale[c];
       end
       vtime_now = vtime;
+      vtime0_now = vtime0;
       if (cancel) begin
         start_now[pick_class] = saved_start;
         stale_now[pick_class] = saved_stale;
         vtime_now = saved_vtime;
+        vtime0_now = saved_vtime0;
+      end
+      // A weight written to or from 0 moves the class to the other virtual time.
+      retier = -1;
+      if (s.reg_req.valid && s.reg_req.write && s.reg_req.addr[11:5] == QOS_WEIGHT[11:5] &&
+          ((s.reg_req.wdata[7:0] == 0) != (weight[s.reg_req.addr[4:2]] == 0))) begin
+        retier = s.reg_req.addr[4:2];
       end
 
       // pick stage
@@ -468,14 +481,17 @@ module tb_qos;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (mode) begin
           stale[c] = 1;
+        end else if (c == retier) begin
+          start[c] = start_now[c];
+          stale[c] = 1;
         end else if (c == pick) begin
           start[c] = pfinish;
           stale[c] = 0;
-        end else if (!contend[c]) begin
+        end else if (!elig[c]) begin
           start[c] = start_now[c];
           stale[c] = 1;
         end else if (stale_now[c]) begin
-          start[c] = vtime_now;
+          start[c] = (weight[c] != 0) ? vtime_now : vtime0_now;
           stale[c] = 0;
         end else begin
           start[c] = start_now[c];
@@ -486,10 +502,10 @@ module tb_qos;
         saved_start = start_now[pick];
         saved_stale = stale_now[pick];
         saved_vtime = vtime_now;
-        vtime = pfinish;
-      end else begin
-        vtime = vtime_now;
+        saved_vtime0 = vtime0_now;
       end
+      vtime = (pick >= 0 && weight[pick] != 0) ? pfinish : vtime_now;
+      vtime0 = (pick >= 0 && weight[pick] == 0) ? pfinish : vtime0_now;
       // Right after table mode the scheduler may still hold a table pick, and then it makes
       // none in this cycle. The model picks anyway and drops its pick if no grant follows.
       pick_unsure = (pick >= 0) && mode_prev && !mode && !busy;
@@ -665,6 +681,8 @@ module tb_qos;
     longint unsigned block_until;
     bit use_room;
     bit alternate_ready;
+    bit arready_off;
+    bit hold_on;
 
     // tags and memory
     logic [TAG_W-1:0] tag_pool[$];
@@ -703,6 +721,9 @@ module tb_qos;
     longint unsigned removed;
     longint unsigned granted;
     longint unsigned grant_idle_run;
+    longint unsigned hold_grants;
+    int unsigned tags_held[NUM_CLASSES];
+    int unsigned beats_owed[NUM_CLASSES];
     sample_t prev;
     bit prev_valid;
     bit after_reset;
@@ -722,6 +743,8 @@ module tb_qos;
       block_class = -1;
       use_room = 1;
       alternate_ready = 0;
+      arready_off = 0;
+      hold_on = 0;
       gathers_on = 0;
       flush_pct = 0;
       cmt_pct = 0;
@@ -755,6 +778,11 @@ module tb_qos;
       removed = 0;
       granted = 0;
       grant_idle_run = 0;
+      hold_grants = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        tags_held[c]  = 0;
+        beats_owed[c] = 0;
+      end
       prev_valid = 0;
       after_reset = 1;
     endfunction
@@ -929,6 +957,18 @@ module tb_qos;
         end else begin
           burst_state[key] = 1;
         end
+        if (tags_held[s.grant.burst.cls] + 1 > model.quota[s.grant.burst.cls]) begin
+          fail($sformatf("class %0d granted past its quota of %0d", s.grant.burst.cls,
+                         model.quota[s.grant.burst.cls]));
+        end
+        if (beats_owed[s.grant.burst.cls] + s.grant.burst.beats_m1 + 1 >
+            model.credit[s.grant.burst.cls]) begin
+          fail($sformatf("class %0d granted past its credit of %0d beats", s.grant.burst.cls,
+                         model.credit[s.grant.burst.cls]));
+        end
+        tags_held[s.grant.burst.cls]++;
+        beats_owed[s.grant.burst.cls] += s.grant.burst.beats_m1 + 1;
+        if (s.hold) hold_grants++;
         granted++;
         granted_beats[s.grant.burst.cls] += s.grant.burst.beats_m1 + 1;
         granted_count[s.grant.burst.cls]++;
@@ -948,9 +988,8 @@ module tb_qos;
         e.qos  = 4'hf;
         ar_expect.push_back(e);
       end
-      if (s.slot_ret_valid) begin
-        // the tag itself comes back with the slot return
-      end
+      if (s.slot_ret_valid && tags_held[s.slot_ret_class] != 0) tags_held[s.slot_ret_class]--;
+      if (s.beat_ret_valid && beats_owed[s.beat_ret_class] != 0) beats_owed[s.beat_ret_class]--;
 
       // removals seen by the model
       account_removals(s);
@@ -1050,7 +1089,9 @@ module tb_qos;
       drive_memory();
       drive_gather_control();
       drive_walk();
-      if (alternate_ready) vif.arready <= (cycle % 2 == 0);
+      vif.hold <= hold_on;
+      if (arready_off) vif.arready <= 1'b0;
+      else if (alternate_ready) vif.arready <= (cycle % 2 == 0);
       else vif.arready <= ($urandom_range(0, 99) < arready_pct);
     endfunction
 
@@ -1547,6 +1588,172 @@ module tb_qos;
     $display("test 3b %s", (errors == before_errors) ? "passed" : "failed");
   endtask
 
+
+  // TEST 5: QUOTA OF ONE TAG AND CREDIT OF ONE BURST
+  // Short memory latency and random tag offers keep picks close behind grants of the same class,
+  // and the testbench's own counters catch a second grant past the limit.
+  task automatic test_tight_limits();
+    int before_errors = errors;
+
+    env.defaults();
+    env.latency_min = 2;
+    env.latency_max = 12;
+    env.drain_delay = 0;
+    env.tag_pct = 70;
+    env.arready_pct = 80;
+    env.walk_pct = 20;
+    env.reset_dut(3);
+    for (int c = 0; c < 4; c++) begin
+      env.write(QOS_QUOTA + REG_ADDR_W'(4 * c), 1);
+      env.write(QOS_CREDIT + REG_ADDR_W'(4 * c), (c < 2) ? 16'(NUM_TAGS * BURST_BEATS) : 16'(BURST_BEATS));
+    end
+    env.write(QOS_QUOTA + REG_ADDR_W'(4 * 4), NUM_TAGS);
+    env.write(QOS_CREDIT + REG_ADDR_W'(4 * 4), BURST_BEATS);
+    for (int t = 0; t < 6000; t++) begin
+      for (int c = 0; c < 5; c++) begin
+        if (env.pending[c].size() < 8) begin
+          env.pending[c].push_back(env.new_burst(c, $urandom_range(0, 1) ? BURST_BEATS - 1 : 0,
+                                                 '0, '0));
+        end
+      end
+      env.run_cycles(1);
+    end
+    for (int c = 0; c < 5; c++) begin
+      if (env.granted_count[c] < 100) begin
+        fail($sformatf("class %0d with a tight limit got only %0d grants", c, env.granted_count[c]));
+      end
+    end
+    $display("test 5: quota 1 or credit of one burst, grants %0d %0d %0d %0d %0d",
+             env.granted_count[0], env.granted_count[1], env.granted_count[2],
+             env.granted_count[3], env.granted_count[4]);
+    $display("test 5 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
+  // TEST 6: WEIGHT 0
+  // Classes 1 and 6 have weight 0 and class 3 weight 4. While class 3 is eligible the others get
+  // nothing. Once class 3 is held to one burst in flight they take the gaps, equally in beats.
+  task automatic test_zero_weight();
+    localparam int Weighted = 3;
+    longint unsigned base[NUM_CLASSES];
+    longint unsigned window = 8000;
+    real share_low[2];
+    int before_errors = errors;
+
+    env.defaults();
+    env.latency_min = (NUM_TAGS >= 64) ? 40 : 10;
+    env.latency_max = env.latency_min;
+    env.reset_dut(3);
+    env.write(QOS_WEIGHT + REG_ADDR_W'(4 * 1), 0);
+    env.write(QOS_WEIGHT + REG_ADDR_W'(4 * 6), 0);
+    env.write(QOS_WEIGHT + REG_ADDR_W'(4 * Weighted), 4);
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 1) env.write(QOS_CREDIT + REG_ADDR_W'(4 * Weighted), BURST_BEATS);
+      for (longint unsigned t = 0; t < 1000 + window; t++) begin
+        if (t == 1000) for (int c = 0; c < NUM_CLASSES; c++) base[c] = env.granted_beats[c];
+        foreach (base[c]) begin
+          if ((c == 1 || c == 6 || c == Weighted) && env.pending[c].size() < 16) begin
+            env.pending[c].push_back(env.new_burst(c, BURST_BEATS - 1, '0, '0));
+          end
+        end
+        env.run_cycles(1);
+      end
+      if (phase == 0) begin
+        if (env.granted_beats[1] != base[1] || env.granted_beats[6] != base[6]) begin
+          fail("a class of weight 0 was granted while a weighted class was eligible");
+        end
+        if (env.granted_beats[Weighted] - base[Weighted] < window * 9 / 10) begin
+          fail("the weighted class did not take the port");
+        end
+      end else begin
+        share_low[0] = real'(env.granted_beats[1] - base[1]) / real'(window);
+        share_low[1] = real'(env.granted_beats[6] - base[6]) / real'(window);
+        if (share_low[0] < 0.05 || share_low[0] - share_low[1] > 0.02 ||
+            share_low[1] - share_low[0] > 0.02) begin
+          fail($sformatf("weight-0 classes got %.4f and %.4f beats a cycle", share_low[0],
+                         share_low[1]));
+        end
+      end
+    end
+    $display("test 6: weight 0, classes 1 and 6 at %.4f and %.4f beats a cycle beside a limited class",
+             share_low[0], share_low[1]);
+    $display("test 6 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
+  // TEST 7: HIGH-PRIORITY LIMIT 0
+  // The high table lists class 2 and the low table class 5. With a limit of 0 class 2 is served
+  // only while class 5 has nothing eligible.
+  task automatic test_hp_limit_zero();
+    longint unsigned base2;
+    int before_errors = errors;
+
+    env.defaults();
+    env.latency_min = 20;
+    env.latency_max = 20;
+    env.reset_dut(3);
+    env.write(QOS_HIGH_TBL, {16'h0, 8'd8, 5'h0, 3'd2});
+    env.write(QOS_LOW_TBL, {16'h0, 8'd8, 5'h0, 3'd5});
+    env.write(QOS_HP_LIMIT, 0);
+    env.write(QOS_MODE, 1);
+    for (int t = 0; t < 3000; t++) begin
+      if (env.pending[2].size() < 8) env.pending[2].push_back(env.new_burst(2, BURST_BEATS - 1, '0, '0));
+      if (t < 2000 && env.pending[5].size() < 8) begin
+        env.pending[5].push_back(env.new_burst(5, BURST_BEATS - 1, '0, '0));
+      end
+      if (t == 100) base2 = env.granted_count[2];
+      if (t == 1900 && env.granted_count[2] != base2) begin
+        fail($sformatf("high table granted %0d times at limit 0 beside an eligible low class",
+                       env.granted_count[2] - base2));
+      end
+      env.run_cycles(1);
+    end
+    if (env.granted_count[2] - base2 < 100) fail("high table not served once the low table was idle");
+    $display("test 7: limit 0, %0d low grants, %0d high grants after the low class stopped",
+             env.granted_count[5], env.granted_count[2] - base2);
+    $display("test 7 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
+  // TEST 8: ARREADY LOW WITH THE AR BUFFER FULL, THEN HOLD
+  task automatic test_ar_full_and_hold();
+    longint unsigned grants_before;
+    int before_errors = errors;
+
+    env.defaults();
+    env.latency_min = 20;
+    env.latency_max = 20;
+    env.walk_pct = 30;
+    env.reset_dut(3);
+    for (int t = 0; t < 2400; t++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (env.pending[c].size() < 4) env.pending[c].push_back(env.new_burst(c, 3, '0, '0));
+      end
+      if (t == 200) env.arready_off = 1;
+      if (t == 260) begin
+        grants_before = env.granted;
+        if (!qif.arvalid || env.ar_expect.size() != AR_DEPTH || qif.walk_ready) begin
+          fail("AR buffer not full, or a walk taken, after 60 cycles of ARREADY low");
+        end
+      end
+      if (t == 400) begin
+        if (env.granted != grants_before) fail("grant with the AR buffer full");
+        env.arready_off = 0;
+      end
+      if (t == 1000) env.hold_on = 1;
+      if (t == 1003) grants_before = env.granted;
+      if (t == 1500) begin
+        if (env.granted != grants_before || env.hold_grants != 0) fail("grant while held");
+        env.hold_on = 0;
+      end
+      if (t >= 1700 && t < 2200) env.hold_on = ($urandom_range(0, 3) == 0);
+      if (t == 2200) env.hold_on = 0;
+      env.run_cycles(1);
+    end
+    if (env.granted - grants_before < 200) fail("grants did not resume after the hold");
+    if (env.hold_grants != 0) fail("grant while held");
+    $display("test 8: ARREADY low with the AR buffer full, and hold, %0d grants in all",
+             env.granted);
+    $display("test 8 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
   // FIRST CYCLE AFTER RESET
   task automatic test_first_cycle();
     int before_errors = errors;
@@ -1581,6 +1788,10 @@ module tb_qos;
     test_memoryless();
     test_table_order(6);
     test_random(30000);
+    test_tight_limits();
+    test_zero_weight();
+    test_hp_limit_zero();
+    test_ar_full_and_hold();
 
     if (errors == 0) begin
       $display("PASS tb_qos");
