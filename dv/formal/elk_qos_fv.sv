@@ -2,6 +2,9 @@
 `ifndef ELK_FV_ALIGN
 `define ELK_FV_ALIGN 0
 `endif
+`ifndef ELK_FV_TABLE
+`define ELK_FV_TABLE 0
+`endif
 
 module elk_qos_fv
   import elk_pkg::*;
@@ -33,6 +36,8 @@ module elk_qos_fv
     input  logic                   slot_valid_i,
     input  logic [    CLASS_W-1:0] slot_class_i,
     input  logic                   arready_i,
+    input  logic                   hold_i,
+    input  logic                   table_mode_i,  // held from reset to reset
     input  logic                   reg_valid_i,
     input  logic [            1:0] reg_group_i,     // weight, quota, credit, none
     input  logic [    CLASS_W-1:0] reg_class_i,
@@ -54,6 +59,7 @@ module elk_qos_fv
 
   always_comb begin
     assume (rst_ni == !init_q);
+    assume (table_mode_i == (`ELK_FV_TABLE != 0));
   end
 `endif
 
@@ -189,11 +195,24 @@ module elk_qos_fv
   end
 
   // REGISTER WRITES
-  // Mode and tables are never written, and a weight only while its class is not eligible.
+  // In WFQ mode the mode and tables are never written, and a weight only while its class is not
+  // eligible. In table mode the mode is set in the first cycle after reset, and the fourth group
+  // writes the first entries of either table or the high-priority limit.
+  localparam int unsigned TABLE_WRITTEN = 4;  // entries of each table the environment writes
+
   elk_reg_req_t reg_req;
   logic         weight_ok;
+  logic         table_q;
 
   assign weight_ok = !elig_o[reg_class_i];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= 1'b0;
+    end else begin
+      table_q <= table_mode_i;
+    end
+  end
 
   always_comb begin
     reg_req       = '0;
@@ -203,6 +222,22 @@ module elk_qos_fv
     reg_req.wdata = 32'(reg_wdata_i);
     if (ALIGN_BITS != 0 && reg_group_i == 2'd0) begin
       reg_req.wdata = 32'(1) << reg_wdata_i[2:0];
+    end
+    if (table_mode_i) begin
+      reg_req.valid = reg_valid_i;
+      if (!table_q) begin
+        reg_req.valid = 1'b1;
+        reg_req.addr  = QOS_MODE;
+        reg_req.wdata = 32'd1;
+      end else if (reg_group_i == 2'd3 && reg_class_i[2]) begin
+        reg_req.addr  = QOS_HP_LIMIT;
+        reg_req.wdata = 32'(reg_wdata_i[7:0]);
+      end else if (reg_group_i == 2'd3) begin
+        reg_req.addr = (reg_wdata_i[15] ? QOS_HIGH_TBL : QOS_LOW_TBL) +
+                       REG_ADDR_W'({reg_wdata_i[9:8], 2'b00});
+        reg_req.wdata = {16'h0, 6'h0, reg_wdata_i[13:12], 5'h0,
+                         (reg_wdata_i[2:0] < CLASS_W'(ACTIVE_CLASSES)) ? reg_wdata_i[2:0] : 3'd0};
+      end
     end
   end
 
@@ -219,7 +254,7 @@ module elk_qos_fv
   logic [            2:0] arprot;
   logic [            3:0] arqos;
   logic [           31:0] reg_rdata;
-  logic [NUM_CLASSES-1:0] class_room;
+  logic [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
   logic                   idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -257,7 +292,8 @@ module elk_qos_fv
       .arqos_o         (arqos),
       .reg_req_i       (reg_req),
       .reg_rdata_o     (reg_rdata),
-      .class_room_o    (class_room),
+      .hold_i          (hold_i),
+      .class_free_o    (class_free),
       .idle_o          (idle)
   );
 
@@ -282,6 +318,10 @@ module elk_qos_fv
   idle_classes_empty :
   assert property (@(posedge clk_i) !rst_ni || (&class_quiet));
 
+  mode_as_chosen :
+  assert property (@(posedge clk_i) !rst_ni || table_mode_i ||
+                   (!u_qos.mode_q && !u_qos.pick_table_q));
+
   pool_matches :
   assert property (@(posedge clk_i) !rst_ni ||
                    (pool_sane &&
@@ -301,6 +341,13 @@ module elk_qos_fv
   else begin
     failures++;
     $error("pool_matches");
+  end
+  mode_as_chosen :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   table_mode_i || (!u_qos.mode_q && !u_qos.pick_table_q))
+  else begin
+    failures++;
+    $error("mode_as_chosen");
   end
 `endif
 
@@ -328,16 +375,37 @@ bind elk_qos elk_qos_props #(
     .beat_ret_class_i(beat_ret_class_i),
     .reg_req_i       (reg_req_i),
     .mode_i          (mode_q),
+    .hold_i          (hold_i),
+    .head_live_i     (head_live),
     .head_valid_i    (head_valid),
     .head_i          (head),
     .elig_i          (elig),
+    .contend_i       (contend),
+    .weighted_i      (weighted_q),
+    .pick_i          (pick_fire),
+    .pick_sel_i      (sel),
+    .pick_pending_i  (pick_valid_q),
+    .pick_class_i    (pick_class_q),
+    .cancel_i        (cancel),
     .stride_i        (stride_q),
     .quota_i         (quota_q),
     .credit_i        (credit_q),
     .used_i          (used_q),
     .flight_i        (flight_q),
-    .stale_i         (stale_q),
-    .start_i         (start_q),
-    .finish_i        (finish),
-    .vtime_i         (vtime_q)
+    .stale_i         (stale_now),
+    .start_i         (start_now),
+    .vtime_i         (vtime_now),
+    .vtime0_i        (vtime0_now),
+    .stale_q_i       (stale_q),
+    .start_q_i       (start_q),
+    .vtime_q_i       (vtime_q),
+    .vtime0_q_i      (vtime0_q),
+    .pick_table_i    (pick_table_q),
+    .saved_start_i   (saved_start_q),
+    .saved_vtime_i   (saved_vtime_q),
+    .saved_vtime0_i  (saved_vtime0_q),
+    .hp_limit_i      (hp_limit_q),
+    .tbl_level_i     (u_table.level),
+    .tbl_load_i      (u_table.advance & u_table.next_found_q),
+    .tbl_load_index_i(u_table.next_index_q)
 );

@@ -37,6 +37,8 @@ module tb_qos_fv;
   logic                   slot_valid;
   logic [    CLASS_W-1:0] slot_class;
   logic                   arready;
+  logic                   hold;
+  logic                   table_mode;
   logic                   reg_valid;
   logic [            1:0] reg_group;
   logic [    CLASS_W-1:0] reg_class;
@@ -69,6 +71,8 @@ module tb_qos_fv;
       .slot_valid_i  (slot_valid),
       .slot_class_i  (slot_class),
       .arready_i     (arready),
+      .hold_i        (hold),
+      .table_mode_i  (table_mode),
       .reg_valid_i   (reg_valid),
       .reg_group_i   (reg_group),
       .reg_class_i   (reg_class),
@@ -105,6 +109,7 @@ module tb_qos_fv;
     slot_valid   <= chance(40);
     slot_class   <= CLASS_W'($urandom_range(2));
     arready      <= chance(80);
+    hold         <= chance(3);
     reg_valid    <= chance(3);
     reg_group    <= 2'($urandom_range(2));
     reg_class    <= CLASS_W'($urandom_range(2));
@@ -116,6 +121,18 @@ module tb_qos_fv;
       1: reg_wdata <= 16'($urandom_range(4));
       default: reg_wdata <= 16'($urandom_range(24));
     endcase
+    // Table entries, and high-priority limits of 0, 1 and unlimited
+    if (table_mode) begin
+      reg_valid <= chance(5);
+      reg_group <= 2'($urandom_range(3));
+      if (chance(50)) begin
+        reg_group <= 2'd3;
+        reg_wdata <= 16'($urandom);
+        if (reg_class[2]) begin
+          reg_wdata <= chance(50) ? 16'h0 : chance(50) ? 16'h1 : 16'hff;
+        end
+      end
+    end
   endtask
 
   task automatic idle();
@@ -129,6 +146,7 @@ module tb_qos_fv;
     slot_valid  <= 1'b0;
     reg_valid   <= 1'b0;
     arready     <= 1'b1;
+    hold        <= 1'b0;
   endtask
 
   // EVENT COUNTS
@@ -137,6 +155,8 @@ module tb_qos_fv;
   int unsigned returns;
   int unsigned blocked;
   int unsigned marked;
+  int unsigned table_grants;
+  int unsigned high_held;  // picks of the low table while the high table had an eligible class
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -144,6 +164,9 @@ module tb_qos_fv;
       returns <= returns + $countones(u_env.u_qos.u_props.back);
       blocked <= blocked + $countones(u_env.u_qos.head_valid & ~elig);
       marked  <= marked + int'(u_env.u_qos.u_props.mark_out);
+      table_grants <= table_grants + int'(grant_valid && u_env.u_qos.mode_q);
+      high_held <= high_held + int'(u_env.u_qos.pick_fire && u_env.u_qos.mode_q &&
+                                    !u_env.u_qos.u_table.level && u_env.u_qos.u_table.any[1]);
     end
   end
 
@@ -151,6 +174,7 @@ module tb_qos_fv;
   int unsigned cycle;
 
   initial begin
+    table_mode = 1'b0;
     idle();
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -158,6 +182,7 @@ module tb_qos_fv;
     for (cycle = 0; cycle < CYCLES; cycle++) begin
       @(negedge clk);
       if (cycle == RESET_AT) begin
+        table_mode = 1'b1;
         rst_n = 1'b0;
         @(negedge clk);
         rst_n = 1'b1;
@@ -169,8 +194,10 @@ module tb_qos_fv;
     repeat (4) @(posedge clk);
     $display("grants %0d, returns to eligibility %0d, blocked class-cycles %0d, marked grants %0d",
              grants, returns, blocked, marked);
+    $display("table grants %0d, low-table picks past the high-priority limit %0d", table_grants,
+             high_held);
     if (u_env.failures + u_env.u_qos.u_props.failures == 0 && grants > 1000 && returns > 100 &&
-        blocked > 100 && marked > 0) begin
+        blocked > 100 && marked > 0 && table_grants > 500 && high_held > 50) begin
       $display("PASS");
     end else begin
       $display("FAIL");

@@ -204,8 +204,7 @@ module elk_qos
   elk_burst_t          pick_burst_q;
   logic                pick_live_q;
   logic                pick_table_q;  // picked in table mode
-  logic [  VTAG_W-1:0] saved_start_q;
-  logic                saved_stale_q;
+  logic [  VTAG_W-1:0] saved_start_q;  // start tag the picked class had before the pick
   logic [  VTAG_W-1:0] saved_vtime_q;
   logic [  VTAG_W-1:0] saved_vtime0_q;
   logic [AR_DEPTH-1:0] ar_used_q;  // one bit per occupied AR buffer entry, filled from bit 0
@@ -313,7 +312,6 @@ module elk_qos
   elk_burst_t                   sel_burst;
   logic       [     VTAG_W-1:0] sel_finish;
   logic       [     VTAG_W-1:0] sel_start;
-  logic                         sel_stale;
   logic                         sel_live;
   logic                         sel_weighted;
 
@@ -332,15 +330,13 @@ module elk_qos
     sel_burst  = '0;
     sel_finish = '0;
     sel_start  = '0;
-    sel_stale  = 1'b0;
     sel_live   = 1'b0;
     sel_weighted = 1'b0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (sel[c]) begin
         sel_burst |= head[c];
         sel_finish |= finish[c];
-        sel_start |= start_q[c];
-        sel_stale |= stale_q[c];
+        sel_start |= start_eff[c];
         sel_live |= head_valid[c];
         sel_weighted |= weighted_q[c];
       end
@@ -358,7 +354,6 @@ module elk_qos
       pick_live_q   <= 1'b0;
       pick_table_q  <= 1'b0;
       saved_start_q <= '0;
-      saved_stale_q <= 1'b0;
       saved_vtime_q <= '0;
       saved_vtime0_q <= '0;
     end else begin
@@ -368,7 +363,6 @@ module elk_qos
         pick_live_q   <= sel_live;
         pick_table_q  <= mode_q;
         saved_start_q <= sel_start;
-        saved_stale_q <= sel_stale;
         saved_vtime_q <= vtime_q;
         saved_vtime0_q <= vtime0_q;
       end
@@ -434,7 +428,7 @@ module elk_qos
     vtime0_now = vtime0_q;
     if (cancel && !pick_table_q) begin
       start_now[pick_class_q] = saved_start_q;
-      stale_now[pick_class_q] = saved_stale_q;
+      stale_now[pick_class_q] = 1'b0;
       vtime_now = saved_vtime_q;
       vtime0_now = saved_vtime0_q;
     end

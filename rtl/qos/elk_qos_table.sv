@@ -107,12 +107,22 @@ module elk_qos_table
   // The search takes two cycles: the entries of eligible classes are registered first, and the
   // next entry after the current index is found from them and registered in the second. A result
   // is used only if the current index has not moved since it was started.
+  logic [LEVELS-1:0][ENTRIES-1:0] cand_d;
   logic [LEVELS-1:0][ENTRIES-1:0] cand_q;
   logic [LEVELS-1:0]              found;
   logic [LEVELS-1:0][  IDX_W-1:0] found_index;
   logic [LEVELS-1:0]              next_found_q;
   logic [LEVELS-1:0][  IDX_W-1:0] next_index_q;
   logic [LEVELS-1:0]              next_fresh_q;
+
+  always_comb begin
+    cand_d = '0;
+    for (int unsigned l = 0; l < LEVELS; l++) begin
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        cand_d[l] |= mask_q[l][c] & {ENTRIES{elig_i[c]}};
+      end
+    end
+  end
 
   always_comb begin
     logic [ENTRIES-1:0] above;
@@ -142,14 +152,7 @@ module elk_qos_table
       next_index_q <= '0;
       next_fresh_q <= '0;
     end else begin
-      for (int unsigned l = 0; l < LEVELS; l++) begin
-        logic [ENTRIES-1:0] cand;
-        cand = '0;
-        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-          cand |= mask_q[l][c] & {ENTRIES{elig_i[c]}};
-        end
-        cand_q[l] <= cand;
-      end
+      cand_q <= cand_d;
       next_found_q <= found;
       next_index_q <= found_index;
       next_fresh_q <= ~advance & {LEVELS{enable_i}};
