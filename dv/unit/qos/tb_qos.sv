@@ -195,7 +195,6 @@ module tb_qos;
     bit                     pick_unsure;  // the scheduler may have been busy with a table pick
     int                     pick_class;
     longint unsigned        saved_start;
-    bit                     saved_stale;
     longint unsigned        saved_vtime;
     longint unsigned        saved_vtime0;
     bit                     mode_prev;
@@ -446,7 +445,7 @@ module tb_qos;
       vtime0_now = vtime0;
       if (cancel) begin
         start_now[pick_class] = saved_start;
-        stale_now[pick_class] = saved_stale;
+        stale_now[pick_class] = 0;
         vtime_now = saved_vtime;
         vtime0_now = saved_vtime0;
       end
@@ -499,8 +498,8 @@ module tb_qos;
         end
       end
       if (pick >= 0) begin
-        saved_start = start_now[pick];
-        saved_stale = stale_now[pick];
+        saved_start = !stale_now[pick] ? start_now[pick] :
+                      (weight[pick] != 0) ? vtime_now : vtime0_now;
         saved_vtime = vtime_now;
         saved_vtime0 = vtime0_now;
       end
