@@ -1,14 +1,16 @@
 Formal proofs
 =============
 
-Two parts of the read path are proved with SymbiYosys, because random simulation reaches their corner cases too rarely: the scheduler's byte-metered WFQ mode and the reuse of read tags. Each proof instantiates the unit in a small environment module that drives its inputs from free variables, and binds a checker module into the unit. Both proofs are k-induction of depth 2, so every property below holds in every reachable state, not only to a bounded depth. Induction needs the property set to be inductive, so each checker also states the invariants of the unit's internal state that the properties rest on. These invariants are proved along with the rest.
+Two parts of the read path are proved with SymbiYosys, because random simulation reaches their corner cases too rarely: the scheduler and the reuse of read tags. Each proof instantiates the unit in a small environment module that drives its inputs from free variables, and binds a checker module into the unit. The proofs of the scheduler's byte-metered mode and of the read tags are k-induction of depth 2, so every property below holds in every reachable state, not only to a bounded depth. The scheduler's table mode is checked to a bounded depth, which its section states. Induction needs the property set to be inductive, so each checker also states the invariants of the unit's internal state that the properties rest on. These invariants are proved along with the rest.
 
 The proof engines take a clocked assertion of one expression only. Every property is therefore written twice in its checker, as that expression for the proof and as concurrent SVA with implications for simulation. A short testbench per proof drives the same environment with random inputs, binds the same checker, and prints PASS when no property failed and enough interesting events were seen.
 
 Scheduler
 ---------
 
-The proof takes the small build (16 read tags, 8 classes, class queues of 16 bursts, 26-bit tags) and the scheduler as it is. Its environment offers bursts to classes 0 to 2 only, so the other five queues stay empty and the finish-tag arithmetic concerns three classes. Tags are returned by a per-class model: a beat returns while its class owes beats, and a tag is freed once the beats still owed fit in the class's other tags. Commits, flushes, walks, ``ARREADY`` and register writes of weight, quota and credit are free.
+The proof takes the small build (16 read tags, 8 classes, class queues of 16 bursts, 26-bit tags) and the scheduler as it is, with its pick and grant stages and the AR buffer. Its environment offers bursts to classes 0 to 2 only, so the other five queues stay empty and the finish-tag arithmetic concerns three classes. Tags are returned by a per-class model: a beat returns while its class owes beats, and a tag is freed once the beats still owed fit in the class's other tags. Commits, flushes, walks, ``ARREADY``, ``hold_i`` and register writes of weight, quota and credit are free.
+
+The checker reads the scheduler's tags as they stand after a cancelled pick has given back its charge, since those are the tags the specification describes.
 
 .. list-table::
    :header-rows: 1
@@ -17,34 +19,55 @@ The proof takes the small build (16 read tags, 8 classes, class queues of 16 bur
    * - Property
      - Statement
    * - ``grant_within_credit``
-     - A granted class is eligible by the rule of the specification (section Class queues and eligibility), recomputed from the register writes and the grants and returns seen at the ports. No grant takes a class past its quota or credit.
-   * - ``eligible_as_specified``
-     - The scheduler's eligibility equals that rule in every cycle.
-   * - ``grant_takes_head``
-     - The granted burst is the live head of its class queue.
+     - A granted class is eligible by the rule of the specification (section Class queues and eligibility), recomputed from the register writes and the grants and returns seen at the ports.
+   * - ``grant_within_quota``, ``grant_within_fabric_credit``
+     - No grant takes a class past its quota of read tags or its credit of beats in flight, counted from the ports. A quota of 1 and a credit of one burst are among the values the environment writes.
+   * - ``eligible_as_specified``, ``contend_as_specified``
+     - The scheduler's eligibility equals that rule in every cycle, and a class of weight 0 contends exactly when no weighted class is eligible.
+   * - ``grant_takes_head``, ``grant_of_pick``
+     - The granted burst is the live head of its class queue and was picked in the cycle before.
+   * - ``pick_while_free``, ``pick_one_class``
+     - A pick names one class and is made only while no other pick waits for its grant.
+   * - ``no_grant_on_hold``
+     - Nothing is picked or granted while ``hold_i`` is high.
    * - ``grant_once``
      - The environment marks at most one accepted burst by its address. The marked burst is granted at most once, and never before it was accepted.
    * - ``tags_counted``, ``beats_counted``
      - The scheduler's tag and beat counters equal the grants less the returns, so they never wrap or go negative.
    * - ``restamp_on_return``
-     - In the first eligible cycle after an ineligible one, the finish tag is the virtual time plus the cost of the head burst.
+     - In the first eligible cycle after an ineligible one, the finish tag is the virtual time of the class's tier plus the cost of the head burst.
    * - ``finish_near_vtime``
      - The finish tag of every eligible class lies between the virtual time and the virtual time plus the cost of its head burst.
    * - ``service_within_share``
-     - From the cycle a class becomes eligible, the cost granted to it never exceeds the advance of the virtual time since then. A class that was blocked thus carries no service forward.
-   * - ``grant_first_finish``, ``grant_least_ahead``
-     - The granted class has the first finish tag under the ordering of the specification, ties to the lower class.
+     - From the cycle a class becomes eligible, the cost picked for it and not cancelled never exceeds the advance of the virtual time since then. A class that was blocked thus carries no service forward.
+   * - ``pick_first_finish``, ``pick_least_ahead``
+     - The picked class has the first finish tag among the contending classes under the ordering of the specification, ties to the lower class.
 
-The invariants proved with them cover the queue pointers, the stale flags, the start tags against the checker's record of service, the tag grid and the environment's counters.
+The invariants proved with them cover the queue pointers, the stale flags, the start tags against the checker's record of service, the tag grid, the environment's counters, and the pick in flight: its class is charged by exactly its cost, the virtual time of its tier sits at the new start tag, the other tier has not moved, and the service bound holds against the virtual time saved for a cancel (``pick_charged_in_flight``, ``share_within_restored``, ``saved_tags_on_grid``).
 
 The restrictions of the proof are these:
 
-- Weights are written as powers of two from 1 to 128, so every stride, and so every tag, is a multiple of 2^9. With arbitrary weights the induction did not finish in 10 minutes, and a bounded check took three minutes for its sixth cycle.
+- Weights are written as powers of two from 1 to 128, so every stride, and so every tag, is a multiple of 2^9. Weight 0 is not written in the proof. The testbench covers every weight from 0 to 255.
 - A weight is written only in a cycle in which its class is not eligible. A weight change of an eligible class moves its finish tag, which the specification allows and the proof does not cover.
 - ``QOS_MODE`` stays 0 and the two-level tables are not written.
 - Walks may take AR at any time, but the AR channel itself is not checked here.
 
-The testbench runs 30,000 cycles with one reset in mid-traffic, any weight from 0 to 255, and small quotas and credits so that classes block and come back often.
+Table mode is checked by a bounded run of 14 cycles from reset in the same environment. The mode is set in the first cycle after reset, and the free register writes then reach entries 0 to 3 of either table (any class of 0 to 2, weights 0 to 3) and ``QOS_HP_LIMIT``. The checker keeps its own copy of those entries. Every property above that does not concern finish tags is checked too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Statement
+   * - ``table_high_limit``
+     - A high-table pick while a class listed in the low table is eligible is made only if the high-table bytes granted since the last low-table grant are below ``QOS_HP_LIMIT * 4096``, or the limit is 255. With a limit of 0 there is no such pick.
+   * - ``table_low_no_accrual``, ``table_high_no_accrual``
+     - From the cycle a table loads its current entry, the bytes picked from it and not cancelled stay below the entry's weight times 64 plus one burst, however long its class was blocked before.
+
+Planting the former rule that a high-priority count of zero always allows high-table service gave a counterexample of ``table_high_limit`` at step 7 of the bounded run.
+
+The testbench runs 30,000 cycles with one reset in mid-traffic. Before the reset it runs byte-metered mode with any weight from 0 to 255, and small quotas and credits so that classes block and come back often. After it, it runs table mode with random entries and limits of 0, 1 and 255.
 
 Read tags
 ---------
@@ -86,7 +109,9 @@ The commands below run from the repository root, because the proof scripts name 
    * - Command
      - Result and time
    * - ``sby -f dv/formal/elk_qos.sby -d build/formal/qos``
-     - PASS, 3 minutes
+     - PASS, 8 minutes
+   * - ``sby -f dv/formal/elk_qos_table.sby -d build/formal/qos_table``
+     - PASS to depth 14, 4 minutes
    * - ``sby -f dv/formal/elk_gather.sby -d build/formal/gather``
      - PASS, under 10 seconds
    * - the simulator on ``dv/formal/tb_qos_fv.f``, top ``tb_qos_fv``

@@ -962,7 +962,7 @@ Offsets are relative to ``0x0400``. Bits not listed read as zero and are ignored
      - ``QOS_WEIGHT[k]``
      - 7:0
      - 1
-     - weight of class ``k`` in byte-metered mode
+     - weight of class ``k`` in byte-metered mode, 0 for service only when no weighted class is eligible
    * - 0x020 + 4k
      - ``QOS_QUOTA[k]``
      - 7:0
@@ -977,7 +977,7 @@ Offsets are relative to ``0x0400``. Bits not listed read as zero and are ignored
      - ``QOS_HP_LIMIT``
      - 7:0
      - 0
-     - high-priority limit in 4 KiB units, 255 unlimited
+     - high-priority limit in 4 KiB units, 0 none, 255 unlimited
    * - 0x064
      - ``QOS_MODE``
      - 0
@@ -997,42 +997,61 @@ Offsets are relative to ``0x0400``. Bits not listed read as zero and are ignored
 Class queues and eligibility
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every burst waits in the queue of its class, which holds 16 bursts. The load queue hands a gather to the address generator only when the class queue has room for 8 bursts, the most that one four-register gather can make, so a class that is blocked never holds up the gathers of other classes. Bursts of one class leave in queue order.
+Every burst waits in the queue of its class, which holds 16 bursts. ``class_free_o[k]`` is a register holding the free entries of queue ``k``, and it is zero while the block is in reset and in the first cycle after it. The issue unit hands a gather on only when the queue of its class can take 8 bursts for it and for every earlier gather of the class whose bursts are not all queued yet, so a class that is blocked never holds up the gathers of other classes. Bursts of one class leave in queue order.
 
-A class is eligible in a cycle when all of the following hold:
+A class is eligible in a cycle when all of the following hold at the start of the cycle:
 
 - the burst at the head of its queue has not been removed by a flush,
 - the read tags held by the class (granted and not yet freed) are fewer than ``QOS_QUOTA``,
 - the beats in flight of the class (granted and not yet returned on R) plus the beats of the head burst are at most ``QOS_CREDIT``.
 
-A class whose ``QOS_QUOTA`` is 0, or whose ``QOS_CREDIT`` is below the beats of its head burst, is never eligible, and its gathers wait until software raises the register.
+A class whose ``QOS_QUOTA`` is 0, or whose ``QOS_CREDIT`` is below the beats of its head burst, is never eligible, and its gathers wait until software raises the register. A tag or beat returned in a cycle counts from the next cycle.
 
-A grant needs an eligible class, a free read tag and room in the AR register, which is free or being emptied in that cycle. One burst is granted in a cycle at most, and the granted burst takes the free tag as its ``ARID``. A block-table walk that is offered takes AR ahead of every class and needs no tag or credit.
+A flush of a context removes every queued burst of that context whose gather has not committed. A commit of a ``GATHER`` or ``LOAD`` in the same cycle counts first, so its bursts are kept. A removed burst is never granted, including in the flush cycle. Removed bursts leave the head of their queue one a cycle. Bursts of committed gathers are never removed.
 
-A flush of a context removes every queued burst of that context whose gather has not committed. A commit of a ``GATHER`` or ``LOAD`` in the same cycle counts first, so its bursts are kept. A removed burst is never granted, including in the flush cycle. Removed bursts leave the head of their queue one a cycle, and the class is not eligible in a cycle in which its head is a removed burst. Bursts of committed gathers are never removed.
+Pick and grant
+~~~~~~~~~~~~~~
+
+A burst is picked in one cycle and granted in the next. A pick is made in a cycle when all of the following hold:
+
+- the block has been out of reset for more than one cycle,
+- no earlier pick is waiting for its grant,
+- ``hold_i`` is low and ``tag_avail_i`` is high,
+- the AR buffer has a free entry at the start of the cycle,
+- the arbitration mode names a class.
+
+The class is charged at the pick, with its finish tag in byte-metered mode and with its table bytes in table mode. In the next cycle the pick is granted if its burst is still at the head of the queue and is not removed in that cycle, the class is within ``QOS_QUOTA`` and ``QOS_CREDIT`` for it as its counters stand at the start of that cycle, ``tag_avail_i`` is high, ``hold_i`` is low, the AR buffer has a free entry and no walk is offered. Otherwise the pick is cancelled. A cancelled pick gives its charge back and has no other effect, and the next pick can be made in the cycle after. At most one burst is granted every two cycles.
+
+A granted burst takes ``tag_free_id_i`` as its ``ARID`` and enters the AR buffer, which holds two entries and sends them in order. ``ARVALID`` is high while the buffer holds an entry, so a burst appears on AR from the cycle after its grant. ``walk_ready_o`` is high when the buffer has a free entry at the start of the cycle. A walk that is offered takes the free entry ahead of any grant and needs no tag or credit. Neither a grant nor ``walk_ready_o`` depends on ``ARREADY`` in the same cycle.
+
+While ``hold_i`` is high nothing is picked or granted. Queued bursts, walks and AR are unaffected.
 
 Byte-metered weighted fair queueing
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 We follow the minimum-bandwidth egress scheduler of "Providing QoS over Advanced Switching", section 3.3.2, in the credit-aware form of its section 5.4. Service is metered in beats, so a class is charged for bytes and not for requests. A class that is blocked on credit earns nothing while blocked.
 
-Each class ``k`` has a stride ``s[k] = floor(65536 / w)`` for a weight ``w`` of 1 to 255, and ``s[k] = 2^20`` for weight 0, which gives the class no reserved share beyond that of a weight of 1/16. The stride is looked up in a constant table when the weight is written. A burst of ``n`` beats costs ``n * s[k]``.
+Each class ``k`` has a stride ``s[k] = floor(65536 / w)`` for a weight ``w`` of 1 to 255, and ``s[k] = 65536`` for weight 0. The stride is looked up in a constant table when the weight is written. A burst of ``n`` beats costs ``n * s[k]``.
 
-The scheduler keeps a virtual time ``V``, and for each class a start tag ``S[k]`` and a stale flag. All tags are 26-bit and all tag arithmetic is modulo 2^26. After reset ``V`` and every ``S[k]`` are zero and every class is stale.
+Classes of weight 0 are served only when no class with a non-zero weight is eligible, so the scheduler stays work-conserving. Among themselves they share as if each had weight 1. A class contends in a cycle when it is eligible and either has a non-zero weight or no class with a non-zero weight is eligible.
+
+The scheduler keeps two virtual times, ``V`` for the classes with a non-zero weight and ``V0`` for those of weight 0, and for each class a start tag ``S[k]`` and a stale flag. ``V(k)`` below is the virtual time of the tier of class ``k``. All tags are 26-bit and all tag arithmetic is modulo 2^26. After reset ``V``, ``V0`` and every ``S[k]`` are zero and every class is stale.
 
 In every cycle each eligible class has the finish tag
 
-``F[k] = (stale[k] ? V : S[k]) + n * s[k]``
+``F[k] = (stale[k] ? V(k) : S[k]) + n * s[k]``
 
-for its head burst of ``n`` beats. ``F[a]`` precedes ``F[b]`` when ``F[a] - F[b]``, taken as a 26-bit two's complement number, is negative, or when it is zero and ``a < b``. The eligible class whose finish tag precedes every other is granted whenever a grant is possible, so the scheduler is work-conserving.
+for its head burst of ``n`` beats. ``F[a]`` precedes ``F[b]`` when ``F[a] - F[b]``, taken as a 26-bit two's complement number, is negative, or when it is zero and ``a < b``. The contending class whose finish tag precedes every other contender is picked whenever a pick can be made.
 
-At the end of the cycle:
+At the end of the cycle, in this order:
 
-- the granted class sets ``S[k] = F[k]`` and clears its stale flag, and ``V`` becomes that ``F[k]``,
+- if a pick is cancelled in the cycle, its class first gets back ``S[k] = (stale[k] ? V(k) : S[k])`` as it stood at the pick with the stale flag clear, and ``V`` and ``V0`` get back their values at the pick,
+- a class whose weight is written from zero to non-zero or back sets its stale flag,
+- the picked class sets ``S[k] = F[k]`` and clears its stale flag, and ``V(k)`` becomes that ``F[k]``,
 - a class that was not eligible sets its stale flag and keeps ``S[k]``,
-- an eligible class that was stale and not granted sets ``S[k]`` to the value ``V`` had during the cycle and clears the flag.
+- an eligible class that was stale and not picked sets ``S[k]`` to ``V(k)`` and clears the flag.
 
-A class that comes back from an empty queue, or from a lack of slot or fabric credit, is therefore stamped from the virtual time of its first eligible cycle, as if its burst had arrived then. A burst costs at most 2^22, so eligible finish tags lie within 2^22 of ``V`` and within a few costs of each other even right after a weight change, far inside the 2^25 that the modular comparison can order. While ``QOS_MODE`` is 1 every class is held stale and ``V`` does not move, so all classes restart from the same virtual time when the mode returns to 0. Weight and mode changes apply from the next cycle to bursts already queued, and no burst is lost or granted twice by them.
+A class that comes back from an empty queue, or from a lack of slot or fabric credit, is therefore stamped from the virtual time of its first eligible cycle, as if its burst had arrived then. ``V0`` moves only when a class of weight 0 is picked, so a class of weight 0 that waits behind the weighted classes neither gains nor loses against the others of its tier. A burst costs at most 2^18, so eligible finish tags lie within 2^18 of their virtual time and within a few costs of each other even right after a weight change, far inside the 2^25 that the modular comparison can order. While ``QOS_MODE`` is 1 every class is held stale and neither virtual time moves, so all classes restart from the same virtual time when the mode returns to 0. Weight and mode changes apply from the next cycle to bursts already queued, and no burst is lost or granted twice by them.
 
 The unit testbench reproduces the single-switch case of "Providing QoS over Advanced Switching", section 5.5.1, with the weights set to the reserved fractions times 128 and the offered loads halved, and each class lands on its assigned share.
 
@@ -1041,18 +1060,18 @@ Two-level table
 
 The table mode follows the InfiniBand virtual-lane arbitration table as summarized in "Filling InfiniBand Arbitration Tables", section 2.1. Each of the high and low tables has 64 entries of a class and a weight from 0 to 255 in units of 64 bytes. An entry of weight 0 is skipped. A class is listed in a table when some entry of that table names it with a non-zero weight, and a class listed in neither table is never granted in this mode. Bursts are always sent whole.
 
-Each table has a current entry, with its index and the bytes it has left. While ``QOS_MODE`` is 0 both tables have no current entry, their index is 63 and the high-priority byte count is zero, so table mode always starts its search at entry 0.
+Each table has a current entry, with its index and the bytes it has left. While ``QOS_MODE`` is 0 both tables have no current entry, their index is 63 and the high-priority byte count is zero, so table mode always starts its search at entry 0. The tables move and pick only in cycles in which no pick waits for its grant.
 
-The high-priority byte count adds the bytes of every high-table grant, saturating at 2^21 - 1, and is cleared by every low-table grant. High-table service is allowed when ``QOS_HP_LIMIT`` is 255, when the count is zero, or when the count is below ``QOS_HP_LIMIT * 4096``. A limit of 0 thus lets one burst through, and the last burst of a run may pass the limit.
+The high-priority byte count adds the bytes of every high-table pick, saturating at 2^21 - 1, and is cleared by every low-table pick. A cancelled pick restores the count and the bytes left of its entry. High-table service is allowed when ``QOS_HP_LIMIT`` is 255 or when the count is below ``QOS_HP_LIMIT * 4096``. A limit of 0 therefore lets the high table send only while no listed class of the low table is eligible, and with a non-zero limit the last burst of a run may pass it.
 
 In each cycle one table is served:
 
 - the high table, if one of its listed classes is eligible and either high-table service is allowed or no listed class of the low table is eligible,
 - otherwise the low table, if one of its listed classes is eligible.
 
-In the served table, a current entry with bytes left and an eligible class is granted when a grant is possible, and the burst's bytes (beats times the element-group size) are subtracted from the bytes left, which may go negative. A table whose current entry has no bytes left, or whose class is not eligible, moves on instead. The next current entry is the first entry after the current index, wrapping round and reaching the current index last, that has a non-zero weight and whose class was eligible in the previous cycle. It starts with its weight times 64 bytes, and no burst of that table is granted in the cycle of the move. A table that is not served keeps its current entry.
+In the served table, a current entry with bytes left and an eligible class is picked when a pick can be made, and the burst's bytes (beats times the element-group size) are subtracted from the bytes left, which may go negative. A table whose current entry has no bytes left, or whose class is not eligible, moves on instead. The next current entry is the first entry after the current index, wrapping round and reaching the current index last, that had a non-zero weight and an eligible class two cycles before. It starts with its weight times 64 bytes, and no burst of that table is picked in the cycle of the move. After a move the table waits one cycle before it can move again, because the search for the next entry takes two cycles. A table that is not served keeps its current entry.
 
-Because the search uses the previous cycle's eligibility, a listed class of the served table that is eligible and stays eligible is granted within 3 cycles, AR and tags permitting.
+While a listed class of the served table is eligible, a burst is granted within 10 cycles, AR, tags and ``hold_i`` permitting.
 
 Reset
 -----
