@@ -109,7 +109,7 @@ The commands below run from the repository root, because the proof scripts name 
    * - Command
      - Result and time
    * - ``sby -f dv/formal/elk_qos.sby -d build/formal/qos``
-     - PASS, 8 minutes
+     - PASS, 10 minutes
    * - ``sby -f dv/formal/elk_qos_table.sby -d build/formal/qos_table``
      - PASS to depth 14, 4 minutes
    * - ``sby -f dv/formal/elk_gather.sby -d build/formal/gather``

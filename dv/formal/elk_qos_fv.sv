@@ -37,7 +37,7 @@ module elk_qos_fv
     input  logic [    CLASS_W-1:0] slot_class_i,
     input  logic                   arready_i,
     input  logic                   hold_i,
-    input  logic                   table_mode_i,  // held from reset to reset
+    input  logic                   table_mode_i,    // held from reset to reset
     input  logic                   reg_valid_i,
     input  logic [            1:0] reg_group_i,     // weight, quota, credit, none
     input  logic [    CLASS_W-1:0] reg_class_i,
@@ -235,27 +235,32 @@ module elk_qos_fv
       end else if (reg_group_i == 2'd3) begin
         reg_req.addr = (reg_wdata_i[15] ? QOS_HIGH_TBL : QOS_LOW_TBL) +
                        REG_ADDR_W'({reg_wdata_i[9:8], 2'b00});
-        reg_req.wdata = {16'h0, 6'h0, reg_wdata_i[13:12], 5'h0,
-                         (reg_wdata_i[2:0] < CLASS_W'(ACTIVE_CLASSES)) ? reg_wdata_i[2:0] : 3'd0};
+        reg_req.wdata = {
+          16'h0,
+          6'h0,
+          reg_wdata_i[13:12],
+          5'h0,
+          (reg_wdata_i[2:0] < CLASS_W'(ACTIVE_CLASSES)) ? reg_wdata_i[2:0] : 3'd0
+        };
       end
     end
   end
 
   // SCHEDULER
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   arvalid;
-  logic [   AXI_ID_W-1:0] arid;
-  logic [     ADDR_W-1:0] araddr;
-  logic [            7:0] arlen;
-  logic [            2:0] arsize;
-  logic [            1:0] arburst;
-  logic                   arlock;
-  logic [            3:0] arcache;
-  logic [            2:0] arprot;
-  logic [            3:0] arqos;
-  logic [           31:0] reg_rdata;
+  logic                                     arvalid;
+  logic [   AXI_ID_W-1:0]                   arid;
+  logic [     ADDR_W-1:0]                   araddr;
+  logic [            7:0]                   arlen;
+  logic [            2:0]                   arsize;
+  logic [            1:0]                   arburst;
+  logic                                     arlock;
+  logic [            3:0]                   arcache;
+  logic [            2:0]                   arprot;
+  logic [            3:0]                   arqos;
+  logic [           31:0]                   reg_rdata;
   logic [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
-  logic                   idle;
+  logic                                     idle;
   /* verilator lint_on UNUSEDSIGNAL */
 
   elk_qos u_qos (

@@ -58,10 +58,10 @@ module elk_qos_props
     input logic         [     VTAG_W-1:0]               saved_vtime_i,
     input logic         [     VTAG_W-1:0]               saved_vtime0_i,
     // Table mode
-    input logic         [              7:0]               hp_limit_i,
+    input logic         [            7:0]               hp_limit_i,
     input logic                                         tbl_level_i,
-    input logic         [              1:0]               tbl_load_i,
-    input logic         [              1:0][         5:0] tbl_load_index_i
+    input logic         [            1:0]               tbl_load_i,
+    input logic         [            1:0][         5:0] tbl_load_index_i
 );
 
   localparam int unsigned COUNT_W = 8;
@@ -203,8 +203,8 @@ module elk_qos_props
   // Each class is timed against the virtual time of its own tier, weighted or of weight 0.
   logic [NUM_CLASSES-1:0][VTAG_W-1:0] tier_vtime;
   logic [NUM_CLASSES-1:0][VTAG_W-1:0] finish;
-  logic [  CLASS_W-1:0]               pick_class;
-  logic [   VTAG_W-1:0]               pick_cost_q;
+  logic [    CLASS_W-1:0]             pick_class;
+  logic [     VTAG_W-1:0]             pick_cost_q;
 
   always_comb begin
     pick_class = '0;
@@ -293,12 +293,12 @@ module elk_qos_props
   // PICK IN FLIGHT
   // A WFQ pick waiting for its grant has charged its class and moved the virtual time of its tier
   // to the new start tag, and left the other tier alone.
-  logic                         wfq_pending;
-  logic                         pick_weighted;
-  logic                         pick_charged;
-  logic [NUM_CLASSES-1:0]       restored_share;
-  logic [     VTAG_W-1:0]       saved_tier_vtime;
-  logic                         saved_on_grid;
+  logic                   wfq_pending;
+  logic                   pick_weighted;
+  logic                   pick_charged;
+  logic [NUM_CLASSES-1:0] restored_share;
+  logic [     VTAG_W-1:0] saved_tier_vtime;
+  logic                   saved_on_grid;
 
   assign wfq_pending = pick_pending_i && !pick_table_i && !mode_i;
   assign pick_weighted = weighted_i[pick_class_i];
@@ -327,19 +327,19 @@ module elk_qos_props
   localparam int unsigned SPENT_W = 16;
 
   logic [1:0][TABLE_WRITTEN-1:0][CLASS_W-1:0] tbl_class_q;
-  logic [1:0][TABLE_WRITTEN-1:0][        7:0] tbl_weight_q;
-  logic                                       tbl_wr;
-  logic                                       tbl_wr_level;
-  logic [          5:0]                       tbl_wr_index;
-  logic [NUM_CLASSES-1:0]                     low_listed;
-  logic                                       low_waiting;  // a listed low-table class is eligible
-  logic                                       pick_high_q;
-  logic [         HP_W-1:0]                   hp_bytes_q;
-  logic [   SPENT_W-1:0]                      pick_bytes;
-  logic [1:0][SPENT_W-1:0]                    spent_q;
-  logic [1:0][SPENT_W-1:0]                    allowed_q;
-  logic                                       high_within_limit;
-  logic [   SPENT_W-1:0]                      pick_cost_bytes_q;
+  logic [1:0][TABLE_WRITTEN-1:0][7:0] tbl_weight_q;
+  logic tbl_wr;
+  logic tbl_wr_level;
+  logic [5:0] tbl_wr_index;
+  logic [NUM_CLASSES-1:0] low_listed;
+  logic low_waiting;  // a listed low-table class is eligible
+  logic pick_high_q;
+  logic [HP_W-1:0] hp_bytes_q;
+  logic [SPENT_W-1:0] pick_bytes;
+  logic [1:0][SPENT_W-1:0] spent_q;
+  logic [1:0][SPENT_W-1:0] allowed_q;
+  logic high_within_limit;
+  logic [SPENT_W-1:0] pick_cost_bytes_q;
 
   assign tbl_wr = reg_wr && (reg_req_i.addr[11:8] == 4'h1 || reg_req_i.addr[11:8] == 4'h2);
   assign tbl_wr_level = reg_req_i.addr[8];

@@ -160,10 +160,10 @@ module tb_qos_fv;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      grants  <= grants + int'(grant_valid);
+      grants <= grants + int'(grant_valid);
       returns <= returns + $countones(u_env.u_qos.u_props.back);
       blocked <= blocked + $countones(u_env.u_qos.head_valid & ~elig);
-      marked  <= marked + int'(u_env.u_qos.u_props.mark_out);
+      marked <= marked + int'(u_env.u_qos.u_props.mark_out);
       table_grants <= table_grants + int'(grant_valid && u_env.u_qos.mode_q);
       high_held <= high_held + int'(u_env.u_qos.pick_fire && u_env.u_qos.mode_q &&
                                     !u_env.u_qos.u_table.level && u_env.u_qos.u_table.any[1]);

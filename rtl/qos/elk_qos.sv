@@ -2,45 +2,45 @@
 module elk_qos
   import elk_pkg::*;
 (
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            bq_valid_i,
-    input  elk_burst_t                      bq_i,
-    output logic                            bq_ready_o,
-    input  logic                            walk_valid_i,
-    input  elk_walk_req_t                   walk_i,
-    output logic                            walk_ready_o,
-    input  logic                            cmt_valid_i,
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              bq_valid_i,
+    input  elk_burst_t                                        bq_i,
+    output logic                                              bq_ready_o,
+    input  logic                                              walk_valid_i,
+    input  elk_walk_req_t                                     walk_i,
+    output logic                                              walk_ready_o,
+    input  logic                                              cmt_valid_i,
     // Only the context, reorder-buffer entry and opcode of a commit are used here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  elk_cmt_t                        cmt_i,
+    input  elk_cmt_t                                          cmt_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            flush_valid_i,
-    input  logic          [      CTX_W-1:0] flush_ctx_i,
-    input  logic                            tag_avail_i,
-    input  logic          [      TAG_W-1:0] tag_free_id_i,
-    output logic                            grant_valid_o,
-    output elk_grant_t                      grant_o,
-    input  logic                            slot_ret_valid_i,
-    input  logic          [    CLASS_W-1:0] slot_ret_class_i,
-    input  logic                            beat_ret_valid_i,
-    input  logic          [    CLASS_W-1:0] beat_ret_class_i,
-    output logic                            arvalid_o,
-    input  logic                            arready_i,
-    output logic          [   AXI_ID_W-1:0] arid_o,
-    output logic          [     ADDR_W-1:0] araddr_o,
-    output logic          [            7:0] arlen_o,
-    output logic          [            2:0] arsize_o,
-    output logic          [            1:0] arburst_o,
-    output logic                            arlock_o,
-    output logic          [            3:0] arcache_o,
-    output logic          [            2:0] arprot_o,
-    output logic          [            3:0] arqos_o,
-    input  elk_reg_req_t                    reg_req_i,
-    output logic          [           31:0] reg_rdata_o,
-    input  logic                                        hold_i,
+    input  logic                                              flush_valid_i,
+    input  logic          [      CTX_W-1:0]                   flush_ctx_i,
+    input  logic                                              tag_avail_i,
+    input  logic          [      TAG_W-1:0]                   tag_free_id_i,
+    output logic                                              grant_valid_o,
+    output elk_grant_t                                        grant_o,
+    input  logic                                              slot_ret_valid_i,
+    input  logic          [    CLASS_W-1:0]                   slot_ret_class_i,
+    input  logic                                              beat_ret_valid_i,
+    input  logic          [    CLASS_W-1:0]                   beat_ret_class_i,
+    output logic                                              arvalid_o,
+    input  logic                                              arready_i,
+    output logic          [   AXI_ID_W-1:0]                   arid_o,
+    output logic          [     ADDR_W-1:0]                   araddr_o,
+    output logic          [            7:0]                   arlen_o,
+    output logic          [            2:0]                   arsize_o,
+    output logic          [            1:0]                   arburst_o,
+    output logic                                              arlock_o,
+    output logic          [            3:0]                   arcache_o,
+    output logic          [            2:0]                   arprot_o,
+    output logic          [            3:0]                   arqos_o,
+    input  elk_reg_req_t                                      reg_req_i,
+    output logic          [           31:0]                   reg_rdata_o,
+    input  logic                                              hold_i,
     output logic          [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free_o,
-    output logic                                        idle_o
+    output logic                                              idle_o
 );
 
   `include "elk_assert.svh"
@@ -115,8 +115,8 @@ module elk_qos
     end else if (reg_wr_ctrl) begin
       unique case (reg_group)
         3'd0: begin
-          weight_q[reg_class] <= reg_req_i.wdata[7:0];
-          stride_q[reg_class] <= rom_stride;
+          weight_q[reg_class]   <= reg_req_i.wdata[7:0];
+          stride_q[reg_class]   <= rom_stride;
           weighted_q[reg_class] <= (reg_req_i.wdata[7:0] != '0);
         end
         3'd1: quota_q[reg_class] <= reg_req_i.wdata[7:0];
@@ -199,19 +199,19 @@ module elk_qos
   end
 
   // PICK STAGE STATE
-  logic                pick_valid_q;
-  logic [ CLASS_W-1:0] pick_class_q;
-  elk_burst_t          pick_burst_q;
-  logic                pick_live_q;
-  logic                pick_table_q;  // picked in table mode
-  logic [  VTAG_W-1:0] saved_start_q;  // start tag the picked class had before the pick
-  logic [  VTAG_W-1:0] saved_vtime_q;
-  logic [  VTAG_W-1:0] saved_vtime0_q;
-  logic [AR_DEPTH-1:0] ar_used_q;  // one bit per occupied AR buffer entry, filled from bit 0
-  logic                ar_room;
-  logic                pick_ok;
-  logic                grant_ok;
-  logic                cancel;
+  logic                      pick_valid_q;
+  logic       [ CLASS_W-1:0] pick_class_q;
+  elk_burst_t                pick_burst_q;
+  logic                      pick_live_q;
+  logic                      pick_table_q;  // picked in table mode
+  logic       [  VTAG_W-1:0] saved_start_q;  // start tag the picked class had before the pick
+  logic       [  VTAG_W-1:0] saved_vtime_q;
+  logic       [  VTAG_W-1:0] saved_vtime0_q;
+  logic       [AR_DEPTH-1:0] ar_used_q;  // one bit per occupied AR buffer entry, filled from bit 0
+  logic                      ar_room;
+  logic                      pick_ok;
+  logic                      grant_ok;
+  logic                      cancel;
 
   assign ar_room = !ar_used_q[AR_DEPTH-1];
 
@@ -327,10 +327,10 @@ module elk_qos
   end
 
   always_comb begin
-    sel_burst  = '0;
+    sel_burst = '0;
     sel_finish = '0;
-    sel_start  = '0;
-    sel_live   = 1'b0;
+    sel_start = '0;
+    sel_live = 1'b0;
     sel_weighted = 1'b0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (sel[c]) begin
@@ -349,19 +349,19 @@ module elk_qos
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q  <= 1'b0;
-      pick_class_q  <= '0;
-      pick_live_q   <= 1'b0;
-      pick_table_q  <= 1'b0;
+      pick_valid_q <= 1'b0;
+      pick_class_q <= '0;
+      pick_live_q <= 1'b0;
+      pick_table_q <= 1'b0;
       saved_start_q <= '0;
       saved_vtime_q <= '0;
       saved_vtime0_q <= '0;
     end else begin
       pick_valid_q <= pick_fire;
       if (pick_fire) begin
-        pick_class_q  <= sel_burst.cls;
-        pick_live_q   <= sel_live;
-        pick_table_q  <= mode_q;
+        pick_class_q <= sel_burst.cls;
+        pick_live_q <= sel_live;
+        pick_table_q <= mode_q;
         saved_start_q <= sel_start;
         saved_vtime_q <= vtime_q;
         saved_vtime0_q <= vtime0_q;
@@ -379,11 +379,11 @@ module elk_qos
   // GRANT
   // The pick is checked again against this cycle's counters, removals, tag, hold and AR room,
   // and dropped without effect if any fails. Walks take AR first.
-  logic       [    BEAT_W:0] pick_beats;
-  logic                      pick_committed;
-  logic                      pick_killed;
-  logic                      walk_take;
-  elk_burst_t                grant_burst;
+  logic       [BEAT_W:0] pick_beats;
+  logic                  pick_committed;
+  logic                  pick_killed;
+  logic                  walk_take;
+  elk_burst_t            grant_burst;
 
   assign pick_beats = {1'b0, pick_burst_q.beats_m1} + (BEAT_W + 1)'(1);
   assign pick_committed = pick_burst_q.committed ||
@@ -422,9 +422,9 @@ module elk_qos
   end
 
   always_comb begin
-    start_now = start_q;
-    stale_now = stale_q;
-    vtime_now = vtime_q;
+    start_now  = start_q;
+    stale_now  = stale_q;
+    vtime_now  = vtime_q;
     vtime0_now = vtime0_q;
     if (cancel && !pick_table_q) begin
       start_now[pick_class_q] = saved_start_q;
@@ -436,13 +436,13 @@ module elk_qos
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_q <= '0;
-      stale_q <= '1;
-      vtime_q <= '0;
+      start_q  <= '0;
+      stale_q  <= '1;
+      vtime_q  <= '0;
       vtime0_q <= '0;
     end else if (mode_q) begin
-      stale_q <= '1;
-      vtime_q <= vtime_now;
+      stale_q  <= '1;
+      vtime_q  <= vtime_now;
       vtime0_q <= vtime0_now;
     end else begin
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
@@ -463,7 +463,7 @@ module elk_qos
           stale_q[c] <= 1'b0;
         end
       end
-      vtime_q <= (pick_fire && sel_weighted) ? sel_finish : vtime_now;
+      vtime_q  <= (pick_fire && sel_weighted) ? sel_finish : vtime_now;
       vtime0_q <= (pick_fire && !sel_weighted) ? sel_finish : vtime0_now;
     end
   end
@@ -607,15 +607,16 @@ module elk_qos
   `ELK_ASSERT(one_ar_push, !(walk_take && grant_valid_o))
   `ELK_ASSERT(grant_after_pick, grant_valid_o |-> $past(pick_fire))
   `ELK_ASSERT(grant_needs_tag, grant_valid_o |-> tag_avail_i && !hold_i)
-  `ELK_ASSERT(grant_takes_head, grant_valid_o |-> head_valid[pick_class_q] &&
-                                (head[pick_class_q].addr == pick_burst_q.addr))
+  `ELK_ASSERT(
+      grant_takes_head,
+      grant_valid_o |-> head_valid[pick_class_q] && (head[pick_class_q].addr == pick_burst_q.addr))
   `ELK_ASSERT(grant_class, grant_valid_o |-> pick_class_q == grant_o.burst.cls)
   `ELK_ASSERT(pick_one_class, pick_fire |-> $onehot(sel) && ((sel & elig) == sel))
   `ELK_ASSERT(pick_alternates, pick_valid_q |-> !pick_fire)
   `ELK_ASSERT(wfq_one_winner, !mode_q |-> $onehot0(wfq_win))
   `ELK_ASSERT(wfq_work_conserving, !mode_q && (|elig) |-> (|wfq_win))
-  `ELK_ASSERT(wfq_zero_weight_last, !mode_q && pick_fire && !(|(sel & weighted_q)) |->
-                                    !(|(elig & weighted_q)))
+  `ELK_ASSERT(wfq_zero_weight_last,
+              !mode_q && pick_fire && !(|(sel & weighted_q)) |-> !(|(elig & weighted_q)))
   `ELK_ASSERT(no_grant_on_hold, hold_i |-> !grant_valid_o && !pick_fire)
   `ELK_ASSERT_KNOWN(ar_known, {arvalid_o, grant_valid_o, walk_ready_o})
   `ELK_ASSERT(bq_ready_known, bq_valid_i |-> !$isunknown(bq_ready_o))

@@ -5,22 +5,22 @@ module elk_qos_queue
     parameter int unsigned DEPTH  = 16,
     parameter int unsigned FREE_W = $clog2(DEPTH + 1)
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  logic                   enq_valid_i,
-    input  elk_burst_t             enq_i,
-    input  logic                   pop_i,
-    input  logic                   cmt_valid_i,
-    input  logic       [CTX_W-1:0] cmt_ctx_i,
-    input  logic       [ROB_W-1:0] cmt_rob_i,
-    input  logic                   flush_valid_i,
-    input  logic       [CTX_W-1:0] flush_ctx_i,
-    output logic                   head_live_o,
-    output logic                   head_valid_o,
-    output elk_burst_t             head_o,
-    output logic                   full_o,
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
+    input  logic                    enq_valid_i,
+    input  elk_burst_t              enq_i,
+    input  logic                    pop_i,
+    input  logic                    cmt_valid_i,
+    input  logic       [ CTX_W-1:0] cmt_ctx_i,
+    input  logic       [ ROB_W-1:0] cmt_rob_i,
+    input  logic                    flush_valid_i,
+    input  logic       [ CTX_W-1:0] flush_ctx_i,
+    output logic                    head_live_o,
+    output logic                    head_valid_o,
+    output elk_burst_t              head_o,
+    output logic                    full_o,
     output logic       [FREE_W-1:0] free_o,
-    output logic                   empty_o
+    output logic                    empty_o
 );
 
   `include "elk_assert.svh"
@@ -28,24 +28,24 @@ module elk_qos_queue
   localparam int unsigned PTR_W = $clog2(DEPTH);
   localparam int unsigned CNT_W = $clog2(DEPTH + 1);
 
-  elk_burst_t [DEPTH-1:0] slot_q;
-  logic       [DEPTH-1:0] live_q;
-  logic       [DEPTH-1:0] live_d;
-  logic       [DEPTH-1:0] committed_q;
-  logic       [DEPTH-1:0] committed_d;
-  logic       [DEPTH-1:0] cmt_hit;
-  logic       [DEPTH-1:0] kill;
-  logic       [PTR_W-1:0] head_q;
-  logic       [PTR_W-1:0] tail_q;
-  logic       [CNT_W-1:0] count_q;
-  logic       [CNT_W-1:0] count_d;
+  elk_burst_t [ DEPTH-1:0] slot_q;
+  logic       [ DEPTH-1:0] live_q;
+  logic       [ DEPTH-1:0] live_d;
+  logic       [ DEPTH-1:0] committed_q;
+  logic       [ DEPTH-1:0] committed_d;
+  logic       [ DEPTH-1:0] cmt_hit;
+  logic       [ DEPTH-1:0] kill;
+  logic       [ PTR_W-1:0] head_q;
+  logic       [ PTR_W-1:0] tail_q;
+  logic       [ CNT_W-1:0] count_q;
+  logic       [ CNT_W-1:0] count_d;
   logic       [FREE_W-1:0] free_q;
 
-  logic                   enq_committed;
-  logic                   enq_kill;
-  logic                   enq_write;
-  logic                   drain;
-  logic                   pop;
+  logic                    enq_committed;
+  logic                    enq_kill;
+  logic                    enq_write;
+  logic                    drain;
+  logic                    pop;
 
   // COMMIT AND FLUSH MATCHES
   always_comb begin

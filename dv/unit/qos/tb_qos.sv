@@ -4,41 +4,41 @@ interface qos_if (
 );
   import elk_pkg::*;
 
-  logic                            rst_n;
-  logic                            bq_valid;
-  elk_burst_t                      bq;
-  logic                            bq_ready;
-  logic                            walk_valid;
-  elk_walk_req_t                   walk;
-  logic                            walk_ready;
-  logic                            cmt_valid;
-  elk_cmt_t                        cmt;
-  logic                            flush_valid;
-  logic          [      CTX_W-1:0] flush_ctx;
-  logic                            tag_avail;
-  logic          [      TAG_W-1:0] tag_free_id;
-  logic                            grant_valid;
-  elk_grant_t                      grant;
-  logic                            slot_ret_valid;
-  logic          [    CLASS_W-1:0] slot_ret_class;
-  logic                            beat_ret_valid;
-  logic          [    CLASS_W-1:0] beat_ret_class;
-  logic                            arvalid;
-  logic                            arready;
-  logic          [   AXI_ID_W-1:0] arid;
-  logic          [     ADDR_W-1:0] araddr;
-  logic          [            7:0] arlen;
-  logic          [            2:0] arsize;
-  logic          [            1:0] arburst;
-  logic                            arlock;
-  logic          [            3:0] arcache;
-  logic          [            2:0] arprot;
-  logic          [            3:0] arqos;
-  elk_reg_req_t                    reg_req;
-  logic          [           31:0] reg_rdata;
-  logic                            hold;
+  logic                                              rst_n;
+  logic                                              bq_valid;
+  elk_burst_t                                        bq;
+  logic                                              bq_ready;
+  logic                                              walk_valid;
+  elk_walk_req_t                                     walk;
+  logic                                              walk_ready;
+  logic                                              cmt_valid;
+  elk_cmt_t                                          cmt;
+  logic                                              flush_valid;
+  logic          [      CTX_W-1:0]                   flush_ctx;
+  logic                                              tag_avail;
+  logic          [      TAG_W-1:0]                   tag_free_id;
+  logic                                              grant_valid;
+  elk_grant_t                                        grant;
+  logic                                              slot_ret_valid;
+  logic          [    CLASS_W-1:0]                   slot_ret_class;
+  logic                                              beat_ret_valid;
+  logic          [    CLASS_W-1:0]                   beat_ret_class;
+  logic                                              arvalid;
+  logic                                              arready;
+  logic          [   AXI_ID_W-1:0]                   arid;
+  logic          [     ADDR_W-1:0]                   araddr;
+  logic          [            7:0]                   arlen;
+  logic          [            2:0]                   arsize;
+  logic          [            1:0]                   arburst;
+  logic                                              arlock;
+  logic          [            3:0]                   arcache;
+  logic          [            2:0]                   arprot;
+  logic          [            3:0]                   arqos;
+  elk_reg_req_t                                      reg_req;
+  logic          [           31:0]                   reg_rdata;
+  logic                                              hold;
   logic          [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
-  logic                            idle;
+  logic                                              idle;
 endinterface
 
 module tb_qos;
@@ -118,37 +118,37 @@ module tb_qos;
 
   // ONE CYCLE AS SEEN AT THE CLOCK EDGE
   typedef struct {
-    logic                   bq_fire;
-    elk_burst_t             bq;
-    logic                   walk_fire;
-    elk_walk_req_t          walk;
-    logic                   walk_valid;
-    logic                   walk_ready;
-    logic                   cmt_valid;
-    elk_cmt_t               cmt;
-    logic                   flush_valid;
-    logic [CTX_W-1:0]       flush_ctx;
-    logic                   tag_avail;
-    logic [TAG_W-1:0]       tag_free_id;
-    logic                   grant_valid;
-    elk_grant_t             grant;
-    logic                   slot_ret_valid;
-    logic [CLASS_W-1:0]     slot_ret_class;
-    logic                   beat_ret_valid;
-    logic [CLASS_W-1:0]     beat_ret_class;
-    logic                   arvalid;
-    logic                   arready;
-    logic [AXI_ID_W-1:0]    arid;
-    logic [ADDR_W-1:0]      araddr;
-    logic [7:0]             arlen;
-    logic [3:0]             arqos;
-    elk_reg_req_t           reg_req;
-    logic [31:0]            reg_rdata;
-    logic                   hold;
+    logic bq_fire;
+    elk_burst_t bq;
+    logic walk_fire;
+    elk_walk_req_t walk;
+    logic walk_valid;
+    logic walk_ready;
+    logic cmt_valid;
+    elk_cmt_t cmt;
+    logic flush_valid;
+    logic [CTX_W-1:0] flush_ctx;
+    logic tag_avail;
+    logic [TAG_W-1:0] tag_free_id;
+    logic grant_valid;
+    elk_grant_t grant;
+    logic slot_ret_valid;
+    logic [CLASS_W-1:0] slot_ret_class;
+    logic beat_ret_valid;
+    logic [CLASS_W-1:0] beat_ret_class;
+    logic arvalid;
+    logic arready;
+    logic [AXI_ID_W-1:0] arid;
+    logic [ADDR_W-1:0] araddr;
+    logic [7:0] arlen;
+    logic [3:0] arqos;
+    elk_reg_req_t reg_req;
+    logic [31:0] reg_rdata;
+    logic hold;
     logic [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
-    logic                   idle;
-    int unsigned            ar_count;  // AR buffer entries at the start of the cycle
-    bit                     first;  // first cycle out of reset
+    logic idle;
+    int unsigned ar_count;  // AR buffer entries at the start of the cycle
+    bit first;  // first cycle out of reset
   } sample_t;
 
   // MODEL QUEUE ENTRY
@@ -170,34 +170,34 @@ module tb_qos;
   // slot and fabric credits, credit-aware WFQ with restamp from the virtual time, and the
   // two-level table checked at transaction level elsewhere.
   class qos_model;
-    int unsigned            weight     [NUM_CLASSES];
-    longint unsigned        stride     [NUM_CLASSES];
-    int unsigned            quota      [NUM_CLASSES];
-    int unsigned            credit     [NUM_CLASSES];
-    int unsigned            hp_limit;
-    bit                     mode;
-    int unsigned            tbl_class  [          2] [TABLE_ENTRIES];
-    int unsigned            tbl_weight [          2] [TABLE_ENTRIES];
-    model_entry_t           queue      [NUM_CLASSES] [            $];
-    int unsigned            used       [NUM_CLASSES];
-    int unsigned            flight     [NUM_CLASSES];
-    longint unsigned        start      [NUM_CLASSES];
-    bit                     stale      [NUM_CLASSES];
-    longint unsigned        vtime;
-    longint unsigned        vtime0;  // virtual time of the classes of weight 0
-    bit                     rd_pending;
-    logic            [31:0] rd_expect;
-    string                  msgs       [          $];
-    int unsigned            table_wait;
-    bit                     elig_prev  [NUM_CLASSES];
+    int unsigned weight[NUM_CLASSES];
+    longint unsigned stride[NUM_CLASSES];
+    int unsigned quota[NUM_CLASSES];
+    int unsigned credit[NUM_CLASSES];
+    int unsigned hp_limit;
+    bit mode;
+    int unsigned tbl_class[2][TABLE_ENTRIES];
+    int unsigned tbl_weight[2][TABLE_ENTRIES];
+    model_entry_t queue[NUM_CLASSES][$];
+    int unsigned used[NUM_CLASSES];
+    int unsigned flight[NUM_CLASSES];
+    longint unsigned start[NUM_CLASSES];
+    bit stale[NUM_CLASSES];
+    longint unsigned vtime;
+    longint unsigned vtime0;  // virtual time of the classes of weight 0
+    bit rd_pending;
+    logic [31:0] rd_expect;
+    string msgs[$];
+    int unsigned table_wait;
+    bit elig_prev[NUM_CLASSES];
     // pick in flight and what it charged
-    bit                     pick_valid;
-    bit                     pick_unsure;  // the scheduler may have been busy with a table pick
-    int                     pick_class;
-    longint unsigned        saved_start;
-    longint unsigned        saved_vtime;
-    longint unsigned        saved_vtime0;
-    bit                     mode_prev;
+    bit pick_valid;
+    bit pick_unsure;  // the scheduler may have been busy with a table pick
+    int pick_class;
+    longint unsigned saved_start;
+    longint unsigned saved_vtime;
+    longint unsigned saved_vtime0;
+    bit mode_prev;
 
     function new();
       reset();
@@ -227,11 +227,11 @@ module tb_qos;
       vtime0 = 0;
       rd_pending = 0;
       msgs.delete();
-      table_wait = 0;
-      pick_valid = 0;
+      table_wait  = 0;
+      pick_valid  = 0;
       pick_unsure = 0;
-      pick_class = 0;
-      mode_prev = 0;
+      pick_class  = 0;
+      mode_prev   = 0;
       foreach (elig_prev[c]) elig_prev[c] = 0;
     endfunction
 
@@ -390,9 +390,9 @@ module tb_qos;
       end
 
       // grant stage
-      gcls = s.grant.burst.cls;
+      gcls   = s.grant.burst.cls;
       cancel = 0;
-      busy = pick_valid;
+      busy   = pick_valid;
       if (pick_valid) begin
         bit expect_grant = grant_passes(s, pick_class);
         if (s.grant_valid && (!expect_grant || gcls != pick_class)) begin
@@ -441,7 +441,7 @@ module tb_qos;
         start_now[c] = start[c];
         stale_now[c] = stale[c];
       end
-      vtime_now = vtime;
+      vtime_now  = vtime;
       vtime0_now = vtime0;
       if (cancel) begin
         start_now[pick_class] = saved_start;
@@ -782,7 +782,7 @@ module tb_qos;
         tags_held[c]  = 0;
         beats_owed[c] = 0;
       end
-      prev_valid = 0;
+      prev_valid  = 0;
       after_reset = 1;
     endfunction
 
@@ -957,13 +957,19 @@ module tb_qos;
           burst_state[key] = 1;
         end
         if (tags_held[s.grant.burst.cls] + 1 > model.quota[s.grant.burst.cls]) begin
-          fail($sformatf("class %0d granted past its quota of %0d", s.grant.burst.cls,
-                         model.quota[s.grant.burst.cls]));
+          fail($sformatf(
+               "class %0d granted past its quota of %0d",
+               s.grant.burst.cls,
+               model.quota[s.grant.burst.cls]
+               ));
         end
         if (beats_owed[s.grant.burst.cls] + s.grant.burst.beats_m1 + 1 >
             model.credit[s.grant.burst.cls]) begin
-          fail($sformatf("class %0d granted past its credit of %0d beats", s.grant.burst.cls,
-                         model.credit[s.grant.burst.cls]));
+          fail($sformatf(
+               "class %0d granted past its credit of %0d beats",
+               s.grant.burst.cls,
+               model.credit[s.grant.burst.cls]
+               ));
         end
         tags_held[s.grant.burst.cls]++;
         beats_owed[s.grant.burst.cls] += s.grant.burst.beats_m1 + 1;
@@ -1604,22 +1610,24 @@ module tb_qos;
     env.reset_dut(3);
     for (int c = 0; c < 4; c++) begin
       env.write(QOS_QUOTA + REG_ADDR_W'(4 * c), 1);
-      env.write(QOS_CREDIT + REG_ADDR_W'(4 * c), (c < 2) ? 16'(NUM_TAGS * BURST_BEATS) : 16'(BURST_BEATS));
+      env.write(QOS_CREDIT + REG_ADDR_W'(4 * c),
+                (c < 2) ? 16'(NUM_TAGS * BURST_BEATS) : 16'(BURST_BEATS));
     end
     env.write(QOS_QUOTA + REG_ADDR_W'(4 * 4), NUM_TAGS);
     env.write(QOS_CREDIT + REG_ADDR_W'(4 * 4), BURST_BEATS);
     for (int t = 0; t < 6000; t++) begin
       for (int c = 0; c < 5; c++) begin
         if (env.pending[c].size() < 8) begin
-          env.pending[c].push_back(env.new_burst(c, $urandom_range(0, 1) ? BURST_BEATS - 1 : 0,
-                                                 '0, '0));
+          env.pending[c].push_back(env.new_burst(
+                                   c, $urandom_range(0, 1) ? BURST_BEATS - 1 : 0, '0, '0));
         end
       end
       env.run_cycles(1);
     end
     for (int c = 0; c < 5; c++) begin
       if (env.granted_count[c] < 100) begin
-        fail($sformatf("class %0d with a tight limit got only %0d grants", c, env.granted_count[c]));
+        fail($sformatf("class %0d with a tight limit got only %0d grants", c, env.granted_count[c]
+             ));
       end
     end
     $display("test 5: quota 1 or credit of one burst, grants %0d %0d %0d %0d %0d",
@@ -1668,13 +1676,14 @@ module tb_qos;
         share_low[1] = real'(env.granted_beats[6] - base[6]) / real'(window);
         if (share_low[0] < 0.05 || share_low[0] - share_low[1] > 0.02 ||
             share_low[1] - share_low[0] > 0.02) begin
-          fail($sformatf("weight-0 classes got %.4f and %.4f beats a cycle", share_low[0],
-                         share_low[1]));
+          fail($sformatf(
+               "weight-0 classes got %.4f and %.4f beats a cycle", share_low[0], share_low[1]));
         end
       end
     end
-    $display("test 6: weight 0, classes 1 and 6 at %.4f and %.4f beats a cycle beside a limited class",
-             share_low[0], share_low[1]);
+    $display(
+        "test 6: weight 0, classes 1 and 6 at %.4f and %.4f beats a cycle beside a limited class",
+        share_low[0], share_low[1]);
     $display("test 6 %s", (errors == before_errors) ? "passed" : "failed");
   endtask
 
@@ -1694,18 +1703,22 @@ module tb_qos;
     env.write(QOS_HP_LIMIT, 0);
     env.write(QOS_MODE, 1);
     for (int t = 0; t < 3000; t++) begin
-      if (env.pending[2].size() < 8) env.pending[2].push_back(env.new_burst(2, BURST_BEATS - 1, '0, '0));
+      if (env.pending[2].size() < 8)
+        env.pending[2].push_back(env.new_burst(2, BURST_BEATS - 1, '0, '0));
       if (t < 2000 && env.pending[5].size() < 8) begin
         env.pending[5].push_back(env.new_burst(5, BURST_BEATS - 1, '0, '0));
       end
       if (t == 100) base2 = env.granted_count[2];
       if (t == 1900 && env.granted_count[2] != base2) begin
-        fail($sformatf("high table granted %0d times at limit 0 beside an eligible low class",
-                       env.granted_count[2] - base2));
+        fail($sformatf(
+             "high table granted %0d times at limit 0 beside an eligible low class",
+             env.granted_count[2] - base2
+             ));
       end
       env.run_cycles(1);
     end
-    if (env.granted_count[2] - base2 < 100) fail("high table not served once the low table was idle");
+    if (env.granted_count[2] - base2 < 100)
+      fail("high table not served once the low table was idle");
     $display("test 7: limit 0, %0d low grants, %0d high grants after the low class stopped",
              env.granted_count[5], env.granted_count[2] - base2);
     $display("test 7 %s", (errors == before_errors) ? "passed" : "failed");
