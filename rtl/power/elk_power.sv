@@ -15,13 +15,16 @@ module elk_power
 
     input elk_idle_t idle_i,
     input logic      cmd_valid_i,
+    input logic      psel_i,
     input logic      cmt_valid_i,
 
     input  logic [NUM_LANE_GROUPS-1:0] lane_grp_req_i,
     output logic [NUM_LANE_GROUPS-1:0] lane_grp_en_o,
 
     input  logic [         31:0] ret_idle_i,
+    input  logic [         15:0] ret_wake_i,
     output logic [NUM_BANKS-1:0] ret_req_o,
+    output logic                 issue_hold_o,
     output logic                 quiesce_o
 );
 
@@ -44,7 +47,7 @@ module elk_power
 
   assign core_idle  = idle_i.cmdq_empty && idle_i.rob_empty && idle_i.iq_empty && idle_i.reads_idle;
   assign block_idle = core_idle && idle_i.stores_idle;
-  assign activity   = !block_idle || cmd_valid_i || cmt_valid_i;
+  assign activity   = !block_idle || cmd_valid_i || psel_i || cmt_valid_i;
 
   // Q-CHANNEL REQUEST
   logic qreq_sync;  // low while the controller requests quiescence
@@ -70,13 +73,14 @@ module elk_power
     unique case (state_q)
       Q_RUN: begin
         if (!qreq_sync) begin
-          state_d = (core_idle && !cmd_valid_i) ? Q_DRAIN : Q_DENIED;
+          state_d = (core_idle && !cmd_valid_i && !psel_i) ? Q_DRAIN : Q_DENIED;
         end
       end
       Q_DRAIN: begin
         drain_cnt_d = drain_cnt_q + DRAIN_W'(1);
-        // A command accepted just before quiesce took effect shows up as a busy queue.
-        if (!core_idle) begin
+        // A command accepted just before quiesce took effect shows up as a busy queue. An APB
+        // transfer that starts here waits with PREADY low until the deny.
+        if (!core_idle || psel_i) begin
           state_d = Q_DENIED;
         end else if (idle_i.stores_idle && drain_cnt_q >= DRAIN_W'(DRAIN_MIN)) begin
           state_d = Q_STOPPED;
@@ -134,7 +138,25 @@ module elk_power
     end else begin
       idle_cnt_q <= idle_cnt_d;
       ret_q      <= idle_ret_d || state_d == Q_STOPPED;
-      active_q   <= !block_idle || cmd_valid_i;
+      active_q   <= !block_idle || cmd_valid_i || psel_i;
+    end
+  end
+
+  // WAKE-UP HOLD
+  // Issue and scheduler grants stay held for ret_wake_i cycles after ret_req_o falls, because
+  // the banks are not readable until they have woken.
+  logic [15:0] wake_cnt_q;
+  logic        ret_fall;
+
+  assign ret_fall = ret_q && !(idle_ret_d || state_d == Q_STOPPED);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wake_cnt_q <= '0;
+    end else if (ret_fall) begin
+      wake_cnt_q <= ret_wake_i;
+    end else if (wake_cnt_q != '0) begin
+      wake_cnt_q <= wake_cnt_q - 16'd1;
     end
   end
 
@@ -154,7 +176,10 @@ module elk_power
   assign ret_req_o     = {NUM_BANKS{ret_q}};
   assign qacceptn_o    = state_q != Q_STOPPED;
   assign qdeny_o       = state_q == Q_DENIED;
-  assign qactive_o     = active_q;
+  assign issue_hold_o  = ret_q || wake_cnt_q != '0;
+  // Command valid and PSEL reach qactive_o without a clock edge, so an offer to a stopped
+  // block asks for the clock. These are the only port-to-port paths of the block.
+  assign qactive_o     = rst_ni && (active_q || cmd_valid_i || psel_i);
   assign quiesce_o     = state_q == Q_DRAIN || state_q == Q_STOPPED;
 
   // ASSERTIONS
@@ -184,6 +209,9 @@ module elk_power
   `ELK_ASSERT(a_answer_bound, check_q && $fell(qreq_sync)
                               |-> ##[1:DRAIN_LIMIT+2] (!qacceptn_o || qdeny_o))
   `ELK_ASSERT(a_stopped_retained, !qacceptn_o |-> &ret_req_o && quiesce_o)
+  `ELK_ASSERT(a_hold_while_retained, |ret_req_o |-> issue_hold_o)
+  `ELK_ASSERT(a_hold_after_wake, check_q && $fell(ret_q) && ret_wake_i != '0 |-> issue_hold_o)
+  `ELK_ASSERT(a_offer_active, check_q && (cmd_valid_i || psel_i) |-> qactive_o)
   `ELK_ASSERT(a_lane_en_follows, check_q && lane_grp_en_o != '0 |-> $past(lane_grp_req_i)
                                  == lane_grp_en_o)
 
@@ -191,5 +219,7 @@ module elk_power
   `ELK_COVER(c_deny, $rose(qdeny_o))
   `ELK_COVER(c_drain_timeout, state_q == Q_DRAIN && drain_cnt_q == DRAIN_W'(DRAIN_LIMIT))
   `ELK_COVER(c_idle_retention, ret_q && state_q == Q_RUN)
+  `ELK_COVER(c_wake_hold, wake_cnt_q == 16'd1)
+  `ELK_COVER(c_apb_deny, state_q == Q_DRAIN && psel_i)
 
 endmodule

@@ -19,11 +19,14 @@ module tb_power;
   logic                            qactive;
   elk_idle_t                       idle;
   logic                            cmd_valid;
+  logic                            psel;
   logic                            cmt_valid;
   logic      [NUM_LANE_GROUPS-1:0] lane_req;
   logic      [NUM_LANE_GROUPS-1:0] lane_en;
   logic      [               31:0] ret_idle;
+  logic      [               15:0] ret_wake;
   logic      [      NUM_BANKS-1:0] ret_req;
+  logic                            issue_hold;
   logic                            quiesce;
 
   elk_power dut (
@@ -35,11 +38,14 @@ module tb_power;
       .qactive_o     (qactive),
       .idle_i        (idle),
       .cmd_valid_i   (cmd_valid),
+      .psel_i        (psel),
       .cmt_valid_i   (cmt_valid),
       .lane_grp_req_i(lane_req),
       .lane_grp_en_o (lane_en),
       .ret_idle_i    (ret_idle),
+      .ret_wake_i    (ret_wake),
       .ret_req_o     (ret_req),
+      .issue_hold_o  (issue_hold),
       .quiesce_o     (quiesce)
   );
 
@@ -49,6 +55,8 @@ module tb_power;
   int denials = 0;
   int slowest_accept = 0;
   int slowest_deny = 0;
+  int wake_checks = 0;
+  int apb_checks = 0;
 
   task automatic fail(string message);
     errors++;
@@ -84,7 +92,10 @@ module tb_power;
         if (!prev_qacceptn && qacceptn && !prev_qreqn) fail("accept released before qreqn rose");
         if (!prev_qdeny && qdeny && (prev_qreqn || !prev_qacceptn)) fail("illegal deny");
         if (prev_qdeny && !qdeny && !prev_qreqn) fail("deny released before qreqn rose");
-        if (qactive !== prev_busy) fail($sformatf("qactive %b, want %b", qactive, prev_busy));
+        // The offer itself reaches qactive without a clock edge.
+        if (qactive !== (prev_busy || cmd_valid || psel))
+          fail($sformatf("qactive %b, want %b", qactive, prev_busy || cmd_valid || psel));
+        if (ret_req != '0 && !issue_hold) fail("issue not held during retention");
         if (!prev_ret && lane_en !== prev_lane_req) fail("lane enables not registered requests");
         if (prev_ret && lane_en != '0) fail("lane enabled during retention");
       end
@@ -95,7 +106,7 @@ module tb_power;
       prev_lane_req <= lane_req;
       prev_ret <= ret_req != '0;
       prev_busy     <= !(idle.cmdq_empty && idle.rob_empty && idle.iq_empty && idle.reads_idle
-                         && idle.stores_idle) || cmd_valid;
+                         && idle.stores_idle) || cmd_valid || psel;
     end
   end
 
@@ -208,6 +219,20 @@ module tb_power;
       fail($sformatf("retention after %0d idle cycles, limit %0d", first_ret, limit));
     end
     if (limit != 0) begin
+      // Issue stays held for exactly RET_WAKE cycles once every bank has left retention.
+      fork
+        begin
+          int held = 0;
+          int wake = ret_wake;
+          do @(posedge clk); while (ret_req != '0);
+          while (issue_hold && held <= wake) begin
+            held++;
+            @(posedge clk);
+          end
+          if (held != wake)
+            fail($sformatf("issue held %0d cycles after retention, RET_WAKE %0d", held, wake));
+        end
+      join_none
       cmd_valid <= 1'b1;
       lane_req  <= '1;
       @(posedge clk);
@@ -216,11 +241,51 @@ module tb_power;
       if (ret_req != '0) fail("retention held with a command offered");
       cmd_valid <= 1'b0;
       set_idle(1'b1, 1'b1);
-      @(posedge clk);
       lane_req <= '0;
+      wake_checks++;
     end
     ret_idle <= 32'd0;
     repeat (3) @(posedge clk);
+    wait fork;
+  endtask
+
+  // An APB transfer against a request: PSEL high when the request arrives or while the block
+  // drains denies, and PSEL after the accept only raises qactive.
+  task automatic apb_request(int phase);
+    bit accepted;
+    int cycles;
+    set_idle(1'b0, phase != 1);
+    repeat (3) @(posedge clk);
+    if (phase == 0) psel <= 1'b1;
+    fork
+      if (phase == 1) begin
+        wait (quiesce);
+        repeat ($urandom_range(0, 5)) @(posedge clk);
+        psel <= 1'b1;
+      end
+    join_none
+    request(accepted, cycles);
+    disable fork;
+    if (cycles > ANSWER_BOUND) fail($sformatf("answer after %0d cycles", cycles));
+    if (phase < 2 && accepted) fail($sformatf("accepted with an APB transfer in phase %0d", phase));
+    if (phase == 2 && !accepted) fail("idle block denied with no APB transfer");
+    if (accepted) accepts++;
+    else denials++;
+    if (phase == 2) begin
+      repeat ($urandom_range(1, 10)) @(posedge clk);
+      #1 psel = 1'b1;
+      #1 if (qactive !== 1'b1) fail("qactive low in the cycle PSEL rose after the accept");
+      repeat (5) begin
+        @(posedge clk);
+        if (qacceptn) fail("left quiescence on PSEL while qreqn low");
+      end
+    end
+    psel <= 1'b0;
+    idle.stores_idle <= 1'b1;
+    release_request();
+    set_idle(1'b1, 1'b1);
+    apb_checks++;
+    repeat (5) @(posedge clk);
   endtask
 
   // Reset while quiescing, with the controller reset too, then a request in the first cycle
@@ -274,9 +339,11 @@ module tb_power;
     qreqn     = 1'b1;
     idle      = '1;
     cmd_valid = 1'b0;
+    psel      = 1'b0;
     cmt_valid = 1'b0;
     lane_req  = '0;
     ret_idle  = 32'd0;
+    ret_wake  = 16'd0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4) @(posedge clk);
@@ -290,7 +357,11 @@ module tb_power;
     lanes();
     retention(0);
     retention(1);
+    ret_wake = 16'd24;
     retention(37);
+    ret_wake = 16'd3;
+    retention(5);
+    for (int phase = 0; phase < 3; phase++) apb_request(phase);
     reset_while_draining();
     for (int index = 0; index < SCENARIOS; index++) begin
       unique case ($urandom_range(
@@ -298,14 +369,20 @@ module tb_power;
       ))
         0: scenario(1'b1, $urandom_range(1), $urandom_range(0, 10));
         1: scenario(1'b0, 1'b0, -1);
-        2: retention($urandom_range(0, 100));
+        2: begin
+          ret_wake = 16'($urandom_range(0, 40));
+          retention($urandom_range(0, 100));
+        end
+        3: apb_request($urandom_range(2));
         default: scenario(1'b0, 1'b0, $urandom_range(0, 40));
       endcase
     end
 
     $display("accepts %0d (slowest %0d cycles), denials %0d (slowest %0d cycles), cycles %0d",
              accepts, slowest_accept, denials, slowest_deny, cycle);
-    if (errors == 0 && accepts > 0 && denials > 0) $display("PASS tb_power");
+    $display("wake-up holds checked %0d, APB requests %0d", wake_checks, apb_checks);
+    if (errors == 0 && accepts > 0 && denials > 0 && wake_checks > 0 && apb_checks >= 3)
+      $display("PASS tb_power");
     else $display("FAIL tb_power: %0d errors", errors);
     $finish;
   end
