@@ -9,6 +9,7 @@ module elk_xlate
     /* verilator lint_off UNUSEDSIGNAL */
     input  elk_xl_req_t                    req_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [   BLOCK_W-1:0] req_last_block_i,  // last block of the sequence
     output logic                           req_ready_o,
     output logic                           rsp_valid_o,
     output elk_xl_rsp_t                    rsp_o,
@@ -87,6 +88,7 @@ module elk_xlate
   logic        [ NUM_WALKS-1:0][      ADDR_W-1:0] walk_addr_q;
   logic        [ NUM_WALKS-1:0]                   walk_killed_q;
   logic        [ NUM_WALKS-1:0]                   walk_err_q;
+  logic        [ NUM_WALKS-1:0]                   walk_spec_q;  // next-line fetch, no gather waits
   logic        [ NUM_WALKS-1:0][  BEAT_CNT_W-1:0] walk_beat_q;
   logic        [ NUM_WALKS-1:0][   LINE_BITS-1:0] walk_buf_q;
   logic        [ NUM_WALKS-1:0][   NUM_WALKS-1:0] older_q;  // older_q[i][j]: i allocated before j
@@ -210,7 +212,12 @@ module elk_xlate
     end
   end
 
-  assign prefetch = lookup && hit && line_fresh_q[hit_line] && (req_line != '1) &&
+  // The next line must hold an entry of the sequence, so that a fetch never reads past the end
+  // of a block table.
+  logic [LINE_IDX_W-1:0] last_line;
+
+  assign last_line = req_last_block_i[BLOCK_W-1:ENTRY_W];
+  assign prefetch = lookup && hit && line_fresh_q[hit_line] && (req_line < last_line) &&
                     !next_cached && !next_walked && two_free;
 
   // WALK ALLOCATION
@@ -261,7 +268,13 @@ module elk_xlate
   assign r_last  = rvalid_i && rlast_i;
   assign r_err   = walk_err_q[r_walk] || (rresp_i != RESP_OKAY);
   assign r_kill  = walk_killed_q[r_walk] || (inv_valid_i && (inv_seq_i == walk_seq_q[r_walk]));
-  assign install = r_last && !r_kill;
+
+  // A next-line fetch that no gather has joined and that got an error response installs
+  // nothing. The error is then seen only by a gather that walks the line itself.
+  logic r_spec_err;
+
+  assign r_spec_err = walk_spec_q[r_walk] && !(lookup && join_vec[r_walk]) && r_err;
+  assign install = r_last && !r_kill && !r_spec_err;
 
   always_comb begin
     r_line = walk_buf_q[r_walk];
@@ -374,10 +387,14 @@ module elk_xlate
       walk_addr_q <= '0;
       walk_killed_q <= '0;
       walk_err_q <= '0;
+      walk_spec_q <= '0;
       walk_beat_q <= '0;
       older_q <= '0;
     end else begin
       walk_killed_q <= walk_killed_q | walk_inv;
+      if (lookup && join_walk) begin
+        walk_spec_q[join_id] <= 1'b0;
+      end
       for (int unsigned w = 0; w < NUM_WALKS; w++) begin
         if (walk_state_q[w] == WALK_FINISH) begin
           walk_state_q[w] <= WALK_FREE;
@@ -400,6 +417,7 @@ module elk_xlate
         walk_addr_q[free_id] <= alloc_addr;
         walk_killed_q[free_id] <= 1'b0;
         walk_err_q[free_id] <= 1'b0;
+        walk_spec_q[free_id] <= prefetch;
         walk_beat_q[free_id] <= '0;
         for (int unsigned j = 0; j < NUM_WALKS; j++) begin
           older_q[free_id][j] <= 1'b0;
@@ -513,7 +531,11 @@ module elk_xlate
   `ELK_ASSERT_HS(walk_stable, walk_valid_o, walk_ready_i, walk_o)
   `ELK_ASSERT_KNOWN(outputs_known, {rsp_valid_o, walk_valid_o, walk_done_valid_o, idle_o})
   `ELK_ASSERT_INIT(line_fits_beats, (BT_LINE_BYTES % GROUP_BYTES) == 0 && LINE_ENTRIES == 8)
+  `ELK_ASSERT(prefetch_in_table, prefetch |-> next_line <= last_line)
+  `ELK_ASSERT(lookup_in_table, lookup |-> req_i.block <= req_last_block_i)
   `ELK_COVER(cover_prefetch, prefetch)
+  `ELK_COVER(cover_prefetch_at_end, lookup && hit && line_fresh_q[hit_line] && req_line == last_line)
+  `ELK_COVER(cover_prefetch_error_dropped, r_last && r_spec_err)
   `ELK_COVER(cover_join, lookup && join_walk)
   `ELK_COVER(cover_no_slot, lookup && !hit && !join_walk && !any_free)
   `ELK_COVER(cover_killed_finish, r_last && r_kill)

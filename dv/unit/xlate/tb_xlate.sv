@@ -7,6 +7,7 @@ interface xl_if (
   logic                           rst_n;
   logic                           req_valid;
   elk_xl_req_t                    req;
+  logic          [   BLOCK_W-1:0] last_block;
   logic                           req_ready;
   logic                           rsp_valid;
   elk_xl_rsp_t                    rsp;
@@ -48,6 +49,7 @@ module tb_xlate;
       .rst_ni           (xif.rst_n),
       .req_valid_i      (xif.req_valid),
       .req_i            (xif.req),
+      .req_last_block_i (xif.last_block),
       .req_ready_o      (xif.req_ready),
       .rsp_valid_o      (xif.rsp_valid),
       .rsp_o            (xif.rsp),
@@ -88,6 +90,7 @@ module tb_xlate;
   typedef struct {
     logic                  lookup;
     elk_xl_req_t           req;
+    logic [BLOCK_W-1:0]    last_block;
     logic                  req_ready;
     logic                  rsp_valid;
     elk_xl_rsp_t           rsp;
@@ -170,6 +173,9 @@ module tb_xlate;
     longint unsigned                       waddr        [  NUM_WALKS];
     bit                                    wkilled      [  NUM_WALKS];
     bit                                    werr         [  NUM_WALKS];
+    bit                                    wspec        [  NUM_WALKS];  // next-line fetch
+    longint unsigned                       spec_errors_dropped;
+    longint unsigned                       end_refusals;
     int unsigned                           wbeat        [  NUM_WALKS];
     logic            [BT_LINE_BYTES*8-1:0] wbuf         [  NUM_WALKS];
     longint unsigned                       wage         [  NUM_WALKS];
@@ -191,6 +197,8 @@ module tb_xlate;
     endfunction
 
     function void reset();
+      spec_errors_dropped = 0;
+      end_refusals = 0;
       for (int l = 0; l < NUM_LINES; l++) begin
         line_valid[l] = 0;
         line_fresh[l] = 0;
@@ -199,6 +207,7 @@ module tb_xlate;
       for (int w = 0; w < NUM_WALKS; w++) begin
         wstate[w]  = W_FREE;
         wkilled[w] = 0;
+        wspec[w] = 0;
       end
       issue.delete();
       alloc_serial = 0;
@@ -290,8 +299,10 @@ module tb_xlate;
           rsp.frame = e.frame;
           rsp.k_scale = e.k_scale;
           rsp.v_scale = e.v_scale;
-          prefetch = line_fresh[hit] && req_line != (1 << LINE_IDX_W) - 1 && !next_cached &&
+          // The fetch stays inside the sequence's table.
+          prefetch = line_fresh[hit] && req_line < (s.last_block >> 3) && !next_cached &&
                      !next_walked && free_count >= 2;
+          if (line_fresh[hit] && req_line == (s.last_block >> 3)) end_refusals++;
         end else begin
           rsp.status = XL_MISS;
           if (joined >= 0) rsp.walk = WALK_W'(joined);
@@ -315,6 +326,11 @@ module tb_xlate;
         wbuf[rw][(WALK_BEATS>1?wbeat[rw] : 0)*AXI_DATA_W+:AXI_DATA_W] = s.rdata;
         werr[rw] = werr[rw] || s.rresp != 2'b00;
         install = s.rlast && !(wkilled[rw] || (s.inv_valid && s.inv_seq == wseq[rw]));
+        // A fetch that no lookup joined drops a line with an error response.
+        if (s.rlast && install && wspec[rw] && !(s.lookup && joined == rw) && werr[rw]) begin
+          install = 0;
+          spec_errors_dropped++;
+        end
       end
 
       // lines: hit touch, invalidate, install
@@ -347,6 +363,7 @@ module tb_xlate;
       if (s.inv_valid) begin
         for (int w = 0; w < NUM_WALKS; w++) if (wseq[w] == s.inv_seq) wkilled[w] = 1;
       end
+      if (s.lookup && hit < 0 && joined >= 0) wspec[joined] = 0;
       if (finishing >= 0) wstate[finishing] = W_FREE;
       if (issue_pop) begin
         wstate[issue[0]] = W_DATA;
@@ -365,6 +382,7 @@ module tb_xlate;
         waddr[free] = (longint'(s.req.bt_base) + alloc_line) << 6;
         wkilled[free] = 0;
         werr[free] = 0;
+        wspec[free] = prefetch;
         wbeat[free] = 0;
         wbuf[free] = '0;
         wage[free] = alloc_serial++;
@@ -483,6 +501,7 @@ module tb_xlate;
     function void idle_inputs();
       vif.req_valid <= 1'b0;
       vif.req <= '0;
+      vif.last_block <= '1;
       vif.walk_ready <= 1'b0;
       vif.rvalid <= 1'b0;
       vif.rid <= '0;
@@ -507,6 +526,7 @@ module tb_xlate;
       sample_t s;
       s.lookup = vif.req_valid && vif.req_ready;
       s.req = vif.req;
+      s.last_block = vif.last_block;
       s.req_ready = vif.req_ready;
       s.rsp_valid = vif.rsp_valid;
       s.rsp = vif.rsp;
@@ -526,6 +546,15 @@ module tb_xlate;
       s.cnt_walk = vif.cnt_walk;
       s.idle = vif.idle;
       return s;
+    endfunction
+
+    // Every walk reads a line that holds at least one entry of its sequence.
+    function bit inside_table(longint unsigned addr);
+      for (int i = 0; i < NUM_SEQS; i++) begin
+        longint unsigned base = longint'(seqs[i].base) << 6;
+        if (addr >= base && addr < base + 64 * ((seqs[i].blocks + 7) / 8)) return 1;
+      end
+      return 0;
     endfunction
 
     function entry_t truth(int unsigned seq_index, int unsigned block);
@@ -613,6 +642,7 @@ module tb_xlate;
         reads.push_back(r);
         walks_issued++;
         if ((s.walk.addr & 63) != 0) fail("walk address not line aligned");
+        if (!inside_table(s.walk.addr)) fail($sformatf("walk at %h reads past a block table", s.walk.addr));
       end
       if (s.cnt_walk) cnt_walks++;
       if (s.rvalid && s.rlast && model.wkilled[int'(s.rid)-int'(WALK_ID_BASE)]) killed_walks++;
@@ -705,6 +735,7 @@ module tb_xlate;
           r.block = BLOCK_W'(streams[i].block);
           vif.req_valid <= 1'b1;
           vif.req <= r;
+          vif.last_block <= BLOCK_W'(seqs[streams[i].seq].blocks - 1);
           streams[i].in_flight = 1;
           lookup_order.push_back(i);
           return;
@@ -784,6 +815,8 @@ module tb_xlate;
     env.run_cycles(cycles);
     env.traffic_on = 0;
     env.inv_per_mille = 0;
+    // A lookup driven in the last cycle of traffic starts its walk two edges later.
+    env.run_cycles(2);
     while ((env.reads.size() != 0 || !xif.idle) && waited < 2000) begin
       env.run_cycles(1);
       waited++;
@@ -800,6 +833,9 @@ module tb_xlate;
         env.invalidates);
     $display("%s: %0d misses joined a walk, %0d found no slot, %0d next-line fetches", name,
              env.model.joins, env.model.no_slot, env.model.prefetches);
+    $display("%s: %0d fetches refused at the end of a table, %0d fetched lines with errors dropped",
+             name, env.model.end_refusals, env.model.spec_errors_dropped);
+    if (env.model.end_refusals == 0) fail("no lookup reached the last line of a table");
     $display("%s %s", name, (errors == before_errors) ? "passed" : "failed");
   endtask
 
