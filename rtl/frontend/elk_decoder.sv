@@ -23,6 +23,7 @@ module elk_decoder
 
   localparam int unsigned GROUP_BYTES_W = $clog2(MAX_GROUP_REGS * REG_BYTES) + 1;
   localparam int unsigned TOKENS_W = 4;  // at most 8 tokens in a group
+  localparam int unsigned GROUP_OFF_W = $clog2(GROUP_BYTES);
 
   // FIELDS
   elk_op_e                op;
@@ -66,6 +67,8 @@ module elk_decoder
   logic                       nt_bad;
   logic                       snt_bad;
   logic                       alu_vl_bad;
+  logic                       bf16_vl_bad;
+  logic                       head_off_bad;
   logic                       query_slice_bad;
   logic                       acc_slice_bad;
   logic                       scale_off_bad;
@@ -77,6 +80,13 @@ module elk_decoder
   assign nt_bad = !tokens_whole || (nt == '0) || (nt > 8'(tokens));
   assign snt_bad = (nt == '0) || (9'(nt) > 9'(REG_BYTES / 2));
   assign alu_vl_bad = (cfg_i.vl == '0) || (cfg_i.vl > VL_W'(group_bytes >> 2));
+  assign bf16_vl_bad = (cfg_i.vl == '0) || (cfg_i.vl > VL_W'(group_bytes >> 1));
+
+  // Only the bits below the element-group size matter, and the head number is 4 bits wide.
+  logic [GROUP_OFF_W-1:0] head_off;
+
+  assign head_off     = GROUP_OFF_W'((GROUP_OFF_W + 4)'(word_i[30:27]) << cfg_i.geom.head_shift);
+  assign head_off_bad = head_off != '0;
   assign query_slice_bad = (7'(word_i[4:0]) + 7'(nreg)) > 7'(QUERY_BYTES / REG_BYTES);
   assign acc_slice_bad = (8'(word_i[5:0]) + 8'(nreg)) > 8'(ACC_BYTES / REG_BYTES);
   assign scale_off_bad   = (cfg_i.fmt == KV_INT8)
@@ -93,7 +103,7 @@ module elk_decoder
   // OPERAND FIELDS BY OPCODE
   logic known;
   logic limit_bad;
-  logic vd_grp, vd_one, vs1_grp, vs1_one, vs2_grp, vs2_one, vs3_one;
+  logic vd_grp, vd_one, vd_half, vs1_grp, vs1_one, vs2_grp, vs2_one, vs3_one;
   logic mac;
   logic ring_check;
 
@@ -102,6 +112,7 @@ module elk_decoder
     limit_bad  = 1'b0;
     vd_grp     = 1'b0;
     vd_one     = 1'b0;
+    vd_half    = 1'b0;
     vs1_grp    = 1'b0;
     vs1_one    = 1'b0;
     vs2_grp    = 1'b0;
@@ -116,7 +127,7 @@ module elk_decoder
       OP_CFG_GEOM: limit_bad = (word_i[4:0] < 5'd12) || (word_i[4:0] > 5'd24);
       OP_GATHER: begin
         vd_grp    = 1'b1;
-        limit_bad = nt_bad;
+        limit_bad = nt_bad || head_off_bad;
       end
       OP_SGATHER: begin
         vd_one    = 1'b1;
@@ -168,11 +179,22 @@ module elk_decoder
         vs2_one   = 1'b1;
         limit_bad = alu_vl_bad;
       end
+      OP_EXP2B: begin
+        vd_half   = 1'b1;
+        vs1_grp   = 1'b1;
+        vs2_one   = 1'b1;
+        limit_bad = alu_vl_bad;
+      end
       OP_VADDI, OP_VMULI, OP_VMAXI, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB,
       OP_CVTBF: begin
         vd_grp    = 1'b1;
         vs1_grp   = 1'b1;
         limit_bad = alu_vl_bad;
+      end
+      OP_RSUMB: begin
+        vd_one    = 1'b1;
+        vs1_grp   = 1'b1;
+        limit_bad = bf16_vl_bad;
       end
       default: known = 1'b0;
     endcase
@@ -185,11 +207,13 @@ module elk_decoder
     return (6'(base) + 6'(n)) > 6'(NUM_AREGS);
   endfunction
 
-  logic vd_past;
-  logic vs1_past;
-  logic vs2_past;
+  logic       vd_past;
+  logic       vs1_past;
+  logic       vs2_past;
+  logic [2:0] half_n;  // BF16 result of an FP32 source group
 
-  assign vd_past   = vd_grp && past_v31(vd, nreg);
+  assign half_n    = (nreg + 3'd1) >> 1;
+  assign vd_past   = (vd_grp && past_v31(vd, nreg)) || (vd_half && past_v31(vd, half_n));
   assign vs1_past  = vs1_grp && past_v31(vs1, nreg);
   assign vs2_past  = vs2_grp && past_v31(vs2, nreg);
   assign group_bad = vd_past || vs1_past || vs2_past;
@@ -212,7 +236,9 @@ module elk_decoder
       if (vs1_grp || vs1_one) src_a_o = '{valid: 1'b1, base: vs1, n: vs1_grp ? nreg : 3'd1};
       if (vs2_grp || vs2_one) src_b_o = '{valid: 1'b1, base: vs2, n: vs2_grp ? nreg : 3'd1};
       if (vs3_one) src_c_o = '{valid: 1'b1, base: vs3, n: 3'd1};
-      if (vd_grp || vd_one) dst_o = '{valid: 1'b1, base: vd, n: vd_grp ? nreg : 3'd1};
+      if (vd_grp) dst_o = '{valid: 1'b1, base: vd, n: nreg};
+      if (vd_one) dst_o = '{valid: 1'b1, base: vd, n: 3'd1};
+      if (vd_half) dst_o = '{valid: 1'b1, base: vd, n: half_n};
     end
   end
 
@@ -231,6 +257,7 @@ module elk_decoder
   `ELK_ASSERT(a_dst_in_range, valid_i && dst_o.valid |-> 6'(dst_o.base) + 6'(dst_o.n) <= 6'd32)
   `ELK_ASSERT(a_mac_arith, valid_i && is_mac_o |-> queue_o == Q_ARITH)
   `ELK_COVER(c_illegal, valid_i && trap_o == TRAP_ILLEGAL)
+  `ELK_COVER(c_head_off_bad, valid_i && op == OP_GATHER && head_off_bad)
   `ELK_COVER(c_ring, valid_i && trap_o == TRAP_RING)
 
 endmodule

@@ -10,12 +10,32 @@ package elk_frontend_pkg;
   localparam int unsigned QUERY_BYTES = 2 * HEAD_DIM * QHEADS;
   localparam int unsigned ACC_BYTES = 4 * HEAD_DIM * QHEADS;
 
-  // Counters in register order: seven event counters, then commits of each context, then
-  // beats of each class.
-  localparam int unsigned EVENT_COUNTERS = 7;
-  localparam int unsigned COMMITS_BASE = EVENT_COUNTERS;
-  localparam int unsigned CLASS_BASE = COMMITS_BASE + NUM_CTX;
-  localparam int unsigned NUM_COUNTERS = CLASS_BASE + NUM_CLASSES;
+  // Counter slots, 8 bytes each from APB_CNT_CYCLES. Slots of contexts that the build does not
+  // have, and the last four, hold no counter.
+  localparam int unsigned COUNTER_SLOTS = 32;
+  localparam int unsigned CNT_CYCLES = 0;
+  localparam int unsigned CNT_RBEATS = 1;
+  localparam int unsigned CNT_RBUSY = 2;
+  localparam int unsigned CNT_MACS = 3;
+  localparam int unsigned CNT_VRF_RD = 4;
+  localparam int unsigned CNT_WALKS = 5;
+  localparam int unsigned CNT_XL_STALL = 6;
+  localparam int unsigned CNT_TAGS_USED = 7;
+  localparam int unsigned CNT_COMMITS = 8;  // + context
+  localparam int unsigned CNT_MAC_BUSY = 12;
+  localparam int unsigned CNT_ALU_BUSY = 13;
+  localparam int unsigned CNT_MAC_WAIT = 14;
+  localparam int unsigned CNT_ALU_WAIT = 15;
+  localparam int unsigned CNT_CLASS = 16;  // + class
+  localparam int unsigned CNT_STALL_ROB = 24;
+  localparam int unsigned CNT_STALL_PREG = 25;
+  localparam int unsigned CNT_STALL_IQ = 26;
+  localparam int unsigned CNT_KV_CONFLICT = 27;
+
+  function automatic logic counter_mapped(input int unsigned slot);
+    if (slot >= CNT_COMMITS && slot < CNT_COMMITS + 4) return slot < CNT_COMMITS + NUM_CTX;
+    return slot <= CNT_KV_CONFLICT;
+  endfunction
 
   // Speculative or committed configuration of one context.
   typedef struct packed {
@@ -53,7 +73,8 @@ package elk_frontend_pkg;
       OP_QLOAD, OP_QK, OP_PV, OP_RESCALE, OP_ACCRD, OP_ACCCLR: return Q_ARITH;
       OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR, OP_VADDI, OP_VMULI, OP_VMAXI:
       return Q_ARITH;
-      OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB, OP_CVTBF: return Q_ARITH;
+      OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB, OP_CVTBF, OP_EXP2B, OP_RSUMB:
+      return Q_ARITH;
       default: return Q_NONE;
     endcase
   endfunction
@@ -64,7 +85,8 @@ package elk_frontend_pkg;
       OP_GATHER, OP_SGATHER, OP_LOAD, OP_QK, OP_ACCRD: return 1'b1;
       OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR, OP_VADDI, OP_VMULI, OP_VMAXI:
       return 1'b1;
-      OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB, OP_CVTBF: return 1'b1;
+      OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB, OP_CVTBF, OP_EXP2B, OP_RSUMB:
+      return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
