@@ -9,6 +9,7 @@ module elk_apb_regs
     // APB4 SLAVE
     input  logic                  psel_i,
     input  logic                  penable_i,
+    input  logic                  hold_i,  // quiescing or stopped, PREADY held low
     input  logic                  pwrite_i,
     input  logic [APB_ADDR_W-1:0] paddr_i,
     input  logic [          31:0] pwdata_i,
@@ -36,9 +37,10 @@ module elk_apb_regs
     output logic         [ NUM_CTX-1:0][7:0] cap_preg_o,
     output logic         [ NUM_CTX-1:0][7:0] cap_store_o,
     output logic         [        31:0]      ret_idle_o,
+    output logic         [        15:0]      ret_wake_o,
 
     // COUNTERS
-    input  logic [NUM_COUNTERS-1:0][63:0] count_i,
+    input  logic [COUNTER_SLOTS-1:0][63:0] count_i,
     output logic                          count_clear_o
 );
 
@@ -51,8 +53,32 @@ module elk_apb_regs
   localparam logic [7:0] CAP_PREG_RESET = 8'((NUM_PREGS - NUM_AREGS * NUM_CTX) / 2);
   localparam logic [7:0] CAP_STORE_RESET = 8'd8;
   localparam logic [31:0] RET_IDLE_RESET = 32'd1024;
+  localparam logic [15:0] RET_WAKE_RESET = 16'd32;
   localparam logic [APB_ADDR_W-1:0] QOS_END = APB_QOS_BASE + APB_ADDR_W'(4096);
-  localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
+  localparam int unsigned COUNTER_W = $clog2(COUNTER_SLOTS);
+  localparam logic [APB_ADDR_W-1:0] COUNTER_END = APB_CNT_CYCLES + APB_ADDR_W'(8 * COUNTER_SLOTS);
+
+  // CAPS LIMITS
+  // Below ROOM_MARGIN the pool-room checks never pass, so a write is clamped into range.
+  localparam logic [7:0] CAP_MIN = 8'(ROOM_MARGIN);
+  localparam logic [7:0] CAP_ROB_MAX = 8'(1 << ROB_W);
+  localparam logic [7:0] CAP_IQ_MAX = 8'(IQ_DEPTH);
+  localparam logic [7:0] CAP_PREG_MAX = 8'(NUM_PREGS - NUM_AREGS * NUM_CTX);
+  localparam logic [7:0] CAP_STORE_MAX = 8'(STORE_ENTRIES);
+
+  function automatic logic [COUNTER_SLOTS-1:0] counter_mask();
+    for (int unsigned slot = 0; slot < COUNTER_SLOTS; slot++) begin
+      counter_mask[slot] = counter_mapped(slot);
+    end
+  endfunction
+
+  localparam logic [COUNTER_SLOTS-1:0] COUNTER_MASK = counter_mask();
+
+  function automatic logic [7:0] clamp(input logic [7:0] value, input logic [7:0] max);
+    if (value < CAP_MIN) return CAP_MIN;
+    if (value > max) return max;
+    return value;
+  endfunction
 
   // ACCESS PHASE
   elk_apb_state_e state_q;
@@ -62,7 +88,7 @@ module elk_apb_regs
   logic           wr;
   logic           rd;
 
-  assign access  = psel_i && penable_i && (state_q == APB_IDLE);
+  assign access  = psel_i && penable_i && (state_q == APB_IDLE) && !hold_i;
   assign qos_hit = (paddr_i >= APB_QOS_BASE) && (paddr_i < QOS_END);
   assign wr      = access && pwrite_i && !qos_hit;
   assign rd      = access && !pwrite_i && !qos_hit;
@@ -80,9 +106,6 @@ module elk_apb_regs
   // ADDRESS DECODE
   logic [APB_ADDR_W-1:0] caps_off;
   logic [APB_ADDR_W-1:0] trap_off;
-  logic [APB_ADDR_W-1:0] events_off;
-  logic [APB_ADDR_W-1:0] commits_off;
-  logic [APB_ADDR_W-1:0] class_off;
   logic                  aligned;
   logic                  caps_hit;
   logic                  trap_hit;
@@ -96,36 +119,20 @@ module elk_apb_regs
   assign aligned     = (paddr_i[1:0] == 2'b00);
   assign caps_off    = paddr_i - APB_CAPS;
   assign trap_off    = paddr_i - APB_TRAP;
-  assign events_off  = paddr_i - APB_CNT_CYCLES;
-  assign commits_off = paddr_i - APB_CNT_COMMITS;
-  assign class_off   = paddr_i - APB_CNT_CLASS;
   assign caps_hit    = aligned && (paddr_i >= APB_CAPS) && (caps_off < APB_ADDR_W'(4 * NUM_CTX));
   assign trap_hit    = aligned && (paddr_i >= APB_TRAP) && (trap_off < APB_ADDR_W'(16 * NUM_CTX));
   assign caps_ctx    = CTX_W'(caps_off[APB_ADDR_W-1:2]);
   assign trap_ctx    = CTX_W'(trap_off[APB_ADDR_W-1:4]);
   assign trap_word   = trap_off[3:2];
   assign count_high  = paddr_i[2];
-
-  always_comb begin
-    count_hit = 1'b0;
-    count_idx = '0;
-    if (aligned && (paddr_i >= APB_CNT_CYCLES) && (events_off < APB_ADDR_W'(8 * COMMITS_BASE))) begin
-      count_hit = 1'b1;
-      count_idx = COUNTER_W'(events_off[APB_ADDR_W-1:3]);
-    end else if (aligned && (paddr_i >= APB_CNT_COMMITS)
-                 && (commits_off < APB_ADDR_W'(8 * NUM_CTX))) begin
-      count_hit = 1'b1;
-      count_idx = COUNTER_W'(COMMITS_BASE) + COUNTER_W'(commits_off[APB_ADDR_W-1:3]);
-    end else if (aligned && (paddr_i >= APB_CNT_CLASS)
-                 && (class_off < APB_ADDR_W'(8 * NUM_CLASSES))) begin
-      count_hit = 1'b1;
-      count_idx = COUNTER_W'(CLASS_BASE) + COUNTER_W'(class_off[APB_ADDR_W-1:3]);
-    end
-  end
+  assign count_idx   = paddr_i[COUNTER_W+2:3];
+  assign count_hit   = aligned && (paddr_i >= APB_CNT_CYCLES) && (paddr_i < COUNTER_END)
+                    && COUNTER_MASK[count_idx];
 
   // REGISTERS
   logic          [  NUM_CTX-1:0]      irq_enable_q;
   logic          [         31:0]      ret_idle_q;
+  logic          [         15:0]      ret_wake_q;
   logic          [  NUM_CTX-1:0][7:0] cap_rob_q;
   logic          [  NUM_CTX-1:0][7:0] cap_iq_q;
   logic          [  NUM_CTX-1:0][7:0] cap_preg_q;
@@ -183,6 +190,7 @@ module elk_apb_regs
         APB_RESUME:     rdata = '0;
         APB_XLATE_INV:  rdata = '0;
         APB_RET_IDLE:   rdata = ret_idle_q;
+        APB_RET_WAKE:   rdata = 32'(ret_wake_q);
         APB_CTX_STATUS: begin
           for (int c = 0; c < NUM_CTX; c++) begin
             rdata[8*c+:3] = {drained_i[c], cmdq_empty_i[c], trapped_i[c]};
@@ -223,6 +231,7 @@ module elk_apb_regs
       state_q        <= APB_IDLE;
       irq_enable_q   <= '1;
       ret_idle_q     <= RET_IDLE_RESET;
+      ret_wake_q     <= RET_WAKE_RESET;
       cap_rob_q      <= {NUM_CTX{CAP_ROB_RESET}};
       cap_iq_q       <= {NUM_CTX{CAP_IQ_RESET}};
       cap_preg_q     <= {NUM_CTX{CAP_PREG_RESET}};
@@ -268,10 +277,10 @@ module elk_apb_regs
       end
 
       if (wr && caps_hit) begin
-        cap_rob_q[caps_ctx]   <= pwdata_i[7:0];
-        cap_iq_q[caps_ctx]    <= pwdata_i[15:8];
-        cap_preg_q[caps_ctx]  <= pwdata_i[23:16];
-        cap_store_q[caps_ctx] <= pwdata_i[31:24];
+        cap_rob_q[caps_ctx]   <= clamp(pwdata_i[7:0], CAP_ROB_MAX);
+        cap_iq_q[caps_ctx]    <= clamp(pwdata_i[15:8], CAP_IQ_MAX);
+        cap_preg_q[caps_ctx]  <= clamp(pwdata_i[23:16], CAP_PREG_MAX);
+        cap_store_q[caps_ctx] <= clamp(pwdata_i[31:24], CAP_STORE_MAX);
       end
 
       if (wr && !caps_hit && !trap_hit && !count_hit) begin
@@ -283,6 +292,7 @@ module elk_apb_regs
             xl_inv_seq_q   <= pwdata_i[SEQ_ID_W-1:0];
           end
           APB_RET_IDLE: ret_idle_q <= pwdata_i;
+          APB_RET_WAKE: ret_wake_q <= pwdata_i[15:0];
           default:      ;
         endcase
       end
@@ -303,6 +313,7 @@ module elk_apb_regs
   assign cap_preg_o     = cap_preg_q;
   assign cap_store_o    = cap_store_q;
   assign ret_idle_o     = ret_idle_q;
+  assign ret_wake_o     = ret_wake_q;
   assign count_clear_o  = count_clear_q;
 
   // ASSERTIONS
@@ -312,7 +323,18 @@ module elk_apb_regs
   `ELK_ASSERT(a_qos_one_cycle, qos_reg_req_o.valid |=> !qos_reg_req_o.valid)
   `ELK_ASSERT(a_pready_pulse, pready_o |=> !pready_o)
   `ELK_ASSERT(a_irq_matches, irq_o == |(rec_valid_q & irq_enable_q))
+  `ELK_ASSERT_INIT(a_counters_aligned, 32'(APB_CNT_CYCLES) % (8 * COUNTER_SLOTS) == 0)
+  `ELK_ASSERT(a_no_ready_on_hold, hold_i && state_q == APB_IDLE |-> !pready_o)
+  `ELK_ASSERT_INIT(a_caps_reset_legal, CAP_PREG_RESET <= CAP_PREG_MAX && CAP_ROB_RESET <= CAP_ROB_MAX
+                   && CAP_IQ_RESET <= CAP_IQ_MAX && CAP_STORE_RESET <= CAP_STORE_MAX)
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_caps_assert
+    `ELK_ASSERT(a_caps_in_range, cap_rob_q[c] >= CAP_MIN && cap_rob_q[c] <= CAP_ROB_MAX
+                && cap_iq_q[c] >= CAP_MIN && cap_iq_q[c] <= CAP_IQ_MAX && cap_preg_q[c] >= CAP_MIN
+                && cap_preg_q[c] <= CAP_PREG_MAX && cap_store_q[c] >= CAP_MIN
+                && cap_store_q[c] <= CAP_STORE_MAX)
+  end
   `ELK_COVER(c_slverr, pslverr_o)
+  `ELK_COVER(c_hold_wait, hold_i && psel_i && penable_i)
   `ELK_COVER(c_qos_read, pready_o && state_q == APB_QDATA && !pwrite_i)
 
 endmodule

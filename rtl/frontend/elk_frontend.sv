@@ -61,6 +61,7 @@ module elk_frontend
     output logic         [ NUM_CTX-1:0][7:0] cap_preg_o,
     output logic         [ NUM_CTX-1:0][7:0] cap_store_o,
     output logic         [        31:0]      ret_idle_o,
+    output logic         [        15:0]      ret_wake_o,
 
     // COUNTER EVENTS
     input logic               cnt_rbeat_i,
@@ -70,6 +71,12 @@ module elk_frontend
     input logic [        2:0] cnt_vrf_rd_i,
     input logic               cnt_walk_i,
     input logic               cnt_xl_stall_i,
+    input logic [    TAG_W:0] cnt_tags_used_i,
+    input logic               cnt_mac_busy_i,
+    input logic               cnt_mac_wait_i,
+    input logic               cnt_alu_busy_i,
+    input logic               cnt_alu_wait_i,
+    input logic               cnt_kv_conflict_i,
 
     output logic cmdq_empty_o
 );
@@ -155,6 +162,9 @@ module elk_frontend
   // DECODE, ONE DECODER A CONTEXT
   elk_dec_t [NUM_CTX-1:0] head_dec;
   logic     [NUM_CTX-1:0] eligible;
+  logic     [NUM_CTX-1:0] waits_rob;  // a word ready to decode, held by one pool
+  logic     [NUM_CTX-1:0] waits_preg;
+  logic     [NUM_CTX-1:0] waits_iq;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_decode
     elk_op_e    head_op;
@@ -202,6 +212,10 @@ module elk_frontend
     assign effect_ok = !op_has_effect(head_op) || effect_room[c];
     assign eligible[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !flush_now[c]
                       && rob_room_i[c] && preg_ok && queue_room && effect_ok;
+
+    assign waits_rob[c]  = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !rob_room_i[c];
+    assign waits_preg[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !preg_ok;
+    assign waits_iq[c]   = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !queue_room;
   end
 
   // ROUND-ROBIN PICK
@@ -299,7 +313,7 @@ module elk_frontend
   end
 
   // REGISTER BLOCK AND COUNTERS
-  logic [NUM_COUNTERS-1:0][63:0] count;
+  logic [COUNTER_SLOTS-1:0][63:0] count;
   logic                          count_clear;
   logic [     NUM_CTX-1:0]       drained;
 
@@ -316,6 +330,7 @@ module elk_frontend
       .rst_ni         (rst_ni),
       .psel_i         (psel_i),
       .penable_i      (penable_i),
+      .hold_i         (quiesce_i),
       .pwrite_i       (pwrite_i),
       .paddr_i        (paddr_i),
       .pwdata_i       (pwdata_i),
@@ -339,11 +354,22 @@ module elk_frontend
       .cap_preg_o     (cap_preg_o),
       .cap_store_o    (cap_store_o),
       .ret_idle_o     (ret_idle_o),
+      .ret_wake_o     (ret_wake_o),
       .count_i        (count),
       .count_clear_o  (count_clear)
   );
 
   assign resume_o = resume;
+
+  // A decode stall cycle is one in which no word leaves decode while a waiting word is held by
+  // a full pool. A cycle held by more than one pool counts for each.
+  logic stall_rob;
+  logic stall_preg;
+  logic stall_iq;
+
+  assign stall_rob  = !fire && |waits_rob;
+  assign stall_preg = !fire && |waits_preg;
+  assign stall_iq   = !fire && |waits_iq;
 
   elk_perf_counters #(
       .MACS_W(MACS_W)
@@ -358,8 +384,17 @@ module elk_frontend
       .vrf_rd_i     (cnt_vrf_rd_i),
       .walk_i       (cnt_walk_i),
       .xl_stall_i   (cnt_xl_stall_i),
+      .tags_used_i  (cnt_tags_used_i),
       .cmt_valid_i  (cmt_valid_i),
       .cmt_ctx_i    (cmt_i.ctx),
+      .mac_busy_i   (cnt_mac_busy_i),
+      .alu_busy_i   (cnt_alu_busy_i),
+      .mac_wait_i   (cnt_mac_wait_i),
+      .alu_wait_i   (cnt_alu_wait_i),
+      .stall_rob_i  (stall_rob),
+      .stall_preg_i (stall_preg),
+      .stall_iq_i   (stall_iq),
+      .kv_conflict_i(cnt_kv_conflict_i),
       .count_o      (count)
   );
 
