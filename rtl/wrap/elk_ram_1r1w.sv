@@ -84,15 +84,24 @@ module elk_ram_1r1w #(
     // BEHAVIOURAL ARRAY
     logic [WIDTH-1:0] mem_q [DEPTH];
 
+`ifndef SYNTHESIS
+    // RETENTION MODEL
+    // The testbench sets this while the array is held in retention or is still waking. An
+    // access then reads X and a write leaves X behind, so an early access shows in the data.
+    bit asleep = 1'b0;
+`else
+    localparam bit asleep = 1'b0;
+`endif
+
     always_ff @(posedge clk_i) begin
       if (we_i) begin
-        mem_q[waddr_i] <= wdata_i;
+        mem_q[waddr_i] <= asleep ? 'x : wdata_i;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rdata_o <= mem_q[raddr_i];
+        rdata_o <= asleep ? 'x : mem_q[raddr_i];
       end
     end
 
