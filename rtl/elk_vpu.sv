@@ -227,6 +227,11 @@ module elk_vpu
   logic                          quiesce;
   elk_idle_t                     idle;
   logic [31:0]                   ret_idle;
+  logic [15:0]                   ret_wake;
+  // The issue unit and the scheduler do not take the wake-up hold yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                          issue_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [NUM_LANE_GROUPS-1:0]    lane_grp_req;
   logic [NUM_LANE_GROUPS-1:0]    lane_grp_en;
 
@@ -306,6 +311,7 @@ module elk_vpu
     .cap_preg_o         (cap_preg),
     .cap_store_o        (cap_store),
     .ret_idle_o         (ret_idle),
+    .ret_wake_o         (ret_wake),
     .cnt_rbeat_i        (beat_ret_valid),
     .cnt_rbeat_class_i  (beat_ret_class),
     .cnt_rbusy_i        (m_axi_rvalid_i),
@@ -313,6 +319,12 @@ module elk_vpu
     .cnt_vrf_rd_i       (cnt_vrf_rd),
     .cnt_walk_i         (cnt_walk),
     .cnt_xl_stall_i     (cnt_xl_stall),
+    .cnt_tags_used_i    ('0),
+    .cnt_mac_busy_i     (1'b0),
+    .cnt_mac_wait_i     (1'b0),
+    .cnt_alu_busy_i     (1'b0),
+    .cnt_alu_wait_i     (1'b0),
+    .cnt_kv_conflict_i  (1'b0),
     .cmdq_empty_o       (cmdq_empty)
   );
 
@@ -416,6 +428,7 @@ module elk_vpu
     .rst_ni             (rst_n),
     .req_valid_i        (xl_req_valid),
     .req_i              (xl_req),
+    .req_last_block_i   ('1),
     .req_ready_o        (xl_req_ready),
     .rsp_valid_o        (xl_rsp_valid),
     .rsp_o              (xl_rsp),
@@ -683,11 +696,14 @@ module elk_vpu
     .qactive_o       (qactive_o),
     .idle_i          (idle),
     .cmd_valid_i     (cmd_valid_i),
+    .psel_i          (psel_i),
     .cmt_valid_i     (cmt_valid),
     .lane_grp_req_i  (lane_grp_req),
     .lane_grp_en_o   (lane_grp_en),
     .ret_idle_i      (ret_idle),
+    .ret_wake_i      (ret_wake),
     .ret_req_o       (ret_req_o),
+    .issue_hold_o    (issue_hold),
     .quiesce_o       (quiesce)
   );
 
