@@ -270,10 +270,13 @@ module elk_apb_regs
         };
       end
 
+      // The latch serves only the access right after the low-word read.
+      if (access) begin
+        hi_valid_q <= rd && count_hit && !count_high;
+      end
       if (rd && count_hit && !count_high) begin
         hi_latch_q <= count_i[count_idx][63:32];
         hi_idx_q   <= count_idx;
-        hi_valid_q <= 1'b1;
       end
 
       if (wr && caps_hit) begin
