@@ -9,6 +9,11 @@ interface elk_tb_if
 );
 
   logic                  rst_n;
+  logic                  clk_stop;  // the SoC stops the clock after a Q-channel accept
+  int unsigned           ram_wake;  // register-file wake-up time after retention, in cycles
+  int unsigned           ram_early;  // bank accesses seen in retention or wake-up
+  logic [63:0]           cycles_preset;  // CNT_CYCLES is loaded with this on each rise of
+  logic                  cycles_load;  // cycles_load, between two edges
 
   // COMMAND PORT
   logic                  cmd_valid;

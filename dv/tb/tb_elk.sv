@@ -72,8 +72,49 @@ module tb_elk;
 
   // CLOCK
   // Time units are left to the simulator, since the packages of the design set none.
+  // The clock stays low while clk_stop is high.
   initial clk = 1'b0;
-  always #5 clk = ~clk;
+  initial tb_if.clk_stop = 1'b0;
+  always #5 clk = tb_if.clk_stop ? 1'b0 : ~clk;
+
+  // LANE-CLOCK TARGET
+  bind elk_power elk_tb_lane_mon u_lane_mon (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cmt_valid_i  (cmt_valid_i),
+      .idle_i       (idle_i),
+      .lane_grp_en_i(lane_grp_en_o)
+  );
+
+  // COUNTER PRESET
+  // A counter near a carry into its high word lets a test see the high-word latch at work.
+  initial tb_if.cycles_load = 1'b0;
+  always @(posedge tb_if.cycles_load) begin
+    force dut.u_frontend.u_counters.g_slot[0].g_counter.count_q = tb_if.cycles_preset;
+    #1 release dut.u_frontend.u_counters.g_slot[0].g_counter.count_q;
+  end
+
+  // REGISTER-FILE RETENTION, AS THE SOC APPLIES IT
+  // A bank is held from the edge after its retention request rises until ram_wake cycles after
+  // the request falls. Its RAM model reads and writes X in that time.
+  initial tb_if.ram_wake = 0;
+  initial tb_if.ram_early = 0;
+
+  for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_retention
+    int unsigned waking = 0;
+    always @(posedge clk) begin
+      if (tb_if.ret_req[bank] === 1'b1) waking = tb_if.ram_wake;
+      else if (waking != 0) waking--;
+      dut.u_vrf.g_bank[bank].u_ram.asleep <= (tb_if.ret_req[bank] === 1'b1) || waking != 0;
+      if (dut.u_vrf.g_bank[bank].u_ram.asleep &&
+          (dut.u_vrf.g_bank[bank].u_ram.re_i || dut.u_vrf.g_bank[bank].u_ram.we_i)) begin
+        tb_if.ram_early++;
+        if (tb_if.ram_early <= 4)
+          $display("FAIL register-file bank %0d accessed in retention or wake-up at cycle %0d",
+                   bank, cycles);
+      end
+    end
+  end
 
   // PORT ASSERTIONS
   wire rst_n = tb_if.rst_n;
