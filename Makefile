@@ -22,7 +22,7 @@ UNIT_TESTS := $(foreach f,$(UNIT_LISTS),unit-$(word 3,$(subst /, ,$(f)))-$(patsu
 # TOP-LEVEL TESTS
 # top-<build>-<test>; attn_perf is the read-bandwidth target run, which is set for the large build.
 TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_order review_flush qchannel \
-  qos_top counters
+  qos_top counters power_wake power_regs
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf
 
 # NUMERIC CHECKS AGAINST NUMPY, on what the top-level tests wrote

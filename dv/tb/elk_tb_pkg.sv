@@ -33,6 +33,8 @@ package elk_tb_pkg;
   `include "elk_test_qchannel.svh"
   `include "elk_test_qos_top.svh"
   `include "elk_test_counters.svh"
+  `include "elk_test_power_wake.svh"
+  `include "elk_test_power_regs.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -91,6 +93,14 @@ package elk_tb_pkg;
       end
       "counters": begin
         elk_test_counters test = new(env);
+        return test;
+      end
+      "power_wake": begin
+        elk_test_power_wake test = new(env);
+        return test;
+      end
+      "power_regs": begin
+        elk_test_power_regs test = new(env);
         return test;
       end
       default: return null;

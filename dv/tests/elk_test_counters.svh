@@ -140,9 +140,98 @@ class elk_test_counters extends elk_test_directed;
     env.axi.slow_regions.delete();
   endtask
 
+  // A low-word read latches the high word for the access right after it, and only for that
+  // access. CNT_CYCLES is loaded just below a carry into its high word.
+  task high_word_latch();
+    bit [31:0] low;
+    bit [31:0] high;
+    bit [31:0] other;
+    @(negedge env.vif.clk);
+    env.vif.cycles_preset = 64'h0000_0004_ffff_fe00;
+    env.vif.cycles_load = 1'b1;
+    @(negedge env.vif.clk);
+    env.vif.cycles_load = 1'b0;
+
+    env.apb.read(APB_CNT_CYCLES, low);
+    env.wait_cycles(1024);
+    env.apb.read(APB_CNT_CYCLES + 4, high);
+    if (high != 4 || low < 32'hffff_fe00)
+      env.fail($sformatf("latched read %08h_%08h, expected high word 4 before the carry", high,
+                         low));
+    env.apb.read(APB_CNT_CYCLES + 4, high);
+    if (high != 5) env.fail($sformatf("second high-word read %0d, expected the live value 5", high));
+
+    // A read of another counter in between drops the latch.
+    env.apb.read(APB_CNT_CYCLES, low);
+    env.apb.read(APB_CNT_RBEATS, other);
+    env.apb.read(APB_CNT_CYCLES + 4, high);
+    if (high != 5) env.fail($sformatf("high word %0d after an intervening read, expected 5", high));
+    $display("counters: high-word latch checked, CNT_CYCLES %08h_%08h", high, low);
+  endtask
+
+  // Counter slots without a counter answer PSLVERR, and the new counters read within their
+  // bounds. The units that feed the tag, MAC, ALU and conflict counters do not drive them yet,
+  // so only their bounds are checked. A conflict between the KV read and another reader must
+  // never happen.
+  task new_counters();
+    longint unsigned cycles;
+    longint unsigned value;
+    bit [31:0] data;
+    bit slverr;
+    bit [15:0] mapped[$] = '{APB_CNT_TAGS_USED, APB_CNT_MAC_BUSY, APB_CNT_ALU_BUSY,
+                             APB_CNT_MAC_WAIT, APB_CNT_ALU_WAIT, APB_CNT_STALL_ROB,
+                             APB_CNT_STALL_PREG, APB_CNT_STALL_IQ, APB_CNT_KV_CONFLICT};
+    env.apb.read64(APB_CNT_CYCLES, cycles);
+    foreach (mapped[i]) begin
+      env.apb.read64(mapped[i], value);
+      $display("info: counters: 0x%04h reads %0d", mapped[i], value);
+      if (mapped[i] == APB_CNT_TAGS_USED ? value > cycles * NUM_TAGS : value > cycles)
+        env.fail($sformatf("counter 0x%04h is %0d after %0d cycles", mapped[i], value, cycles));
+    end
+    expect_counter("CNT_KV_CONFLICT", APB_CNT_KV_CONFLICT, 0);
+    for (int a = 'h1e0; a < 'h200; a += 4) begin
+      env.apb.transfer(0, 16'(a), 0, data, slverr);
+      if (!slverr || data != 0) env.fail($sformatf("unmapped counter slot 0x%04h: PSLVERR %b, data %08h",
+                                                    a, slverr, data));
+    end
+    for (int c = NUM_CTX; c < 4; c++) begin
+      env.apb.transfer(0, 16'(APB_CNT_COMMITS + 8 * c), 0, data, slverr);
+      if (!slverr) env.fail($sformatf("CNT_COMMITS[%0d] of a missing context answered", c));
+    end
+  endtask
+
+  // Decode stalls by cause: a context held to four reorder-buffer entries stalls on them.
+  task stall_counters();
+    bit [63:0] words[$];
+    longint unsigned cycles;
+    longint unsigned rob_stalls;
+    longint unsigned preg_stalls;
+    longint unsigned iq_stalls;
+    env.apb.write(APB_CAPS, 32'h0804_0c04);
+    clear();
+    words.push_back(enc_cfg_vl(REG_BYTES / 4, KV_BF16));
+    for (int i = 0; i < 24; i++) words.push_back(encode(OP_VMULI, .vd(12 + i % 4), .vs1(8), .n(1),
+                                                       .fields(36'h3f80_0000)));
+    env.issue_all(0, words);
+    finish();
+    env.apb.read64(APB_CNT_CYCLES, cycles);
+    env.apb.read64(APB_CNT_STALL_ROB, rob_stalls);
+    env.apb.read64(APB_CNT_STALL_PREG, preg_stalls);
+    env.apb.read64(APB_CNT_STALL_IQ, iq_stalls);
+    $display("counters: decode stalls over %0d cycles: reorder buffer %0d, registers %0d, queue %0d",
+             cycles, rob_stalls, preg_stalls, iq_stalls);
+    if (rob_stalls == 0) env.fail("no reorder-buffer stall with a cap of four entries");
+    if (rob_stalls > cycles || preg_stalls > cycles || iq_stalls > cycles)
+      env.fail("a decode stall counter exceeds the cycle count");
+    env.apb.write(APB_CAPS, 32'h0800_0c30 | (32'(NUM_PREGS == 160 ? 16 : 8) << 16));
+  endtask
+
   task run();
     start_log();
     attention();
     flush_and_walks();
+    high_word_latch();
+    new_counters();
+    stall_counters();
   endtask
 endclass

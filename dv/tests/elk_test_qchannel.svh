@@ -221,8 +221,152 @@ class elk_test_qchannel extends elk_test_directed;
     expect_no_trap();
   endtask
 
+  // PREADY never rises while the block is accepted, and PSEL or a command offered raises
+  // qactive_o with the clock stopped.
+  int apb_accepts;
+  int apb_denials;
+
+  task watch_pready();
+    forever begin
+      @(posedge env.vif.clk);
+      if (env.vif.rst_n && env.vif.qacceptn === 1'b0 && env.vif.pready === 1'b1) begin
+        rule_errors++;
+        if (rule_errors <= 4) env.fail("PREADY high while qacceptn_o is low");
+      end
+    end
+  endtask
+
+  // Stops the clock while the request is accepted, for a random time.
+  task stop_clock(string label, bit check_offer);
+    @(negedge env.vif.clk);
+    env.vif.clk_stop = 1'b1;
+    #($urandom_range(100, 400));
+    if (check_offer && env.vif.qactive !== 1'b1)
+      env.fail($sformatf("%s: qactive_o low with the clock stopped and an offer pending", label));
+    #($urandom_range(50, 200));
+    env.vif.clk_stop = 1'b0;
+  endtask
+
+  // An APB write of RET_IDLE that starts offset cycles after the request, or before it for a
+  // negative offset. The request lands in each APB phase in turn, so some are denied and some
+  // accepted, and an accepted one leaves the write waiting until the exit.
+  task apb_phase_request(int offset);
+    bit accepted = 0;
+    bit answered = 0;
+    bit [31:0] value = 32'(2000 + offset + 8);
+    bit [31:0] readback;
+    env.apb.relaxed = 1;
+    fork
+      begin
+        if (offset > 0) env.wait_cycles(offset);
+        env.apb.write(APB_RET_IDLE, value);
+      end
+      begin
+        if (offset < 0) env.wait_cycles(-offset);
+        @(negedge env.vif.clk);
+        env.vif.qreqn = 1'b0;
+        for (int edge_count = 0; edge_count < 64 && !answered; edge_count++) begin
+          edge_after();
+          if (env.vif.qacceptn === 1'b0) {answered, accepted} = 2'b11;
+          else if (env.vif.qdeny === 1'b1) answered = 1;
+        end
+        if (!answered) env.fail($sformatf("APB offset %0d: no answer to the request", offset));
+        if (accepted) stop_clock($sformatf("APB offset %0d", offset), env.vif.psel === 1'b1);
+        env.wait_cycles($urandom_range(2, 10));
+        @(negedge env.vif.clk);
+        env.vif.qreqn = 1'b1;
+      end
+    join
+    while (env.vif.qacceptn !== 1'b1 || env.vif.qdeny !== 1'b0) @(posedge env.vif.clk);
+    env.apb.relaxed = 0;
+    env.apb.read(APB_RET_IDLE, readback);
+    if (readback != value)
+      env.fail($sformatf("APB offset %0d: RET_IDLE reads %0d after writing %0d", offset, readback,
+                         value));
+    if (accepted) apb_accepts++;
+    else apb_denials++;
+    $display("apb offset %0d: %s", offset, accepted ? "accept" : "deny");
+  endtask
+
+  // Accepted and stopped, then an APB write starts: qactive_o rises without the clock, and
+  // the write completes only after the exit.
+  task apb_after_accept();
+    bit accepted;
+    int answer_edge;
+    bit [31:0] readback;
+    bit done = 0;
+    request("apb_after_accept", accepted, answer_edge, 0);
+    if (!accepted) begin
+      env.fail("apb_after_accept: the idle block denied");
+      release_request("apb_after_accept", 0);
+      return;
+    end
+    env.apb.relaxed = 1;
+    @(negedge env.vif.clk);
+    env.vif.clk_stop = 1'b1;
+    fork
+      begin
+        env.apb.write(APB_RET_IDLE, 4321);
+        done = 1;
+      end
+    join_none
+    #($urandom_range(50, 300));
+    if (env.vif.psel !== 1'b1 || env.vif.qactive !== 1'b1)
+      env.fail($sformatf("apb_after_accept: PSEL %b, qactive_o %b with the clock stopped",
+                         env.vif.psel, env.vif.qactive));
+    env.vif.clk_stop = 1'b0;
+    env.wait_cycles(20);
+    if (done) env.fail("apb_after_accept: the write completed before the exit");
+    release_request("apb_after_accept", 1);
+    wait (done);
+    env.apb.relaxed = 0;
+    env.apb.read(APB_RET_IDLE, readback);
+    if (readback != 4321) env.fail($sformatf("apb_after_accept: RET_IDLE reads %0d", readback));
+    env.apb.write(APB_RET_IDLE, 1024);
+  endtask
+
+  // Accepted and stopped, then a command word is offered: qactive_o rises without the clock,
+  // and the word is taken after the exit.
+  task cmd_after_accept();
+    bit [63:0] words[$];
+    bit accepted;
+    int answer_edge;
+    bit old_blind = env.cmd.blind;
+    longint unsigned taken_before = env.cmd.accepted[0];
+    request("cmd_after_accept", accepted, answer_edge, 0);
+    if (!accepted) begin
+      env.fail("cmd_after_accept: the idle block denied");
+      release_request("cmd_after_accept", 0);
+      return;
+    end
+    hold_retention_check = 1;
+    @(negedge env.vif.clk);
+    env.vif.clk_stop = 1'b1;
+    #($urandom_range(20, 100));
+    words.push_back(enc_cfg_vl(16, KV_BF16));
+    env.vif.cmd_ctx = 0;
+    env.vif.cmd_word = words[0];
+    env.vif.cmd_valid = 1'b1;
+    #1;
+    if (env.vif.qactive !== 1'b1)
+      env.fail("cmd_after_accept: qactive_o low with a word offered and the clock stopped");
+    #($urandom_range(50, 300));
+    env.cmd.blind = 1;
+    env.issue_all(0, words);
+    env.vif.clk_stop = 1'b0;
+    env.wait_cycles(20);
+    if (env.cmd.accepted[0] != taken_before) env.fail("cmd_after_accept: word taken while accepted");
+    release_request("cmd_after_accept", 1);
+    finish();
+    env.cmd.blind = old_blind;
+    hold_retention_check = 0;
+  endtask
+
   task run();
     start_log();
+    fork
+      watch_pready();
+    join_none
     fork
       watch_activity();
     join_none
@@ -230,6 +374,13 @@ class elk_test_qchannel extends elk_test_directed;
     partial_line_request();
     busy_request();
     idle_request();
+    env.start_model();
+    for (int offset = -4; offset <= 4; offset++) apb_phase_request(offset);
+    if (apb_accepts == 0 || apb_denials == 0)
+      env.fail($sformatf("APB requests: %0d accepts and %0d denials, expected both", apb_accepts,
+                         apb_denials));
+    apb_after_accept();
+    cmd_after_accept();
     $display("qchannel: %0d cycles with work checked against qactive_o and ret_req_o", busy_cycles);
   endtask
 endclass
