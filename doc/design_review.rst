@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added the last two rows. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added R15 and R16, and a review of the execution-stream revision added R20. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -101,3 +101,9 @@ The plan was reviewed against the requirements before design work started, by wo
      - A burst closes the lines it waits for to combining when it is generated, before its gather completes. Later stores to those addresses take a new line, ordered behind the burst.
      - * message model, switches ``FIX_CLOSE_ON_WAIT``, ``FIX_WAIT_CLEAR_ON_ACK`` and ``FIX_OLDER_ONLY``
        * ``review_order`` (R16 case and ``line_reuse_wait``)
+   * - R20
+     - A command word or an APB transfer offered to a block whose clock the SoC had stopped after a Q-channel accept could not raise ``qactive_o``, because the offer was sampled by the stopped clock. The SoC never restarted the clock, and an APB transfer could also complete into a block that had already accepted.
+     - medium
+     - ``cmd_valid_i`` and ``psel_i`` reach ``qactive_o`` without a register, and the constraints time those paths. An APB transfer counts as work, a transfer in progress or starting while the block quiesces makes it deny, and ``PREADY`` stays low from the start of quiescing until the deny or the exit.
+     - * ``qchannel``: a request in each APB phase, an APB write and a command word offered after the accept with the testbench clock stopped
+       * ``unit-power``: requests with ``PSEL`` high at the request, during the drain and after the accept

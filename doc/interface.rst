@@ -277,7 +277,7 @@ A word for context ``c`` is accepted in a cycle in which ``cmd_valid_i`` is high
 APB
 ~~~
 
-The APB4 slave completes every access with at most two wait states. ``PPROT`` and ``PSTRB`` are ignored. No access inside the QoS window (0x0400 to 0x13ff) answers ``PSLVERR``. A write to a read-only register and a read of a write-only register complete without an error, the write being ignored and the read returning zero.
+The APB4 slave completes every access with at most two wait states, except while the block quiesces or is stopped after a Q-channel accept. ``PREADY`` then stays low, and the access completes after the deny or the exit (see Power and quiescence). ``PPROT`` and ``PSTRB`` are ignored. No access inside the QoS window (0x0400 to 0x13ff) answers ``PSLVERR``. A write to a read-only register and a read of a write-only register complete without an error, the write being ignored and the read returning zero.
 
 ``irq_o`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a set bit in common. It follows a change of either within one cycle.
 
@@ -419,7 +419,7 @@ A token is one KV head's vector of 128 elements: 256 B in BF16 and 128 B in FP8 
      + head << head_shift
      + (t & 15) * token_bytes
 
-where ``frame(b)`` is the frame number of logical block ``b`` in the block table. Software keeps ``head << head_shift`` a multiple of 64 bytes; the block does not check it, and the result of a gather that breaks this rule is undefined. The gather traps with a bounds error, before any translation, if ``t0 + nt`` exceeds the sequence length. It traps with a block-table fault if the entry of any block it touches is invalid, or if the walk that fetched it got an AXI error.
+where ``frame(b)`` is the frame number of logical block ``b`` in the block table. A ``GATHER`` whose head offset ``head << head_shift`` is not a multiple of ``GB`` is an illegal instruction. A program meant for both builds keeps the offset a multiple of 64 bytes. The gather traps with a bounds error, before any translation, if ``t0 + nt`` exceeds the sequence length. It traps with a block-table fault if the entry of any block it touches is invalid, or if the walk that fetched it got an AXI error.
 
 ``SGATHER`` writes, for ``i < nt``, the BF16 K or V scale of the block-table entry of token ``t0 + i`` into BF16 element ``i`` of ``vd``. Later elements are zero. No data is read. ``nt = 0`` or ``nt > RB / 2`` is illegal. Bounds and faults are as for ``GATHER``.
 
@@ -629,10 +629,18 @@ Each context numbers the words it accepts, from 0 after reset. A precise trap is
 
 An AXI error response on a read or a write is reported when the response arrives, whether or not the instruction has committed. The context stops committing, its uncommitted instructions are discarded as for a precise trap, and the record holds the number of its oldest uncommitted instruction with the imprecise flag set. Registers and configuration are restored as for a precise trap, but the lane state is not: a ``QLOAD``, ``PV``, ``RESCALE`` or ``ACCCLR`` that had started may have changed the query or accumulators, so software reloads them before it restarts. A record is kept until resume. A second trap of a trapped context is not recorded.
 
+A ``PV`` or ``RESCALE`` updates the accumulators token by token and head by head, and an imprecise bus error can stop it part way. Some accumulators then hold the updated value and others the old one, and the record's instruction number may be older than the ``PV`` or ``RESCALE``, equal to it or younger. Software cannot tell how far the instruction got, so restarting from the record's number would add some tokens twice. After an imprecise record of a context that had a ``PV`` or ``RESCALE`` in flight, software must:
+
+- treat the accumulators and the query image of that context as undefined,
+- find the failing address from the information word and repair the memory or the table,
+- resume the context, reload the query with ``QLOAD``, clear the accumulators with ``ACCCLR`` and recompute the output from the first KV block of the sequence, with the running maximum and sum reset.
+
+Registers written by committed instructions keep their values, except the bytes of the beat that carried the error.
+
 Registers
 ---------
 
-The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, accesses are single words, and ``PSTRB`` is ignored. An access to an address that is not listed reads zero, ignores writes and answers ``PSLVERR`` high. Counters are 64 bits, low word first, and a read of the low word latches the high word for the next read.
+The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, accesses are single words, and ``PSTRB`` is ignored. An access to an address that is not listed reads zero, ignores writes and answers ``PSLVERR`` high. Counters are 64 bits, low word first. A read of a counter's low word latches its high word for the access that follows it, so that the pair reads one value. A high-word read after any other access returns the live high word.
 
 .. list-table::
    :header-rows: 1
@@ -685,8 +693,13 @@ The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, ac
    * - 0x0020 + 4c
      - ``CAPS[c]``
      - RW
-     - 7:0 reorder-buffer entries, 15:8 entries of each issue queue, 23:16 registers renamed and not yet committed, 31:24 store-data entries
+     - 7:0 reorder-buffer entries, 15:8 entries of each issue queue, 23:16 registers renamed and not yet committed, 31:24 store-data entries, each within the range below
      - 48, 12, 16 (8 small), 8
+   * - 0x0030
+     - ``RET_WAKE``
+     - RW
+     - 15:0 cycles for which the register file is not accessed after retention ends, 0 to 65535
+     - 32
    * - 0x0040 + 16c
      - ``TRAP[c]``
      - RO
@@ -727,15 +740,60 @@ The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, ac
      - RO
      - cycles a gather waited for a walk
      - 0
+   * - 0x0138
+     - ``CNT_TAGS_USED``
+     - RO
+     - read tags in use, summed over cycles
+     - 0
    * - 0x0140 + 8c
      - ``CNT_COMMITS[c]``
      - RO
      - instructions committed by context ``c``
      - 0
+   * - 0x0160
+     - ``CNT_MAC_BUSY``
+     - RO
+     - cycles in which the MAC array started a KV or lane-state beat
+     - 0
+   * - 0x0168
+     - ``CNT_ALU_BUSY``
+     - RO
+     - cycles in which the ALU issued a lane beat
+     - 0
+   * - 0x0170
+     - ``CNT_MAC_WAIT``
+     - RO
+     - cycles in which a MAC stream slot held an instruction whose next group was not written
+     - 0
+   * - 0x0178
+     - ``CNT_ALU_WAIT``
+     - RO
+     - cycles in which an ALU stream slot waited on a group that was not written
+     - 0
    * - 0x0180 + 8k
      - ``CNT_CLASS[k]``
      - RO
      - R beats of QoS class ``k``
+     - 0
+   * - 0x01c0
+     - ``CNT_STALL_ROB``
+     - RO
+     - decode stall cycles for want of reorder-buffer room
+     - 0
+   * - 0x01c8
+     - ``CNT_STALL_PREG``
+     - RO
+     - decode stall cycles for want of registers
+     - 0
+   * - 0x01d0
+     - ``CNT_STALL_IQ``
+     - RO
+     - decode stall cycles for want of issue-queue room
+     - 0
+   * - 0x01d8
+     - ``CNT_KV_CONFLICT``
+     - RO
+     - cycles in which the MAC array's KV read was not granted
      - 0
    * - 0x0400 to 0x13ff
      - QoS scheduler
@@ -743,15 +801,41 @@ The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, ac
      - see Memory QoS
      - see there
 
+Each ``CAPS`` field limits what one context may hold of a shared pool. A context needs four free entries of a pool before its next word is decoded, so a field below 4 would stop the context for good. A write is therefore clamped field by field into the range below, without ``PSLVERR``, and the register reads back the clamped value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range, large
+     - Range, small
+   * - reorder-buffer entries
+     - 4 to 64
+     - 4 to 64
+   * - entries of each issue queue
+     - 4 to 16
+     - 4 to 16
+   * - registers renamed and not yet committed
+     - 4 to 32
+     - 4 to 16
+   * - store-data entries
+     - 4 to 16
+     - 4 to 16
+
+A context that holds no renamed register may still rename one instruction whose group is larger than its register cap, so a cap below four registers slows a context but never stops it.
+
 Counters and targets
 ~~~~~~~~~~~~~~~~~~~~
 
-Every counter counts from reset or from the last write of ``CTRL`` bit 0. Events in the cycle of that write are not counted. The events are exact for the counters below, and the others (``CNT_VRF_RD``, ``CNT_XL_STALL``) depend on the microarchitecture and are only compared against targets.
+Every counter counts from reset or from the last write of ``CTRL`` bit 0. Events in the cycle of that write are not counted. An event is seen in its counter from the second cycle after it. The events are exact for the counters below, and the others depend on the microarchitecture and are only compared against targets or used to explain a miss.
 
 - ``CNT_RBEATS`` counts R handshakes with ``RID`` below the number of read tags, including beats that are discarded. ``CNT_CLASS[k]`` counts the same beats by the class of their burst.
 - ``CNT_RBUSY`` counts cycles with ``RVALID`` high, for any ``RID``.
 - ``CNT_MACS`` grows by ``1024 * T`` for every ``QK`` and ``PV``, where ``T`` is the token capacity of the KV group.
 - ``CNT_COMMITS[c]`` counts committed instructions of context ``c``, configuration instructions included and discarded words excluded.
+- ``CNT_KV_CONFLICT`` must stay 0, because the ALU never reads a bank that the MAC array's KV read uses in the same cycle.
+
+Of the others, ``CNT_TAGS_USED / CNT_CYCLES`` is the mean number of read tags in use. The three decode stall counters count cycles in which no word left decode while a context with a word ready to decode lacked room in that pool. A cycle with more than one cause counts in each of them.
 
 The read-busy target is measured as ``CNT_RBEATS / CNT_CYCLES``. The testbench clears the counters when every context has its first gather word accepted, and reads both counters once the last data beat of the run has arrived. It must reach 0.90 in the run defined by the requirements (decode attention over 4,096 INT8 tokens per context, four contexts, randomly permuted block tables, read latency uniform over 100 to 250 cycles). The register-read target is ``CNT_VRF_RD / CNT_MACS``, taken over the same window, and must not exceed 1/8.
 
@@ -823,7 +907,7 @@ The entry of logical block ``b`` is the 64-bit little-endian word at byte ``64 *
    * - 63:48
      - V scale, BF16
 
-Translations are shared by every context that names the same sequence id, so contexts that name one sequence id must give it one block-table base. The block never writes a block table and does not see writes to one, so software writes ``XLATE_INV`` after it changes a table. The next-line fetch can read the 64 bytes after the end of a table, and the memory must answer there.
+Translations are shared by every context that names the same sequence id, so contexts that name one sequence id must give it one block-table base. The block never writes a block table and does not see writes to one, so software writes ``XLATE_INV`` after it changes a table. The translator reads only lines that hold at least one entry of the sequence, so memory past the line of the last entry need not answer.
 
 A gather whose word is accepted after the ``XLATE_INV`` access has completed uses only entries read from memory after that access. A gather accepted earlier may use old or new entries, block by block, and bursts that were translated before the invalidate keep their addresses.
 
@@ -866,7 +950,9 @@ Walks
 
 A walk of the line holding block ``b`` of a table with base ``base`` reads one 64-byte line at byte address ``64 * (base + (b >> 3))``, with one AR of ``64 / GB`` beats and ``ARID = WALK_ID_BASE + w``. Walks go to the scheduler in the order they start. On the last R beat the translator installs all 8 entries of the line. A valid entry is installed with its frame and scales, and an invalid one as a fault. If any beat of the walk had a response other than OKAY, the whole line is installed as faults. ``walk_done`` follows two cycles after the last beat, and lookups from the cycle after the last beat hit the new line.
 
-When a lookup hits a line for the first time after its install, the translator also starts a walk of the next line of the same table (line ``(b >> 3) + 1``), if that line is neither cached nor being walked and at least two walks are free. A prefetch therefore never takes the last free walk from a demand miss. No prefetch follows the last possible line of a table (``b >> 3`` equal to 511), and a line gets one chance of a prefetch, taken or not.
+When a lookup hits a line for the first time after its install, the translator also starts a walk of the next line of the same table (line ``(b >> 3) + 1``), if that line holds an entry of the gather's sequence, is neither cached nor being walked, and at least two walks are free. The last entry is that of block ``(len - 1) >> 4``, where ``len`` is the sequence length of the gather that looked up. A prefetch therefore never takes the last free walk from a demand miss, and never reads past the last entry. A line gets one chance of a prefetch, taken or not.
+
+A prefetch that gets an error response installs nothing, unless a lookup joined it before its last beat. No fault is cached for a line that no gather asked for, and a gather that later needs the line walks it itself and sees the error then.
 
 Replacement
 ^^^^^^^^^^^
@@ -1082,18 +1168,20 @@ A reset in mid-traffic abandons every transaction in flight, and stores that had
 Power and quiescence
 --------------------
 
-The block counts as idle in a cycle when every command queue is empty, no instruction is uncommitted, no burst is queued, no AXI transaction is outstanding, the store buffer is empty and ``cmd_valid_i`` is low.
+The block counts as idle in a cycle when every command queue is empty, no instruction is uncommitted, no burst is queued, no AXI transaction is outstanding, the store buffer is empty, and ``cmd_valid_i`` and ``psel_i`` are low.
 
 - Lane-group clocks. The enable of a lane group falls within 16 cycles of the last commit once no queued or running MAC instruction needs the group, and rises at least one cycle before the group is used. These enables are internal and are observed on the power controller in the testbench.
-- Retention. After ``RET_IDLE`` consecutive idle cycles (never, if ``RET_IDLE`` is 0) every bit of ``ret_req_o`` rises. They fall in the cycle after the first cycle that is not idle.
-- ``qactive_o`` is high in the cycle after every cycle that is not idle.
+- Retention. After ``RET_IDLE`` consecutive idle cycles (never, if ``RET_IDLE`` is 0) every bit of ``ret_req_o`` rises. They fall in the cycle after the first cycle that is not idle. Because an idle block has no read outstanding, no drain write can reach a bank in retention.
+- Wake-up. From the cycle in which ``ret_req_o`` falls, the block does not read or write the register file for ``RET_WAKE`` cycles. Issue from all three queues and the scheduler's grants wait for that time. The SoC must have every bank readable within ``RET_WAKE`` cycles of the fall. The same holds after a Q-channel exit, since retention is requested throughout an accept.
+- ``qactive_o`` is high in every cycle in which ``cmd_valid_i`` or ``psel_i`` is high, and in the cycle after every cycle that is not idle. The paths from ``cmd_valid_i`` and ``psel_i`` to ``qactive_o`` have no register, so a word or an APB transfer offered to a stopped block raises ``qactive_o`` without a clock edge.
 
 The Q-channel follows the AMBA Low Power Interface. Its timing is counted from the edge of ``qreqn_i`` at the pin, so it includes the two synchronizer cycles.
 
-- Request. If, when the request arrives, the block has no command, queued or uncommitted work and no read outstanding, it starts to quiesce. It drops every ``cmd_ready_o`` within 3 cycles, writes out every partial combining line and waits for its writes. Otherwise it denies at once.
+- Request. If, when the request arrives, the block has no command, queued or uncommitted work, no read outstanding and ``psel_i`` low, it starts to quiesce. It drops every ``cmd_ready_o`` within 3 cycles, writes out every partial combining line and waits for its writes. Otherwise it denies at once.
 - Accept. The quiescing block drives ``qacceptn_o`` low once the store buffer is empty and no write is outstanding, and raises every ``ret_req_o`` in the same cycle. A block that is idle when the request arrives therefore always accepts. The clock may then be stopped, and the block keeps its state. The command readies stay low until the exit.
-- Deny. A quiescing block whose writes have not finished 48 cycles after it started, or that finds new work, drives ``qdeny_o`` high instead. Its command readies return at the deny. Either answer comes within 64 cycles of ``qreqn_i`` falling.
+- Deny. A quiescing block whose writes have not finished 48 cycles after it started, or that finds new work or an APB transfer starting, drives ``qdeny_o`` high instead. Its command readies return at the deny. Either answer comes within 64 cycles of ``qreqn_i`` falling.
 - Exit. When ``qreqn_i`` rises, the block raises ``qacceptn_o`` (after an accept) or lowers ``qdeny_o`` (after a deny) within 8 cycles, and after an accept its command readies return in the same cycle. From then on ``ret_req_o`` follows the retention rule above, so it stays high only while the block stays idle.
+- APB. ``PREADY`` stays low from the start of quiescing until the deny or the exit. A transfer in progress when the request arrives makes the block deny, and so does one that starts while it quiesces, and either completes after the deny. A transfer that starts after the accept waits, with the clock running or stopped, and completes after the exit. The SoC restarts the clock when ``qactive_o`` rises and raises ``qreqn_i`` when the transfer is to go ahead.
 
 Attention kernel
 ----------------

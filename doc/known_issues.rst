@@ -9,6 +9,7 @@ Failing tests and missed targets
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.49 against the 0.90 target (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). Probing shows the read path mostly idle: tags average 23 of 64 in use and class queues are nearly empty. The vector ALU limits the kernel. It runs about one instruction every 11 cycles because a consumer is released to the in-order ALU as soon as its producer issues and then blocks everything behind it, and the kernel needs about 120 ALU beats per 32-token block against the architecture's budget of 48. The ALU results also hold physical registers until they commit, so decode waits for a free register in 70% of cycles and each context keeps about 6 registers of gathers in flight instead of 17. A kernel that refills the KV groups earlier reached 0.60, and larger register and queue pools 0.63.
 - Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
 - ``make pnr`` fails on the small build: every net is routed, but 229 router DRC violations remain in the channels between macros, and the final extraction refused the layout, so no sign-off slack or GDS exists. The small build is 1.18 million cells, far past the 40,000 cells at which the layout may be cut down, and a reduced-size layout has not been set up.
+- ``top-large-power_wake`` and ``top-small-power_wake`` fail. The register file is read during the wake-up time after retention and after a Q-channel exit, and the test sees unknown data. The power controller drives ``issue_hold_o`` for ``RET_WAKE`` cycles, but the issue unit and the scheduler do not take it yet.
 - Not run: the equivalence check of a routed netlist, the top-level test on the synthesized netlist, and the start-from-X reset check of the netlist.
 - Five cover points are missed in ``make coverage``: a full reorder buffer, an APB read of the scheduler registers, the scatter's strict-order mode, ALU output backpressure and all four register-file banks written in one cycle. The test plan's corner cases (an entry found invalid halfway through a gather, a one-token tail page, a flush with every tag outstanding, credits returning after thousands of cycles) are exercised by tests but have no cover property of their own.
 
@@ -19,11 +20,11 @@ Weaknesses and open points
 - The ALU takes its instructions in order, so an instruction that waits for a chained operand holds up other contexts' ALU work behind it. The MAC array has the same head-of-line effect in its single instruction queue.
 - The gather unit translates one gather at a time (3 or 4 cycles a gather), and the scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
-- Token addresses are assumed to be element-group aligned (``head << head_shift`` a multiple of the group size). The decoder does not check it.
-- An imprecise bus error that flushes a context in the middle of a ``PV`` or ``RESCALE`` leaves its accumulators partly updated.
+- An imprecise bus error that flushes a context in the middle of a ``PV`` or ``RESCALE`` leaves its accumulators partly updated. The specification tells software to rebuild them (Traps and restart), and the block keeps no copy to restore.
 - The load queue checks a class's room for one gather (8 bursts) when a gather enters its issue register, but several gathers can sit between that check and the class queue. A blocked class whose queue fills can then stall the bursts of other classes in the gather's burst pool. This was found by reading and has not been seen in simulation.
-- A ``CAPS`` reorder-buffer or issue-queue cap below 4 stops the context for good, and the specification sets no lower limit.
-- The translator's next-line fetch can read the 64 bytes after the end of a block table.
+- The translator's next-line fetch is bounded by the last entry of the sequence only when the gather unit drives ``req_last_block_i``. It does not yet, and the top level ties the input to all ones, so at the top level the fetch can still read the line after the end of a block table.
+- The decoder gives ``RMAX`` and ``RSUM`` a destination of ``n`` registers, as the ALU and the reference model of this design expect, not the one register of the specification. The change goes in with the ALU that writes one register.
+- The gather unit, the MAC array and the ALU do not drive ``CNT_TAGS_USED``, ``CNT_MAC_BUSY``, ``CNT_MAC_WAIT``, ``CNT_ALU_BUSY``, ``CNT_ALU_WAIT`` and ``CNT_KV_CONFLICT`` yet, and these read zero.
 - A weight of 0 still gives a class about a sixteenth of a weight-1 share, and a high-priority limit of 0 lets one burst through.
 - A flush withdraws a register-file request of the MAC array that was not yet granted, so valid falls without ready on that port.
 - A RESCALE factor that is NaN is taken as a shift of 0.

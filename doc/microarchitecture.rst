@@ -208,6 +208,16 @@ The register fields go to the group slots of ``elk_dec_t`` as below. Slots that 
      - ``vs2``, 1
      -
      - ``vd``, n
+   * - ``EXP2B``
+     - ``vs1``, n
+     - ``vs2``, 1
+     -
+     - ``vd``, ceil(n/2)
+   * - ``RSUMB``
+     - ``vs1``, n
+     -
+     -
+     - ``vd``, 1
    * - other ALU opcodes
      - ``vs1``, n
      -
@@ -218,6 +228,10 @@ The register fields go to the group slots of ``elk_dec_t`` as below. Slots that 
      -
      -
      -
+
+``RMAX`` and ``RSUM`` are still decoded with a destination of ``n`` registers, because the ALU on this design writes the whole group. The specification's one-register destination is a change of two table rows here, made together with the ALU.
+
+The head-offset rule of ``GATHER`` needs no shifter of full width. Only the bits of ``head << head_shift`` below the element-group size matter, so the decoder shifts the 4-bit head into a field of ``log2(GB) + 4`` bits and tests the low ``log2(GB)`` bits for zero.
 
 The ring number for a ring-misalignment record is ``word[35:34]``. Commit takes it from ``dec.word``, because ``elk_dec_t`` has no information field. The configuration snapshot ``dec.cfg`` is the speculative configuration before the instruction. Its ring field is the ring named by ``word[35:34]``, with the write pointer before the store. It is filled for all opcodes, and only scatters use it.
 
@@ -246,11 +260,17 @@ A flush of context ``c`` empties its queue, withdraws its word from the decode r
 Register block and counters
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The register map is given in the specification, section Registers. ``elk_apb_regs`` answers with one wait state. In the first access cycle (``PSEL`` and ``PENABLE`` high) a write is applied and the read data and error are registered, and ``PREADY`` is high in the second. Write pulses (``resume_o``, ``xl_inv_valid_o``, counter clear) are high in that second cycle.
+The register map is given in the specification, section Registers. ``elk_apb_regs`` answers with one wait state. While ``quiesce_i`` is high it starts no access, so ``PREADY`` stays low from the start of quiescing until the deny or the exit. In the first access cycle (``PSEL`` and ``PENABLE`` high) a write is applied and the read data and error are registered, and ``PREADY`` is high in the second. Write pulses (``resume_o``, ``xl_inv_valid_o``, counter clear) are high in that second cycle.
 
 An access to the QoS window (0x0400 to 0x13ff) takes two wait states. The request is registered and sent on ``qos_reg_req_o`` for one cycle with ``addr = paddr - 0x0400``, the scheduler returns ``qos_reg_rdata_i`` in the next cycle, and ``PRDATA`` takes it directly in the cycle ``PREADY`` is high. The window never answers ``PSLVERR``. A misaligned address, and ``CAPS``, ``TRAP`` and ``CNT_COMMITS`` of a context that the build does not have, answer ``PSLVERR`` as an unlisted address does. APB never stalls the instruction path.
 
-``elk_perf_counters`` holds 7 + contexts + 8 counters of 64 bits, each with its own full-width adder. The counter clear zeroes all counters in the cycle the ``CTRL`` access completes. A read of a low word latches that counter's high word together with the counter's index. A read of a high word returns the latched value when the index matches, and the live high word otherwise. A high word read alone is therefore still meaningful.
+``elk_perf_counters`` keeps 32 counter slots of 8 bytes from 0x0100, and builds a counter only in the slots the build maps, each with its own 64-bit adder. The slot number is address bits 7:3, so the decode is one compare against a constant mask. Every event is first registered as an increment, and the adder adds the registered increment, so no input port reaches a carry chain in the same cycle. A counter therefore shows an event two cycles after it. The counter clear zeroes the counters and the registered increments in the cycle the ``CTRL`` access completes.
+
+A read of a low word latches that counter's high word together with the counter's index, and the latch is valid for the next access only. A high-word read that follows it with a matching index returns the latched value. Any other high-word read returns the live word.
+
+The front end counts the decode stall causes itself. A cycle counts for a cause when no word is picked and some context that has a word and is not trapped lacks room in that pool (``rob_room_i``, ``preg_room_i``, or the room of the queue its opcode goes to).
+
+``CAPS`` writes are clamped field by field to 4 and the pool size, because the room checks of commit, issue and the scatter unit need ``ROOM_MARGIN`` (4) free entries before they let a word through.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +299,20 @@ An access to the QoS window (0x0400 to 0x13ff) takes two wait states. The reques
    * - ``CNT_COMMITS[c]``
      - ``cmt_valid_i``
      - commit, with ``cmt_i.ctx = c``
+   * - ``CNT_TAGS_USED``
+     - ``cnt_tags_used_i``
+     - gather unit, read tags in use
+   * - ``CNT_MAC_BUSY``, ``CNT_MAC_WAIT``, ``CNT_KV_CONFLICT``
+     - ``cnt_mac_busy_i``, ``cnt_mac_wait_i``, ``cnt_kv_conflict_i``
+     - MAC array
+   * - ``CNT_ALU_BUSY``, ``CNT_ALU_WAIT``
+     - ``cnt_alu_busy_i``, ``cnt_alu_wait_i``
+     - ALU
+   * - ``CNT_STALL_ROB``, ``CNT_STALL_PREG``, ``CNT_STALL_IQ``
+     - none
+     - front end, decode stall causes
+
+The gather unit, the MAC array and the ALU do not drive their new counter outputs yet, and the top level ties those inputs to zero.
 
 Rename
 ------
@@ -551,7 +585,9 @@ The architecture asks for 64 separately tagged entries. We keep them as 8 lines 
 
 A lookup compares the line tags in the cycle the request is taken and registers the response for the next cycle. A miss joins a walk or allocates a slot in the same cycle, and the fresh bit of a line triggers the next-line fetch on its first hit. R beats with an ``RID`` at or above ``WALK_ID_BASE`` go to the translator and fill the walk's line buffer. The last beat installs the line unless the walk has been cancelled, the slot moves to ``WALK_FINISH``, and ``walk_done`` follows. An invalidate compares the sequence id against all 8 line tags and all 4 walk slots in one cycle.
 
-The architecture lets the next-line fetch take any free walk. We start it only when at least two walks are free, so that it never takes the last free walk from a demand miss. ``req_ready_o`` and ``rready_o`` rise one cycle after reset.
+The architecture lets the next-line fetch take any free walk. We start it only when at least two walks are free, so that it never takes the last free walk from a demand miss. It also needs the next line to hold an entry of the sequence, which the translator judges from ``req_last_block_i``, the last logical block of the gather's sequence. The gather unit does not drive that input yet, and the top level ties it to all ones, so at the top level the fetch is bounded only by the largest table. ``req_ready_o`` and ``rready_o`` rise one cycle after reset.
+
+Each walk slot has a flag that marks a next-line fetch. A lookup that joins the walk clears it. A flagged walk whose beats carried an error installs nothing, so its error never becomes a cached fault that a later gather would see without having asked for the line.
 
 Memory QoS scheduler
 --------------------
@@ -915,7 +951,9 @@ The power controller (``elk_power``) is small. It drives the lane-group clock en
 
 Lane-group clock enables are ``lane_grp_req_i`` registered once and forced low while retention is requested. They fall one cycle after the MAC array stops asking for a group, and drive the ``elk_clock_gate`` wrappers of the lanes.
 
-The idle counter counts cycles with every field of ``idle_i`` set (``cmdq_empty``, ``rob_empty``, ``iq_empty``, ``reads_idle``, ``stores_idle``), no command offered and no commit. After ``ret_idle_i`` such cycles (0 never) ``ret_req_o`` is raised for all banks. Any activity clears the counter and drops the request in the next cycle.
+The idle counter counts cycles with every field of ``idle_i`` set (``cmdq_empty``, ``rob_empty``, ``iq_empty``, ``reads_idle``, ``stores_idle``), no command offered, ``psel_i`` low and no commit. After ``ret_idle_i`` such cycles (0 never) ``ret_req_o`` is raised for all banks. Any activity clears the counter and drops the request in the next cycle.
+
+When the retention request falls, a 16-bit counter is loaded from ``ret_wake_i`` and counts down. ``issue_hold_o`` is high while retention is requested and while the counter is not zero, and holds the issue unit and the scheduler's grants. The issue unit and the scheduler do not take it yet, so the register file can still be read during the wake-up time (see the known issues).
 
 Q-channel
 ~~~~~~~~~
@@ -934,12 +972,12 @@ Q-channel
      - 1
      - 0
      - 0
-     - on a request, to ``DRAIN`` if the front end, reorder buffer, queues and reads are idle and no command is offered, otherwise to ``DENIED``
+     - on a request, to ``DRAIN`` if the front end, reorder buffer, queues and reads are idle and neither a command nor ``PSEL`` is offered, otherwise to ``DENIED``
    * - ``DRAIN``
      - 1
      - 0
      - 1
-     - to ``STOPPED`` once the store side is idle after at least 4 cycles, to ``DENIED`` if other work appears or after 48 cycles
+     - to ``STOPPED`` once the store side is idle after at least 4 cycles, to ``DENIED`` if other work or ``PSEL`` appears or after 48 cycles
    * - ``STOPPED``
      - 0
      - 0
@@ -951,7 +989,7 @@ Q-channel
      - 0
      - to ``RUN`` when ``qreqn_i`` rises
 
-``DRAIN`` gives the scatter unit time to write its partial lines. The four-cycle minimum covers a command accepted in the cycle before ``quiesce_o`` took effect. The answer comes at most 52 cycles after ``qreqn_i`` falls: two synchronizer cycles, the decision, 48 cycles of ``DRAIN`` and the output register. ``qactive_o`` is registered, and is high while any ``idle_i`` field is clear or a command is offered.
+``DRAIN`` gives the scatter unit time to write its partial lines. The four-cycle minimum covers a command accepted in the cycle before ``quiesce_o`` took effect. The answer comes at most 52 cycles after ``qreqn_i`` falls: two synchronizer cycles, the decision, 48 cycles of ``DRAIN`` and the output register. ``qactive_o`` is the OR of a register, set after any cycle with an ``idle_i`` field clear, a command offered or ``PSEL`` high, and of ``cmd_valid_i`` and ``psel_i`` themselves, gated by the internal reset. The two unregistered paths let an offer to a stopped block ask for the clock, and the constraints time them as port-to-port paths.
 
 A write is outstanding until its B response. With memory latency above about 40 cycles, a request that finds partial lines in the scatter unit is therefore denied, because their writes still wait for B when ``DRAIN`` ends. Those writes are already under way, so a later request finds the store side idle and is accepted.
 
