@@ -225,6 +225,7 @@ class elk_test_qchannel extends elk_test_directed;
   // qactive_o with the clock stopped.
   int apb_accepts;
   int apb_denials;
+  int apb_phases[3];  // requests that met no transfer, a setup phase, an access phase
 
   task watch_pready();
     forever begin
@@ -253,6 +254,7 @@ class elk_test_qchannel extends elk_test_directed;
   task apb_phase_request(int offset);
     bit accepted = 0;
     bit answered = 0;
+    int phase;
     bit [31:0] value = 32'(2000 + offset + 8);
     bit [31:0] readback;
     env.apb.relaxed = 1;
@@ -265,8 +267,13 @@ class elk_test_qchannel extends elk_test_directed;
         if (offset < 0) env.wait_cycles(-offset);
         @(negedge env.vif.clk);
         env.vif.qreqn = 1'b0;
-        for (int edge_count = 0; edge_count < 64 && !answered; edge_count++) begin
-          edge_after();
+        // The third edge after qreqn_i falls is the first that acts on the synchronized
+        // request. The APB phase seen there decides the answer.
+        repeat (3) @(posedge env.vif.clk);
+        phase = !env.vif.psel ? 0 : !env.vif.penable ? 1 : 2;
+        #1;
+        for (int edge_count = 3; edge_count < 64 && !answered; edge_count++) begin
+          if (edge_count > 3) edge_after();
           if (env.vif.qacceptn === 1'b0) {answered, accepted} = 2'b11;
           else if (env.vif.qdeny === 1'b1) answered = 1;
         end
@@ -285,7 +292,12 @@ class elk_test_qchannel extends elk_test_directed;
                          value));
     if (accepted) apb_accepts++;
     else apb_denials++;
-    $display("apb offset %0d: %s", offset, accepted ? "accept" : "deny");
+    apb_phases[phase]++;
+    if (phase != 0 && accepted)
+      env.fail($sformatf("APB offset %0d: accepted with a transfer in its %s phase", offset,
+                         phase == 1 ? "setup" : "access"));
+    $display("apb offset %0d: request met the %s phase, %s", offset,
+             phase == 0 ? "idle" : phase == 1 ? "setup" : "access", accepted ? "accept" : "deny");
   endtask
 
   // Accepted and stopped, then an APB write starts: qactive_o rises without the clock, and
@@ -376,9 +388,9 @@ class elk_test_qchannel extends elk_test_directed;
     idle_request();
     env.start_model();
     for (int offset = -4; offset <= 4; offset++) apb_phase_request(offset);
-    if (apb_accepts == 0 || apb_denials == 0)
-      env.fail($sformatf("APB requests: %0d accepts and %0d denials, expected both", apb_accepts,
-                         apb_denials));
+    if (apb_accepts == 0 || apb_denials == 0 || apb_phases[1] == 0 || apb_phases[2] == 0)
+      env.fail($sformatf("APB requests: %0d accepts, %0d denials, phases %p", apb_accepts,
+                         apb_denials, apb_phases));
     apb_after_accept();
     cmd_after_accept();
     $display("qchannel: %0d cycles with work checked against qactive_o and ret_req_o", busy_cycles);
