@@ -210,6 +210,8 @@ module elk_power
                               |-> ##[1:DRAIN_LIMIT+2] (!qacceptn_o || qdeny_o))
   `ELK_ASSERT(a_stopped_retained, !qacceptn_o |-> &ret_req_o && quiesce_o)
   `ELK_ASSERT(a_hold_while_retained, |ret_req_o |-> issue_hold_o)
+  // No drain write can reach a bank in retention, because no read was outstanding.
+  `ELK_ASSERT(a_ret_reads_idle, check_q && |ret_req_o |-> $past(idle_i.reads_idle))
   `ELK_ASSERT(a_hold_after_wake, check_q && $fell(ret_q) && ret_wake_i != '0 |-> issue_hold_o)
   `ELK_ASSERT(a_offer_active, check_q && (cmd_valid_i || psel_i) |-> qactive_o)
   `ELK_ASSERT(a_lane_en_follows, check_q && lane_grp_en_o != '0 |-> $past(lane_grp_req_i)
