@@ -629,7 +629,7 @@ Each context numbers the words it accepts, from 0 after reset. A precise trap is
 
 An AXI error response on a read or a write is reported when the response arrives, whether or not the instruction has committed. The context stops committing, its uncommitted instructions are discarded as for a precise trap, and the record holds the number of its oldest uncommitted instruction with the imprecise flag set. Registers and configuration are restored as for a precise trap, but the lane state is not: a ``QLOAD``, ``PV``, ``RESCALE`` or ``ACCCLR`` that had started may have changed the query or accumulators, so software reloads them before it restarts. A record is kept until resume. A second trap of a trapped context is not recorded.
 
-A ``PV`` or ``RESCALE`` updates the accumulators token by token and head by head, and an imprecise bus error can stop it part way. Some accumulators then hold the updated value and others the old one, and the record's instruction number may be older than the ``PV`` or ``RESCALE``, equal to it or younger. Software cannot tell how far the instruction got, so restarting from the record's number would add some tokens twice. After an imprecise record of a context that had a ``PV`` or ``RESCALE`` in flight, software must:
+A ``PV`` or ``RESCALE`` changes the accumulators over several cycles, and an imprecise bus error can stop it part way. Some accumulators then hold the updated value and others the old one, and the record's instruction number may be older than the ``PV`` or ``RESCALE``, equal to it or younger. Software cannot tell how far the instruction got, so restarting from the record's number would add some tokens twice. After an imprecise record of a context that had a ``PV`` or ``RESCALE`` in flight, software must:
 
 - treat the accumulators and the query image of that context as undefined,
 - find the failing address from the information word and repair the memory or the table,
@@ -821,8 +821,6 @@ Each ``CAPS`` field limits what one context may hold of a shared pool. A context
    * - store-data entries
      - 4 to 16
      - 4 to 16
-
-A context that holds no renamed register may still rename one instruction whose group is larger than its register cap, so a cap below four registers slows a context but never stops it.
 
 Counters and targets
 ~~~~~~~~~~~~~~~~~~~~

@@ -32,6 +32,5 @@ Weaknesses and open points
 - Mutant m06 is waived (equivalent by argument, not yet proved). Mutant m25 is equivalent.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - The testbench's start from a random initial state fails at the first clock under Verilator because an asynchronous reset that starts low has no falling edge, so coverage is taken from zero initial state.
-- ``CAPS`` values below a register group's size let a context that holds nothing still rename one instruction, so that it cannot stop for good.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - The architecture's register budget leaves out ALU temporaries, which hold registers until they commit, and its ALU budget is about 2.5 times too small for the kernel in the specification.
