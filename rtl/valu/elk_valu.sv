@@ -6,106 +6,171 @@ module elk_valu
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic     ai_valid_i,
-    input  elk_uop_t ai_i,
-    output logic     ai_ready_o,
+    input  logic               ai_valid_i,
+    input  elk_uop_t           ai_i,
+    output logic [NUM_CTX-1:0] ai_credit_o,
+
+    input logic          kv_valid_i,
+    input elk_vrf_addr_t kv_addr_i,
 
     output logic                        a_valid_o,
     output elk_vrf_addr_t               a_addr_o,
-    input  logic                        a_ready_i,
+    input  logic                        a_gnt_i,
     input  logic                        a_rvalid_i,
     input  logic          [GROUP_W-1:0] a_rdata_i,
     output logic                        b_valid_o,
     output elk_vrf_addr_t               b_addr_o,
-    input  logic                        b_ready_i,
+    input  logic                        b_gnt_i,
     input  logic                        b_rvalid_i,
     input  logic          [GROUP_W-1:0] b_rdata_i,
 
-    output logic        wr_valid_o,
-    output elk_vrf_wr_t wr_o,
-    input  logic        wr_ready_i,
+    input logic          [     NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written_i,
+    input logic          [NUM_VRF_WRITERS-1:0]                    wr_done_valid_i,
+    input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                    wr_done_i,
+
+    output logic         wr_valid_o,
+    output elk_vrf_ewr_t wr_o,
+    input  logic         wr_ready_i,
 
     output logic     cpl_valid_o,
     output elk_cpl_t cpl_o,
 
-    input logic             flush_valid_i,
-    input logic [CTX_W-1:0] flush_ctx_i
+    input logic                            flush_valid_i,
+    input logic [  CTX_W-1:0]              flush_ctx_i,
+    input logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch_i,
+
+    output logic cnt_busy_o,
+    output logic cnt_wait_o
 );
 
   `include "elk_assert.svh"
 
-  // FETCH
-  logic                      head_valid;
-  valu_instr_t               head;
-  logic                      head_killed;
-  logic                      head_passed;
-  logic                      head_free;
-  logic                      opa_valid;
-  logic        [GROUP_W-1:0] opa_data;
-  logic                      opa_pop;
-  logic                      opb_valid;
-  logic        [GROUP_W-1:0] opb_data;
-  logic                      opb_pop;
+  // STREAM SLOTS
+  logic        [NUM_CTX-1:0]             head_valid;
+  valu_instr_t [NUM_CTX-1:0]             head;
+  valu_prog_t  [NUM_CTX-1:0]             prog;
+  logic        [NUM_CTX-1:0][SLOT_W-1:0] head_ptr;
+  logic        [NUM_CTX-1:0][SLOT_W-2:0] alloc_index;
+  logic        [NUM_CTX-1:0]             ready;
+  valu_reads_t [NUM_CTX-1:0]             reads;
+  logic        [NUM_CTX-1:0]             waits;
+  logic        [NUM_CTX-1:0]             pick;
+  logic        [NUM_CTX-1:0]             rewind;
+  logic        [ SLOT_W-1:0]             rewind_head;
+  valu_prog_t                            rewind_prog;
+  logic        [NUM_CTX-1:0]             release_slot;
+  logic        [NUM_CTX-1:0]             flush;
+  logic                                  arrive;
 
-  elk_valu_fetch u_fetch (
+  // An instruction of a context that is flushed in the same cycle is ignored.
+  assign arrive = ai_valid_i && !(flush_valid_i && flush_ctx_i == ai_i.dec.ctx);
+
+  for (genvar ctx = 0; ctx < NUM_CTX; ctx++) begin : g_slot
+    assign flush[ctx] = flush_valid_i && 32'(flush_ctx_i) == ctx;
+
+    elk_valu_slot u_slot (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .in_valid_i     (arrive && 32'(ai_i.dec.ctx) == ctx),
+        .in_i           (ai_i),
+        .epoch_i        (epoch_i[ctx]),
+        .flush_i        (flush[ctx]),
+        .written_i      (written_i),
+        .wr_done_valid_i(wr_done_valid_i),
+        .wr_done_i      (wr_done_i),
+        .pick_i         (pick[ctx]),
+        .rewind_i       (rewind[ctx]),
+        .rewind_head_i  (rewind_head),
+        .rewind_prog_i  (rewind_prog),
+        .release_i      (release_slot[ctx]),
+        .head_valid_o   (head_valid[ctx]),
+        .head_o         (head[ctx]),
+        .prog_o         (prog[ctx]),
+        .head_ptr_o     (head_ptr[ctx]),
+        .alloc_index_o  (alloc_index[ctx]),
+        .ready_o        (ready[ctx]),
+        .reads_o        (reads[ctx]),
+        .wait_o         (waits[ctx])
+    );
+  end
+
+  // Credits go back a cycle after the entry is freed, never in a flush cycle of the context.
+  logic [NUM_CTX-1:0] credit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+    end else begin
+      credit_q <= release_slot;
+    end
+  end
+
+  assign ai_credit_o = credit_q & ~flush;
+
+  // PICK
+  logic              retire_push;
+  logic [OCNT_W-1:0] out_count;
+  logic              r3_valid;
+  logic              r3_dead;
+  valu_instr_t       r3_instr;
+  valu_prog_t        r3_prog;
+  logic              r3_swap;
+
+  elk_valu_pick u_pick (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .ai_valid_i   (ai_valid_i),
-      .ai_i         (ai_i),
-      .ai_ready_o   (ai_ready_o),
-      .flush_valid_i(flush_valid_i),
-      .flush_ctx_i  (flush_ctx_i),
-      .a_valid_o    (a_valid_o),
-      .a_addr_o     (a_addr_o),
-      .a_ready_i    (a_ready_i),
-      .a_rvalid_i   (a_rvalid_i),
-      .a_rdata_i    (a_rdata_i),
-      .b_valid_o    (b_valid_o),
-      .b_addr_o     (b_addr_o),
-      .b_ready_i    (b_ready_i),
-      .b_rvalid_i   (b_rvalid_i),
-      .b_rdata_i    (b_rdata_i),
-      .head_valid_o (head_valid),
-      .head_o       (head),
-      .head_killed_o(head_killed),
-      .head_passed_o(head_passed),
-      .head_free_i  (head_free),
-      .opa_valid_o  (opa_valid),
-      .opa_data_o   (opa_data),
-      .opa_pop_i    (opa_pop),
-      .opb_valid_o  (opb_valid),
-      .opb_data_o   (opb_data),
-      .opb_pop_i    (opb_pop)
-  );
-
-  // SEQUENCER
-  valu_ctl_t                            s0_ctl;
-  valu_opnd_t [              LANES-1:0] s0_opnd;
-  logic       [         NUM_CHAINS-1:0] busy;
-  logic                                 retire_push;
-  logic       [$clog2(OUT_DEPTH+1)-1:0] out_count;
-
-  elk_valu_seq u_seq (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .arrive_ctx_i (ai_i.dec.ctx),
+      .arrive_i     (arrive),
       .head_valid_i (head_valid),
       .head_i       (head),
-      .head_killed_i(head_killed),
-      .head_passed_i(head_passed),
-      .head_free_o  (head_free),
-      .opa_valid_i  (opa_valid),
-      .opa_data_i   (opa_data),
-      .opa_pop_o    (opa_pop),
-      .opb_valid_i  (opb_valid),
-      .opb_data_i   (opb_data),
-      .opb_pop_o    (opb_pop),
-      .busy_i       (busy),
+      .prog_i       (prog),
+      .head_ptr_i   (head_ptr),
+      .alloc_index_i(alloc_index),
+      .ready_i      (ready),
+      .reads_i      (reads),
+      .pick_o       (pick),
+      .rewind_o     (rewind),
+      .rewind_head_o(rewind_head),
+      .rewind_prog_o(rewind_prog),
+      .release_o    (release_slot),
+      .kv_valid_i   (kv_valid_i),
+      .kv_addr_i    (kv_addr_i),
+      .a_valid_o    (a_valid_o),
+      .a_addr_o     (a_addr_o),
+      .a_gnt_i      (a_gnt_i),
+      .a_rvalid_i   (a_rvalid_i),
+      .b_valid_o    (b_valid_o),
+      .b_addr_o     (b_addr_o),
+      .b_gnt_i      (b_gnt_i),
+      .b_rvalid_i   (b_rvalid_i),
       .retire_push_i(retire_push),
       .out_count_i  (out_count),
       .flush_valid_i(flush_valid_i),
       .flush_ctx_i  (flush_ctx_i),
-      .s0_ctl_o     (s0_ctl),
-      .s0_opnd_o    (s0_opnd)
+      .r3_valid_o   (r3_valid),
+      .r3_dead_o    (r3_dead),
+      .r3_instr_o   (r3_instr),
+      .r3_prog_o    (r3_prog),
+      .r3_swap_o    (r3_swap)
+  );
+
+  // BEAT ASSEMBLY
+  valu_ctl_t              s0_ctl;
+  valu_opnd_t [LANES-1:0] s0_opnd;
+
+  elk_valu_beat u_beat (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .r3_valid_i(r3_valid),
+      .r3_dead_i (r3_dead),
+      .r3_instr_i(r3_instr),
+      .r3_prog_i (r3_prog),
+      .r3_swap_i (r3_swap),
+      .a_rvalid_i(a_rvalid_i),
+      .a_rdata_i (a_rdata_i),
+      .b_rdata_i (b_rdata_i),
+      .s0_ctl_o  (s0_ctl),
+      .s0_opnd_o (s0_opnd)
   );
 
   // BEAT CONTROL PIPELINE
@@ -120,9 +185,9 @@ module elk_valu
   valu_ctl_t x3_q;
   valu_ctl_t x4_q;
   valu_ctl_t x5_q;
-  logic s0_to_m;
-  logic s0_to_a;
-  logic s0_to_x;
+  logic      s0_to_m;
+  logic      s0_to_a;
+  logic      s0_to_x;
 
   function automatic valu_ctl_t kill(input valu_ctl_t beat, input logic flush_valid,
                                      input logic [CTX_W-1:0] flush_ctx);
@@ -168,20 +233,6 @@ module elk_valu
 
   assign retire_push = x5_q.valid && x5_q.push;
 
-  // Partial sums written by beats in the issue stage or the first adder stage are not yet
-  // readable by a beat issued now.
-  always_comb begin
-    busy = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      if (s0_ctl.valid && s0_ctl.wb[lane]) begin
-        busy[s0_ctl.wb_chain[lane]] = 1'b1;
-      end
-      if (a1_q.valid && a1_q.wb[lane]) begin
-        busy[a1_q.wb_chain[lane]] = 1'b1;
-      end
-    end
-  end
-
   // LANES
   logic      [LANES-1:0][31:0] s0_x;
   logic      [LANES-1:0][31:0] s0_y;
@@ -219,10 +270,12 @@ module elk_valu
   elk_valu_reduce u_reduce (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
+      .ctx_i     (s0_ctl.ctx),
       .opnd_i    (s0_opnd),
       .init_max_i(s0_ctl.afn == AFN_MAX),
       .x_o       (s0_x),
       .y_o       (s0_y),
+      .wb_ctx_i  (a2_q.ctx),
       .wb_i      (acc_wb),
       .wb_chain_i(a2_q.wb_chain),
       .wb_value_i(a_result)
@@ -237,6 +290,7 @@ module elk_valu
       .count_o      (out_count),
       .flush_valid_i(flush_valid_i),
       .flush_ctx_i  (flush_ctx_i),
+      .epoch_i      (epoch_i),
       .wr_valid_o   (wr_valid_o),
       .wr_o         (wr_o),
       .wr_ready_i   (wr_ready_i),
@@ -244,11 +298,24 @@ module elk_valu
       .cpl_o        (cpl_o)
   );
 
+  // COUNTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_busy_o <= 1'b0;
+      cnt_wait_o <= 1'b0;
+    end else begin
+      cnt_busy_o <= s0_ctl.valid;
+      cnt_wait_o <= |(waits & head_valid);
+    end
+  end
+
   // ASSERTIONS
-  // The issue order rule keeps two beats from meeting at one stage.
+  // The order rule of the pick keeps two beats from meeting at one stage.
   `ELK_ASSERT(a_no_adder_collision, !(s0_to_a && m3_q.valid))
   `ELK_ASSERT(a_no_func_collision, !(s0_to_x && a3_q.valid))
+  `ELK_ASSERT(a_no_arrival_in_flush, ai_valid_i && flush_valid_i |-> ai_i.dec.ctx != flush_ctx_i)
   `ELK_ASSERT_KNOWN(a_flush_known, flush_valid_i)
-  `ELK_COVER(c_back_to_back, s0_ctl.valid && $past(s0_ctl.valid) && s0_ctl.rob != $past(s0_ctl.rob))
+  `ELK_ASSERT_KNOWN(a_ai_valid_known, ai_valid_i)
+  `ELK_COVER(c_back_to_back, s0_ctl.valid && $past(s0_ctl.valid) && s0_ctl.ctx != $past(s0_ctl.ctx))
 
 endmodule

@@ -1,0 +1,276 @@
+// Stream slot of one context: its ALU instructions in order and the progress of the oldest.
+module elk_valu_slot
+  import elk_pkg::*;
+  import elk_valu_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    input logic               in_valid_i,
+    input elk_uop_t           in_i,
+    input logic [EPOCH_W-1:0] epoch_i,
+    input logic               flush_i,
+
+    input logic          [     NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written_i,
+    input logic          [NUM_VRF_WRITERS-1:0]                    wr_done_valid_i,
+    input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                    wr_done_i,
+
+    input logic              pick_i,
+    input logic              rewind_i,       // the beat picked last cycle was refused
+    input logic [SLOT_W-1:0] rewind_head_i,
+    input valu_prog_t        rewind_prog_i,
+    input logic              release_i,      // the last beat of an instruction went through
+
+    output logic                      head_valid_o,
+    output valu_instr_t               head_o,
+    output valu_prog_t                prog_o,
+    output logic       [  SLOT_W-1:0] head_ptr_o,
+    output logic       [SLOT_W-2:0]   alloc_index_o,
+    output logic                      ready_o,
+    output valu_reads_t               reads_o,
+    output logic                      wait_o
+);
+
+  `include "elk_assert.svh"
+
+  localparam int unsigned IDX_W = SLOT_W - 1;
+
+  // DECODE
+  // Only the fields an ALU operation uses are read from the uop.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic valu_instr_t decode(input elk_uop_t uop, input logic [EPOCH_W-1:0] epoch);
+    valu_instr_t              instr;
+    logic        [    VL_W:0] groups_vl;
+    logic        [GIDX_W-1:0] limit;
+    logic        [       2:0] nreg;
+
+    instr        = '0;
+    instr.ctx    = uop.dec.ctx;
+    instr.rob    = uop.rob;
+    instr.epoch  = epoch;
+    instr.vl     = uop.dec.cfg.vl;
+    instr.psrc_a = uop.psrc_a;
+    instr.psrc_b = uop.psrc_b;
+    instr.pdst   = uop.pdst;
+    instr.imm    = uop.dec.word[31:0];
+    nreg         = word_nreg(uop.dec.word);
+
+    unique case (uop.dec.op)
+      OP_VADD, OP_VADDR, OP_VADDI, OP_RSUM, OP_RSUMB, OP_EXP2, OP_EXP2B: instr.afn = AFN_ADD;
+      OP_VMAX, OP_VMAXR, OP_VMAXI, OP_RMAX: instr.afn = AFN_MAX;
+      default: instr.afn = AFN_PASS;
+    endcase
+
+    unique case (uop.dec.op)
+      OP_VADD, OP_VMUL, OP_VMAX:    instr.kind = K_VV;
+      OP_VADDR, OP_VMULR, OP_VMAXR: instr.kind = K_ROW;
+      OP_VADDI, OP_VMULI, OP_VMAXI: instr.kind = K_IMM;
+      OP_EXP2, OP_EXP2B:            instr.kind = K_EXP2;
+      OP_RMAX, OP_RSUM, OP_RSUMB:   instr.kind = K_RED;
+      OP_CVTFB:                     instr.kind = K_CVTFB;
+      OP_CVTBF:                     instr.kind = K_CVTBF;
+      default:                      instr.kind = K_UNARY;
+    endcase
+
+    unique case (uop.dec.op)
+      OP_VMUL, OP_VMULR, OP_VMULI, OP_EXP2, OP_EXP2B: instr.entry = ENTRY_M;
+      OP_VADD, OP_VADDR, OP_VADDI, OP_VMAX, OP_VMAXR, OP_VMAXI, OP_RMAX, OP_RSUM, OP_RSUMB:
+      instr.entry = ENTRY_A;
+      default: instr.entry = ENTRY_X;
+    endcase
+
+    unique case (uop.dec.op)
+      OP_EXP2, OP_EXP2B: instr.xfn = XFN_EXP2;
+      OP_RECIP:          instr.xfn = XFN_RECIP;
+      OP_CEIL:           instr.xfn = XFN_CEIL;
+      OP_VMOV:           instr.xfn = XFN_MOV;
+      OP_CVTFB:          instr.xfn = XFN_CVTFB;
+      OP_CVTBF:          instr.xfn = XFN_CVTBF;
+      default:           instr.xfn = XFN_PASS;
+    endcase
+
+    instr.pack    = uop.dec.op inside {OP_CVTFB, OP_EXP2B};
+    instr.half_in = uop.dec.op inside {OP_CVTBF, OP_RSUMB};
+    instr.to_bf16 = uop.dec.op == OP_EXP2B;
+
+    // Beat and group counts. A zero vl is illegal and never issued, and is clamped to one beat.
+    if (uop.dec.op == OP_RSUMB) begin
+      limit = GIDX_W'({nreg, 3'b000});
+    end else begin
+      limit = GIDX_W'({nreg, 2'b00});
+    end
+    groups_vl = ({1'b0, uop.dec.cfg.vl} + (VL_W + 1)'(LANES - 1)) >> LANE_SHIFT;
+    if (groups_vl == '0) begin
+      instr.ndata = GIDX_W'(1);
+    end else if (groups_vl > (VL_W + 1)'(limit)) begin
+      instr.ndata = limit;
+    end else begin
+      instr.ndata = GIDX_W'(groups_vl);
+    end
+    unique case (uop.dec.op)
+      OP_RMAX, OP_RSUM, OP_RSUMB: instr.ngroups = GIDX_W'(GROUPS_PER_REG);
+      OP_EXP2B:                   instr.ngroups = GIDX_W'({(nreg + 3'd1) >> 1, 2'b00});
+      default:                    instr.ngroups = GIDX_W'({nreg, 2'b00});
+    endcase
+    return instr;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ENTRIES
+  // Entries are held from arrival until the last beat of their instruction went through.
+  valu_instr_t [ALU_SLOT_DEPTH-1:0] entry_q;
+  logic        [        SLOT_W-1:0] alloc_q;
+  logic        [        SLOT_W-1:0] head_q;
+  logic        [        SLOT_W-1:0] release_q;
+  valu_prog_t                       prog_q;
+  valu_instr_t                      head;
+  logic                             head_last;
+
+  assign head      = entry_q[head_q[IDX_W-1:0]];
+  assign head_last = beat_last(head, prog_q);
+
+  always_ff @(posedge clk_i) begin
+    if (in_valid_i && !flush_i) begin
+      entry_q[alloc_q[IDX_W-1:0]] <= decode(in_i, epoch_i);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_q   <= '0;
+      head_q    <= '0;
+      release_q <= '0;
+      prog_q    <= '{phase: P_DATA, cnt: '0};
+    end else if (flush_i) begin
+      alloc_q   <= '0;
+      head_q    <= '0;
+      release_q <= '0;
+      prog_q    <= '{phase: P_DATA, cnt: '0};
+    end else begin
+      if (in_valid_i) begin
+        alloc_q <= alloc_q + SLOT_W'(1);
+      end
+      if (release_i) begin
+        release_q <= release_q + SLOT_W'(1);
+      end
+      if (rewind_i) begin
+        head_q <= rewind_head_i;
+        prog_q <= rewind_prog_i;
+      end else if (pick_i && head_last) begin
+        head_q <= head_q + SLOT_W'(1);
+        prog_q <= '{phase: P_DATA, cnt: '0};
+      end else if (pick_i) begin
+        prog_q <= beat_next(head, prog_q);
+      end
+    end
+  end
+
+  assign head_valid_o  = head_q != alloc_q;
+  assign head_o        = head;
+  assign prog_o        = prog_q;
+  assign head_ptr_o    = head_q;
+  assign alloc_index_o = alloc_q[IDX_W-1:0];
+
+  // WRITTEN-BIT LOOKAHEAD
+  // The operands of the current beat and of the beat after it are looked up one cycle
+  // ahead, and the pick selects between the two by whether it took this slot last cycle.
+  function automatic logic is_written(
+      input elk_vrf_addr_t addr, input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
+      input logic [NUM_VRF_WRITERS-1:0] done_valid,
+      input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
+    logic hit;
+    hit = written[addr.preg][addr.group];
+    for (int writer = 0; writer < NUM_VRF_WRITERS; writer++) begin
+      if (done_valid[writer] && done[writer] == addr) begin
+        hit = 1'b1;
+      end
+    end
+    return hit;
+  endfunction
+
+  function automatic logic reads_written(
+      input valu_reads_t reads, input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
+      input logic [NUM_VRF_WRITERS-1:0] done_valid,
+      input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
+    return (!reads.a_need || is_written(reads.a_addr, written, done_valid, done))
+        && (!reads.b_need || is_written(reads.b_addr, written, done_valid, done));
+  endfunction
+
+  valu_reads_t cur_reads;
+  valu_reads_t nxt_reads;
+  logic        cur_known;
+  logic        nxt_known;
+  valu_instr_t nxt_instr;
+  valu_prog_t  nxt_prog;
+  logic        [SLOT_W-1:0] nxt_head;
+
+  always_comb begin
+    nxt_head  = head_q + SLOT_W'(1);
+    cur_known = head_q != alloc_q;
+    if (head_last) begin
+      nxt_instr = entry_q[nxt_head[IDX_W-1:0]];
+      nxt_prog  = '{phase: P_DATA, cnt: '0};
+      nxt_known = cur_known && nxt_head != alloc_q;
+    end else begin
+      nxt_instr = head;
+      nxt_prog  = beat_next(head, prog_q);
+      nxt_known = cur_known;
+    end
+    cur_reads = beat_reads(head, prog_q);
+    nxt_reads = beat_reads(nxt_instr, nxt_prog);
+  end
+
+  logic        look_ok_q;
+  logic        picked_q;
+  logic        cur_known_q;
+  logic        nxt_known_q;
+  logic        cur_ready_q;
+  logic        nxt_ready_q;
+  valu_reads_t cur_reads_q;
+  valu_reads_t nxt_reads_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      look_ok_q   <= 1'b0;
+      picked_q    <= 1'b0;
+      cur_known_q <= 1'b0;
+      nxt_known_q <= 1'b0;
+      cur_ready_q <= 1'b0;
+      nxt_ready_q <= 1'b0;
+      cur_reads_q <= '0;
+      nxt_reads_q <= '0;
+    end else begin
+      look_ok_q   <= !rewind_i && !flush_i;
+      picked_q    <= pick_i;
+      cur_known_q <= cur_known;
+      nxt_known_q <= nxt_known;
+      cur_ready_q <= reads_written(cur_reads, written_i, wr_done_valid_i, wr_done_i);
+      nxt_ready_q <= reads_written(nxt_reads, written_i, wr_done_valid_i, wr_done_i);
+      cur_reads_q <= cur_reads;
+      nxt_reads_q <= nxt_reads;
+    end
+  end
+
+  logic known;
+
+  assign known   = look_ok_q && (picked_q ? nxt_known_q : cur_known_q);
+  assign ready_o = known && (picked_q ? nxt_ready_q : cur_ready_q);
+  assign reads_o = picked_q ? nxt_reads_q : cur_reads_q;
+  assign wait_o  = known && !ready_o;
+
+  // ASSERTIONS
+  logic [SLOT_W-1:0] held;
+
+  assign held = alloc_q - release_q;
+
+  `ELK_ASSERT(a_credit_respected, in_valid_i && !flush_i |-> held < SLOT_W'(ALU_SLOT_DEPTH))
+  `ELK_ASSERT(a_head_in_range, head_q - release_q <= held)
+  `ELK_ASSERT(a_pick_ready, pick_i |-> ready_o && head_valid_o)
+  `ELK_ASSERT(a_no_pick_on_rewind, !(pick_i && rewind_i))
+  `ELK_ASSERT(a_release_held, release_i |-> release_q != head_q || rewind_i)
+  `ELK_ASSERT(a_ctx_matches, in_valid_i |-> in_i.dec.queue == Q_ARITH && !in_i.dec.is_mac)
+  `ELK_ASSERT(a_vl_legal, in_valid_i |-> in_i.dec.cfg.vl != '0)
+  `ELK_COVER(c_slot_full, held == SLOT_W'(ALU_SLOT_DEPTH))
+  `ELK_COVER(c_waits, wait_o && head_valid_o)
+
+endmodule
