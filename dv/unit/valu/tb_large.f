@@ -10,9 +10,9 @@ rtl/valu/elk_valu_func.sv
 rtl/valu/elk_valu_conv.sv
 rtl/valu/elk_valu_lane.sv
 rtl/valu/elk_valu_reduce.sv
-rtl/valu/elk_valu_opq.sv
-rtl/valu/elk_valu_fetch.sv
-rtl/valu/elk_valu_seq.sv
+rtl/valu/elk_valu_slot.sv
+rtl/valu/elk_valu_pick.sv
+rtl/valu/elk_valu_beat.sv
 rtl/valu/elk_valu_out.sv
 rtl/valu/elk_valu.sv
 dv/unit/valu/valu_ref_pkg.sv

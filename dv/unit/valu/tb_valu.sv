@@ -6,10 +6,14 @@ module tb_valu;
 
   localparam int unsigned NUM_INSTR = 3000;
   localparam int unsigned STREAM_INSTR = 12;
-  localparam int unsigned WATCHDOG = 500_000;
+  localparam int unsigned WATCHDOG = 600_000;
   localparam int unsigned LIVE_MAX = 12;  // live values kept per context
   localparam int unsigned SEED_REGS = 10;  // registers with initial data per context
   localparam int unsigned GROUP_MAX = MAX_GROUP_REGS * GROUPS_PER_REG;
+  localparam int unsigned KERNEL_BLOCKS = 2;  // softmax blocks of every context
+  localparam int unsigned KERNEL_BEATS = 64;  // lane beats a block and context may take
+  localparam int unsigned DRAIN = 0;  // register-file writer index of the gather drain
+  localparam int unsigned ALU = 2;  // register-file writer index of the ALU
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -17,50 +21,66 @@ module tb_valu;
   always #5 clk = ~clk;
 
   // DUT
-  logic                        ai_valid;
-  elk_uop_t                    ai;
-  logic                        ai_ready;
-  logic                        a_valid;
-  elk_vrf_addr_t               a_addr;
-  logic                        a_ready;
-  logic                        a_rvalid;
-  logic          [GROUP_W-1:0] a_rdata;
-  logic                        b_valid;
-  elk_vrf_addr_t               b_addr;
-  logic                        b_ready;
-  logic                        b_rvalid;
-  logic          [GROUP_W-1:0] b_rdata;
-  logic                        wr_valid;
-  elk_vrf_wr_t                 wr;
-  logic                        wr_ready;
-  logic                        cpl_valid;
-  elk_cpl_t                    cpl;
-  logic                        flush_valid;
-  logic          [  CTX_W-1:0] flush_ctx;
+  logic                                                   ai_valid;
+  elk_uop_t                                               ai;
+  logic          [        NUM_CTX-1:0]                    ai_credit;
+  logic                                                   kv_valid;
+  elk_vrf_addr_t                                          kv_addr;
+  logic                                                   a_valid;
+  elk_vrf_addr_t                                          a_addr;
+  logic                                                   a_gnt;
+  logic                                                   a_rvalid;
+  logic          [        GROUP_W-1:0]                    a_rdata;
+  logic                                                   b_valid;
+  elk_vrf_addr_t                                          b_addr;
+  logic                                                   b_gnt;
+  logic                                                   b_rvalid;
+  logic          [        GROUP_W-1:0]                    b_rdata;
+  logic          [      NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written;
+  logic          [NUM_VRF_WRITERS-1:0]                    wr_done_valid;
+  elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                    wr_done;
+  logic                                                   wr_valid;
+  elk_vrf_ewr_t                                           wr;
+  logic                                                   wr_ready;
+  logic                                                   cpl_valid;
+  elk_cpl_t                                               cpl;
+  logic                                                   flush_valid;
+  logic          [          CTX_W-1:0]                    flush_ctx;
+  logic          [        NUM_CTX-1:0][        EPOCH_W-1:0] epoch;
+  logic                                                   cnt_busy;
+  logic                                                   cnt_wait;
 
   elk_valu dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .ai_valid_i   (ai_valid),
-      .ai_i         (ai),
-      .ai_ready_o   (ai_ready),
-      .a_valid_o    (a_valid),
-      .a_addr_o     (a_addr),
-      .a_ready_i    (a_ready),
-      .a_rvalid_i   (a_rvalid),
-      .a_rdata_i    (a_rdata),
-      .b_valid_o    (b_valid),
-      .b_addr_o     (b_addr),
-      .b_ready_i    (b_ready),
-      .b_rvalid_i   (b_rvalid),
-      .b_rdata_i    (b_rdata),
-      .wr_valid_o   (wr_valid),
-      .wr_o         (wr),
-      .wr_ready_i   (wr_ready),
-      .cpl_valid_o  (cpl_valid),
-      .cpl_o        (cpl),
-      .flush_valid_i(flush_valid),
-      .flush_ctx_i  (flush_ctx)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .ai_valid_i     (ai_valid),
+      .ai_i           (ai),
+      .ai_credit_o    (ai_credit),
+      .kv_valid_i     (kv_valid),
+      .kv_addr_i      (kv_addr),
+      .a_valid_o      (a_valid),
+      .a_addr_o       (a_addr),
+      .a_gnt_i        (a_gnt),
+      .a_rvalid_i     (a_rvalid),
+      .a_rdata_i      (a_rdata),
+      .b_valid_o      (b_valid),
+      .b_addr_o       (b_addr),
+      .b_gnt_i        (b_gnt),
+      .b_rvalid_i     (b_rvalid),
+      .b_rdata_i      (b_rdata),
+      .written_i      (written),
+      .wr_done_valid_i(wr_done_valid),
+      .wr_done_i      (wr_done),
+      .wr_valid_o     (wr_valid),
+      .wr_o           (wr),
+      .wr_ready_i     (wr_ready),
+      .cpl_valid_o    (cpl_valid),
+      .cpl_o          (cpl),
+      .flush_valid_i  (flush_valid),
+      .flush_ctx_i    (flush_ctx),
+      .epoch_i        (epoch),
+      .cnt_busy_o     (cnt_busy),
+      .cnt_wait_o     (cnt_wait)
   );
 
   // INSTRUCTION RECORDS
@@ -70,6 +90,7 @@ module tb_valu;
     int                    ctx;
     int                    rob;
     int                    n;
+    int                    nd;  // destination registers
     int                    vl;
     int                    psrc_a     [MAX_GROUP_REGS];
     int                    psrc_b     [MAX_GROUP_REGS];
@@ -78,38 +99,66 @@ module tb_valu;
     word_t                 imm;
     bit      [GROUP_W-1:0] expect_data[     GROUP_MAX];
     bit                    written    [     GROUP_MAX];
-    bit                    sent;
+    int                    done_cycle;
     bit                    done;
     bit                    killed;
   endclass
 
   // REGISTER-FILE MODEL
+  // Reads are granted by bank in the order MAC KV, ALU A, ALU B. A write in cycle t shows in
+  // the written bits from t + 1 and in the bypass in cycle t.
   bit       [GROUP_W-1:0] regs         [NUM_PREGS] [GROUPS_PER_REG];
   bit       [GROUP_W-1:0] model_val    [NUM_PREGS] [GROUPS_PER_REG];
   logic                   written_q    [NUM_PREGS] [GROUPS_PER_REG];
   instr_rec               owner        [NUM_PREGS];
   int                     readers      [NUM_PREGS];
+  int                     filling      [NUM_PREGS];  // groups the drain model still writes
   int                     free_q       [        $];
   int                     retire_q     [        $];
   int                     live         [  NUM_CTX] [             $];
   instr_rec               inflight     [        $];
+  int                     fill_preg    [        $];
+  int                     fill_group   [        $];
+  int                     fill_due     [        $];
 
-  logic                   gate_a;
-  logic                   gate_b;
   logic                   gate_w;
   logic     [        1:0] pipe_a_valid;
   logic     [        1:0] pipe_b_valid;
   logic     [GROUP_W-1:0] pipe_a_data  [        2];
   logic     [GROUP_W-1:0] pipe_b_data  [        2];
+  logic                   fill_valid;
+  elk_vrf_addr_t          fill_addr;
+  logic                   wr_kept;
+  int                     epoch_count  [  NUM_CTX];
 
-  assign a_ready = a_valid && written_q[a_addr.preg][a_addr.group] && gate_a;
-  assign b_ready  = b_valid && written_q[b_addr.preg][b_addr.group] && gate_b
-      && !(a_ready && a_addr.group == b_addr.group);
+  function automatic logic [GRP_W-1:0] bank_of(elk_vrf_addr_t addr);
+    return vrf_bank(addr.preg, addr.group);
+  endfunction
+
+  assign a_gnt = a_valid && !(kv_valid && bank_of(a_addr) == bank_of(kv_addr));
+  assign b_gnt = b_valid && !(kv_valid && bank_of(b_addr) == bank_of(kv_addr))
+      && !(a_valid && bank_of(a_addr) == bank_of(b_addr));
   assign wr_ready = gate_w;
   assign a_rvalid = pipe_a_valid[1];
   assign a_rdata = pipe_a_data[1];
   assign b_rvalid = pipe_b_valid[1];
   assign b_rdata = pipe_b_data[1];
+
+  // The register file drops a write of a stale epoch or of a context flushed in this cycle.
+  assign wr_kept = wr_valid && wr_ready && wr.epoch == epoch[wr.ctx]
+      && !(flush_valid && flush_ctx == wr.ctx);
+
+  always_comb begin
+    for (int preg = 0; preg < NUM_PREGS; preg++) begin
+      for (int group = 0; group < GROUPS_PER_REG; group++) written[preg][group] = written_q[preg][group];
+    end
+    wr_done_valid        = '0;
+    wr_done              = '0;
+    wr_done_valid[DRAIN] = fill_valid;
+    wr_done[DRAIN]       = fill_addr;
+    wr_done_valid[ALU]   = wr_kept;
+    wr_done[ALU]         = '{preg: wr.wr.preg, group: wr.wr.group};
+  end
 
   // STATISTICS AND ERRORS
   int errors = 0;
@@ -117,15 +166,22 @@ module tb_valu;
   int sent_count = 0;
   int done_count = 0;
   int killed_count = 0;
+  int dropped_writes = 0;
   int op_count[elk_op_e];
   int grant_pct = 80;
+  int kv_pct = 70;
+  int late_pct = 15;
+  int credits[NUM_CTX];
+  bit random_on = 1'b1;
   bit stop_flush = 1'b0;
-  bit stream_phase = 1'b0;  // independent full-length VADDs with every port always granted
-  int stream_sent = 0;
+  bit stream_phase = 1'b0;
   int stream_first = 0;
   int stream_last = 0;
+  int stream_first_write = 0;
   int stream_groups = 0;
-  int stream_src[2*MAX_GROUP_REGS];
+  int busy_beats = 0;
+  int wait_cycles = 0;
+  instr_rec directed_q[$];
 
   task automatic fail(string message);
     errors++;
@@ -253,13 +309,15 @@ module tb_valu;
       OP_RMAX,
       OP_RSUM,
       OP_CVTFB,
-      OP_CVTBF
+      OP_CVTBF,
+      OP_EXP2B,
+      OP_RSUMB
   };
 
-  function automatic int pick_vl(int n);
+  function automatic int pick_vl(elk_op_e op, int n);
     int limit;
     int pick;
-    limit = n * GROUPS_PER_REG * ELEMS;
+    limit = valu_ref::vl_limit(op, n);
     pick  = $urandom_range(9);
     unique case (pick)
       0: return 1;
@@ -273,31 +331,51 @@ module tb_valu;
     endcase
   endfunction
 
-  // A fresh register holds new random data, as if it had just been loaded.
-  function automatic int fresh_register(int ctx, bit exp2_range);
+  // The gather drain model writes the late groups of a register in order, one a cycle at most.
+  function automatic void schedule_fill(int preg, int group, int due);
+    int index;
+    index = fill_due.size();
+    while (index > 0 && fill_due[index-1] > due) index--;
+    fill_preg.insert(index, preg);
+    fill_group.insert(index, group);
+    fill_due.insert(index, due);
+    filling[preg]++;
+  endfunction
+
+  // A fresh register holds new random data, as if it had just been gathered. The groups from
+  // written_groups on arrive later, the first of them delay cycles from now.
+  function automatic int fresh_register(int ctx, bit exp2_range, int written_groups = 4,
+                                        int delay = 0);
     int preg;
     preg = free_q.pop_front();
     for (int group = 0; group < GROUPS_PER_REG; group++) begin
-      regs[preg][group]      = random_group(exp2_range);
-      model_val[preg][group] = regs[preg][group];
-      written_q[preg][group] <= 1'b1;
+      model_val[preg][group] = random_group(exp2_range);
+      if (group < written_groups) begin
+        regs[preg][group] = model_val[preg][group];
+        written_q[preg][group] <= 1'b1;
+      end else begin
+        written_q[preg][group] <= 1'b0;
+        schedule_fill(preg, group, cycle + delay + 3 * (group - written_groups));
+      end
     end
     live[ctx].push_back(preg);
     return preg;
+  endfunction
+
+  function automatic int random_fresh(int ctx, bit exp2_range);
+    if ($urandom_range(99) < late_pct) begin
+      return fresh_register(ctx, exp2_range, $urandom_range(3), $urandom_range(5, 200));
+    end
+    return fresh_register(ctx, exp2_range);
   endfunction
 
   function automatic void pick_sources(int ctx, int count, bit exp2_range,
                                        output int regs_out[MAX_GROUP_REGS]);
     int choices[$];
     for (int slot = 0; slot < MAX_GROUP_REGS; slot++) regs_out[slot] = 0;
-    if (stream_phase) begin
-      for (int slot = 0; slot < count; slot++)
-      regs_out[slot] = stream_src[slot+$urandom_range(1)*count];
-      return;
-    end
     // A flush can leave a context with fewer live values than the group needs.
     if ($urandom_range(99) < 40 || live[ctx].size() < count) begin
-      for (int slot = 0; slot < count; slot++) regs_out[slot] = fresh_register(ctx, exp2_range);
+      for (int slot = 0; slot < count; slot++) regs_out[slot] = random_fresh(ctx, exp2_range);
       return;
     end
     choices = live[ctx];
@@ -327,50 +405,46 @@ module tb_valu;
   int next_id = 0;
   int next_rob = 0;
 
-  function automatic instr_rec make_instr(int ctx);
-    instr_rec rec;
-    words_t   src_a;
-    words_t   src_b;
-    words_t   dst;
-    int       pick_imm;
-    rec      = new();
-    rec.id   = next_id++;
-    rec.op   = stream_phase ? OP_VADD : alu_ops[$urandom_range(alu_ops.size()-1)];
-    rec.ctx  = ctx;
-    rec.rob  = next_rob;
-    next_rob = (next_rob + 1) % NUM_ROB;
-    rec.n    = stream_phase ? MAX_GROUP_REGS : $urandom_range(1, MAX_GROUP_REGS);
-    rec.vl   = stream_phase ? MAX_GROUP_REGS * GROUPS_PER_REG * ELEMS : pick_vl(rec.n);
-    if (rec.op == OP_EXP2) begin
-      pick_imm = $urandom_range(4);
-      unique case (pick_imm)
-        0: rec.imm = 32'h3fb8_aa3b;  // log2(e)
-        1: rec.imm = 32'h3f80_0000;
-        2: rec.imm = 32'hbf80_0000;
-        3: rec.imm = 32'h3e80_0000;
-        default: rec.imm = random_value(1'b0);
-      endcase
-    end else begin
-      rec.imm = random_value(1'b0);
-    end
-    pick_sources(ctx, rec.n, rec.op == OP_EXP2, rec.psrc_a);
-    rec.nsrc_b = 0;
-    if (rec.op inside {OP_VADD, OP_VMUL, OP_VMAX}) begin
-      rec.nsrc_b = rec.n;
-    end else if (rec.op inside {OP_VADDR, OP_VMULR, OP_VMAXR, OP_EXP2}) begin
-      rec.nsrc_b = 1;
-    end
-    for (int slot = 0; slot < MAX_GROUP_REGS; slot++) rec.psrc_b[slot] = rec.psrc_a[0];
-    if (rec.nsrc_b != 0) pick_sources(ctx, rec.nsrc_b, rec.op == OP_EXP2, rec.psrc_b);
-    for (int slot = rec.nsrc_b; slot < MAX_GROUP_REGS; slot++) rec.psrc_b[slot] = rec.psrc_b[0];
-    for (int slot = rec.n; slot < MAX_GROUP_REGS; slot++) rec.psrc_a[slot] = rec.psrc_a[0];
+  function automatic int vector_b_count(elk_op_e op, int n);
+    if (op inside {OP_VADD, OP_VMUL, OP_VMAX}) return n;
+    if (op inside {OP_VADDR, OP_VMULR, OP_VMAXR, OP_EXP2, OP_EXP2B}) return 1;
+    return 0;
+  endfunction
 
-    src_a = gather_words(rec.psrc_a, rec.n);
-    src_b = gather_words(rec.psrc_b, (rec.nsrc_b == 0) ? 1 : rec.nsrc_b);
-    valu_ref::execute(rec.op, rec.vl, rec.n, src_a, src_b, rec.imm, dst);
+  // An instruction on given sources, with its expected results from the reference model and
+  // fresh destination registers.
+  function automatic instr_rec build_instr(int ctx, elk_op_e op, int n, int vl, word_t imm,
+                                           int src_a[MAX_GROUP_REGS], int src_b[MAX_GROUP_REGS],
+                                           bit keep_live = 1'b1);
+    instr_rec rec;
+    words_t   words_a;
+    words_t   words_b;
+    words_t   dst;
+    rec        = new();
+    rec.id     = next_id++;
+    rec.op     = op;
+    rec.ctx    = ctx;
+    rec.rob    = next_rob;
+    next_rob   = (next_rob + 1) % NUM_ROB;
+    rec.n      = n;
+    rec.nd     = valu_ref::dest_regs(op, n);
+    rec.vl     = vl;
+    rec.imm    = imm;
+    rec.nsrc_b = vector_b_count(op, n);
+    rec.psrc_a = src_a;
+    rec.psrc_b = src_b;
+    for (int slot = n; slot < MAX_GROUP_REGS; slot++) rec.psrc_a[slot] = rec.psrc_a[0];
+    if (rec.nsrc_b == 0) rec.psrc_b[0] = rec.psrc_a[0];
+    for (int slot = (rec.nsrc_b == 0) ? 1 : rec.nsrc_b; slot < MAX_GROUP_REGS; slot++) begin
+      rec.psrc_b[slot] = rec.psrc_b[0];
+    end
+
+    words_a = gather_words(rec.psrc_a, rec.n);
+    words_b = gather_words(rec.psrc_b, (rec.nsrc_b == 0) ? 1 : rec.nsrc_b);
+    valu_ref::execute(rec.op, rec.vl, rec.n, words_a, words_b, rec.imm, dst);
 
     for (int slot = 0; slot < MAX_GROUP_REGS; slot++) rec.pdst[slot] = 0;
-    for (int reg_index = 0; reg_index < rec.n; reg_index++) begin
+    for (int reg_index = 0; reg_index < rec.nd; reg_index++) begin
       rec.pdst[reg_index] = free_q.pop_front();
       owner[rec.pdst[reg_index]] = rec;
       for (int group = 0; group < GROUPS_PER_REG; group++) begin
@@ -384,12 +458,39 @@ module tb_valu;
     end
     for (int slot = 0; slot < rec.n; slot++) readers[rec.psrc_a[slot]]++;
     for (int slot = 0; slot < rec.nsrc_b; slot++) readers[rec.psrc_b[slot]]++;
-    for (int reg_index = 0; reg_index < rec.n; reg_index++) begin
-      if (stream_phase) retire_q.push_back(rec.pdst[reg_index]);
-      else live[ctx].push_back(rec.pdst[reg_index]);
+    for (int reg_index = 0; reg_index < rec.nd; reg_index++) begin
+      if (keep_live) live[ctx].push_back(rec.pdst[reg_index]);
+      else retire_q.push_back(rec.pdst[reg_index]);
     end
-    while (!stream_phase && live[ctx].size() > LIVE_MAX) retire_q.push_back(live[ctx].pop_front());
+    while (live[ctx].size() > LIVE_MAX) retire_q.push_back(live[ctx].pop_front());
     return rec;
+  endfunction
+
+  function automatic instr_rec make_instr(int ctx);
+    elk_op_e op;
+    int      n;
+    int      src_a   [MAX_GROUP_REGS];
+    int      src_b   [MAX_GROUP_REGS];
+    word_t   imm;
+    bit      exp2_op;
+    op      = alu_ops[$urandom_range(alu_ops.size()-1)];
+    n       = $urandom_range(1, MAX_GROUP_REGS);
+    exp2_op = op inside {OP_EXP2, OP_EXP2B};
+    if (exp2_op) begin
+      unique case ($urandom_range(4))
+        0: imm = 32'h3fb8_aa3b;  // log2(e)
+        1: imm = 32'h3f80_0000;
+        2: imm = 32'hbf80_0000;
+        3: imm = 32'h3e02_93ee;  // log2(e) / sqrt(128)
+        default: imm = random_value(1'b0);
+      endcase
+    end else begin
+      imm = random_value(1'b0);
+    end
+    pick_sources(ctx, n, exp2_op, src_a);
+    for (int slot = 0; slot < MAX_GROUP_REGS; slot++) src_b[slot] = src_a[0];
+    if (vector_b_count(op, n) != 0) pick_sources(ctx, vector_b_count(op, n), exp2_op, src_b);
+    return build_instr(ctx, op, n, pick_vl(op, n), imm, src_a, src_b);
   endfunction
 
   function automatic elk_uop_t make_uop(instr_rec rec);
@@ -401,7 +502,7 @@ module tb_valu;
     uop.dec.word   = {rec.op, 5'd1, 5'd2, 5'd3, 5'd0, 2'(rec.n - 1), 4'd0, rec.imm};
     uop.dec.cfg.vl = VL_W'(rec.vl);
     uop.dec.src_a  = '{valid: 1'b1, base: 5'd2, n: 3'(rec.n)};
-    uop.dec.dst    = '{valid: 1'b1, base: 5'd1, n: 3'(rec.n)};
+    uop.dec.dst    = '{valid: 1'b1, base: 5'd1, n: 3'(rec.nd)};
     uop.rob        = ROB_W'(rec.rob);
     for (int slot = 0; slot < MAX_GROUP_REGS; slot++) begin
       uop.psrc_a[slot] = PREG_W'(rec.psrc_a[slot]);
@@ -414,7 +515,7 @@ module tb_valu;
   function automatic void release_sources(instr_rec rec);
     for (int slot = 0; slot < rec.n; slot++) readers[rec.psrc_a[slot]]--;
     for (int slot = 0; slot < rec.nsrc_b; slot++) readers[rec.psrc_b[slot]]--;
-    for (int reg_index = 0; reg_index < rec.n; reg_index++) begin
+    for (int reg_index = 0; reg_index < rec.nd; reg_index++) begin
       if (owner[rec.pdst[reg_index]] == rec) owner[rec.pdst[reg_index]] = null;
     end
   endfunction
@@ -424,7 +525,7 @@ module tb_valu;
     rec.killed = 1'b1;
     killed_count++;
     release_sources(rec);
-    for (int reg_index = 0; reg_index < rec.n; reg_index++) begin
+    for (int reg_index = 0; reg_index < rec.nd; reg_index++) begin
       index = live[rec.ctx].find_first_index(p) with (p == rec.pdst[reg_index]);
       // A register already retired from the live set is on the retire list once only.
       if (index.size() != 0) begin
@@ -435,12 +536,10 @@ module tb_valu;
   endfunction
 
   // MAIN LOOP
-  instr_rec pending;  // instruction presented on ai
-  int       next_flush;
-
   initial begin
     for (int preg = 0; preg < NUM_PREGS; preg++) begin
       readers[preg] = 0;
+      filling[preg] = 0;
       owner[preg]   = null;
     end
   end
@@ -506,18 +605,24 @@ module tb_valu;
     ai           = '0;
     flush_valid  = 1'b0;
     flush_ctx    = '0;
-    gate_a       = 1'b0;
-    gate_b       = 1'b0;
     gate_w       = 1'b0;
+    kv_valid     = 1'b0;
+    kv_addr      = '0;
+    fill_valid   = 1'b0;
+    fill_addr    = '0;
     pipe_a_valid = '0;
     pipe_b_valid = '0;
-    pending      = null;
-    next_flush   = 400;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      credits[ctx]     = ALU_SLOT_DEPTH;
+      epoch_count[ctx] = 0;
+      epoch[ctx]       = '0;
+    end
 
     for (int preg = 0; preg < NUM_PREGS; preg++) begin
       for (int group = 0; group < GROUPS_PER_REG; group++) begin
         regs[preg][group]      = random_group(preg % 3 == 0);
         model_val[preg][group] = regs[preg][group];
+        written_q[preg][group] = 1'b1;
       end
     end
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
@@ -529,13 +634,31 @@ module tb_valu;
     rst_n <= 1'b1;
   end
 
-  bit stream_setup = 1'b0;
   bit in_reset_check = 1'b0;
-  bit offer_in_reset = 1'b0;
   int resets = 0;
 
-  // Reset in the middle of traffic: every instruction in flight is lost, and one is offered
-  // through the reset so that it is taken as soon as the unit can.
+  function automatic void complete_fills();
+    while (fill_due.size() != 0) begin
+      regs[fill_preg[0]][fill_group[0]] = model_val[fill_preg[0]][fill_group[0]];
+      filling[fill_preg[0]]--;
+      void'(fill_preg.pop_front());
+      void'(fill_group.pop_front());
+      void'(fill_due.pop_front());
+    end
+  endfunction
+
+  function automatic void free_retired();
+    for (int slot = retire_q.size() - 1; slot >= 0; slot--) begin
+      if (readers[retire_q[slot]] == 0 && owner[retire_q[slot]] == null
+          && filling[retire_q[slot]] == 0) begin
+        free_q.push_back(retire_q[slot]);
+        retire_q.delete(slot);
+      end
+    end
+  endfunction
+
+  // Reset in the middle of traffic: every instruction in flight is lost, the issue unit's
+  // credits are full again and the register file comes out of reset with every group written.
   task automatic mid_traffic_reset();
     @(posedge clk);
     rst_n <= 1'b0;
@@ -546,42 +669,27 @@ module tb_valu;
       kill_instr(inflight[slot]);
       inflight.delete(slot);
     end
-    if (pending != null) begin
-      kill_instr(pending);
-      pending = null;
-    end
-    for (int slot = retire_q.size() - 1; slot >= 0; slot--) begin
-      if (readers[retire_q[slot]] == 0 && owner[retire_q[slot]] == null) begin
-        free_q.push_back(retire_q[slot]);
-        retire_q.delete(slot);
-      end
-    end
-    offer_in_reset = 1'b1;
+    complete_fills();
+    free_retired();
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) credits[ctx] = ALU_SLOT_DEPTH;
     repeat ($urandom_range(1, 4)) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
     in_reset_check = 1'b0;
-    offer_in_reset = 1'b0;
   endtask
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      if (offer_in_reset && pending == null) pending = make_instr($urandom_range(NUM_CTX - 1));
-      ai_valid <= pending != null;
-      if (pending != null) ai <= make_uop(pending);
-      // The register file comes out of reset with every group written and no read in flight.
-      // The destinations of the instruction offered through a reset stay cleared, as issue
-      // clears them again when it dispatches after the reset.
       for (int preg = 0; preg < NUM_PREGS; preg++) begin
-        for (int group = 0; group < GROUPS_PER_REG; group++) begin
-          if (owner[preg] == null) written_q[preg][group] <= 1'b1;
-        end
+        for (int group = 0; group < GROUPS_PER_REG; group++) written_q[preg][group] <= 1'b1;
       end
+      ai_valid     <= 1'b0;
       pipe_a_valid <= '0;
       pipe_b_valid <= '0;
       flush_valid  <= 1'b0;
-      if (in_reset_check && ai_valid && ai_ready) fail("instruction taken in reset");
-      if (in_reset_check && (wr_valid || cpl_valid || a_valid || b_valid)) begin
+      kv_valid     <= 1'b0;
+      fill_valid   <= 1'b0;
+      if (in_reset_check && (wr_valid || cpl_valid || a_valid || b_valid || ai_credit != '0)) begin
         fail("request or result in reset");
       end
     end else begin
@@ -595,136 +703,425 @@ module tb_valu;
     end
   end
 
-  task automatic step();
+  // The MAC's KV read walks the banks of one register group and then moves to another.
+  int kv_left = 0;
+
+  task automatic drive_kv();
+    if (kv_left == 0 && $urandom_range(99) < kv_pct) begin
+      kv_left = $urandom_range(1, 16);
+      kv_addr <= '{preg: PREG_W'($urandom_range(NUM_PREGS - 1)), group: GRP_W'($urandom)};
+      kv_valid <= 1'b1;
+    end else if (kv_left != 0) begin
+      kv_left--;
+      kv_addr.group <= kv_addr.group + GRP_W'(1);
+      kv_valid <= kv_left != 0;
+    end else begin
+      kv_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic check_write();
     instr_rec rec;
     int       index       [$];
     int       group_index;
-    bit       offer;
+    if (!wr_kept) begin
+      if (wr_valid && wr_ready) dropped_writes++;
+      return;
+    end
+    if (stream_phase) begin
+      if (stream_groups++ == 0) stream_first_write = cycle;
+      stream_last = cycle;
+    end
+    rec = owner[wr.wr.preg];
+    if (rec == null) begin
+      fail($sformatf("write to p%0d.%0d with no producer in flight", wr.wr.preg, wr.wr.group));
+    end else if (int'(wr.ctx) != rec.ctx) begin
+      fail($sformatf("id %0d written with context %0d", rec.id, wr.ctx));
+    end else begin
+      index = rec.pdst.find_first_index(p) with (p == wr.wr.preg);
+      group_index = index[0] * GROUPS_PER_REG + wr.wr.group;
+      if (rec.written[group_index]) begin
+        fail($sformatf("id %0d wrote p%0d.%0d twice", rec.id, wr.wr.preg, wr.wr.group));
+      end
+      rec.written[group_index] = 1'b1;
+      if (wr.wr.data !== rec.expect_data[group_index]) begin
+        fail($sformatf(
+             "id %0d %s vl %0d n %0d group %0d: got %h want %h",
+             rec.id,
+             rec.op.name(),
+             rec.vl,
+             rec.n,
+             group_index,
+             wr.wr.data,
+             rec.expect_data[group_index]
+             ));
+      end
+    end
+    regs[wr.wr.preg][wr.wr.group] = wr.wr.data;
+    written_q[wr.wr.preg][wr.wr.group] <= 1'b1;
+  endtask
 
-    if ($isunknown({ai_ready, a_valid, b_valid, wr_valid, cpl_valid}))
+  task automatic check_completion();
+    instr_rec rec;
+    int       index[$];
+    if (!cpl_valid) return;
+    index = inflight.find_first_index(r)
+        with (r.ctx == int'(cpl.ctx) && r.rob == int'(cpl.rob) && !r.done && !r.killed);
+    if (index.size() == 0) begin
+      fail($sformatf("completion of ctx %0d rob %0d not in flight", cpl.ctx, cpl.rob));
+      return;
+    end
+    rec = inflight[index[0]];
+    for (int group = 0; group < rec.nd * GROUPS_PER_REG; group++) begin
+      if (!rec.written[group]) fail($sformatf("id %0d completed before group %0d", rec.id, group));
+    end
+    if (cpl.trap != TRAP_NONE) fail("completion with a trap");
+    rec.done       = 1'b1;
+    rec.done_cycle = cycle;
+    done_count++;
+    release_sources(rec);
+    inflight.delete(index[0]);
+  endtask
+
+  int forced_flush = -1;  // context a directed test flushes next cycle
+
+  task automatic step();
+    instr_rec rec;
+    int       ctx;
+    bit       do_flush;
+    int       flush_to;
+
+    if ($isunknown({a_valid, b_valid, wr_valid, cpl_valid, ai_credit, cnt_busy, cnt_wait}))
       fail("unknown control output");
     if (a_valid && $isunknown(a_addr)) fail("unknown read address A");
     if (b_valid && $isunknown(b_addr)) fail("unknown read address B");
     if (wr_valid && $isunknown(wr)) fail("unknown write");
+    if (a_valid && !a_gnt) fail("read A refused");
+    if (b_valid && !b_gnt) fail("read B refused");
+    if (a_valid && !written_q[a_addr.preg][a_addr.group]) fail("read A of an unwritten group");
+    if (b_valid && !written_q[b_addr.preg][b_addr.group]) fail("read B of an unwritten group");
+    busy_beats += cnt_busy;
+    wait_cycles += cnt_wait;
 
     // Reads granted this cycle, then writes, so a read sees the array before the write.
     pipe_a_valid[1] <= pipe_a_valid[0];
     pipe_a_data[1]  <= pipe_a_data[0];
     pipe_b_valid[1] <= pipe_b_valid[0];
     pipe_b_data[1]  <= pipe_b_data[0];
-    pipe_a_valid[0] <= a_valid && a_ready;
-    pipe_b_valid[0] <= b_valid && b_ready;
-    if (a_valid && a_ready) pipe_a_data[0] <= regs[a_addr.preg][a_addr.group];
-    if (b_valid && b_ready) pipe_b_data[0] <= regs[b_addr.preg][b_addr.group];
+    pipe_a_valid[0] <= a_valid && a_gnt;
+    pipe_b_valid[0] <= b_valid && b_gnt;
+    if (a_valid && a_gnt) pipe_a_data[0] <= regs[a_addr.preg][a_addr.group];
+    if (b_valid && b_gnt) pipe_b_data[0] <= regs[b_addr.preg][b_addr.group];
 
-    if (wr_valid && wr_ready) begin
-      if (stream_phase) begin
-        stream_groups++;
-        stream_last = cycle;
-      end
-      rec = owner[wr.preg];
-      if (rec == null) begin
-        fail($sformatf("write to p%0d.%0d with no producer in flight", wr.preg, wr.group));
-      end else begin
-        index = rec.pdst.find_first_index(p) with (p == wr.preg);
-        group_index = index[0] * GROUPS_PER_REG + wr.group;
-        if (rec.written[group_index]) begin
-          fail($sformatf("id %0d wrote p%0d.%0d twice", rec.id, wr.preg, wr.group));
-        end
-        rec.written[group_index] = 1'b1;
-        if (wr.data !== rec.expect_data[group_index]) begin
-          fail($sformatf(
-               "id %0d %s vl %0d n %0d group %0d: got %h want %h",
-               rec.id,
-               rec.op.name(),
-               rec.vl,
-               rec.n,
-               group_index,
-               wr.data,
-               rec.expect_data[group_index]
-               ));
-        end
-      end
-      regs[wr.preg][wr.group] = wr.data;
-      written_q[wr.preg][wr.group] <= 1'b1;
-    end
+    if (wr_valid && wr_ready) check_write();
+    if (fill_valid) written_q[fill_addr.preg][fill_addr.group] <= 1'b1;
+    check_completion();
 
-    if (cpl_valid) begin
-      index = inflight.find_first_index(r)
-          with (r.ctx == int'(cpl.ctx) && r.rob == int'(cpl.rob) && !r.done && !r.killed);
-      if (index.size() == 0) begin
-        fail($sformatf("completion of ctx %0d rob %0d not in flight", cpl.ctx, cpl.rob));
-      end else begin
-        rec = inflight[index[0]];
-        for (int group = 0; group < rec.n * GROUPS_PER_REG; group++) begin
-          if (!rec.written[group])
-            fail($sformatf("id %0d completed before group %0d", rec.id, group));
-        end
-        if (cpl.trap != TRAP_NONE) fail("completion with a trap");
-        rec.done = 1'b1;
-        done_count++;
-        release_sources(rec);
-        inflight.delete(index[0]);
+    // Credits come back one per freed slot entry, never for a context in its flush cycle.
+    for (ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (ai_credit[ctx]) begin
+        if (flush_valid && int'(flush_ctx) == ctx) fail("credit in the flush cycle");
+        credits[ctx]++;
+        if (credits[ctx] > ALU_SLOT_DEPTH) fail($sformatf("context %0d has too many credits", ctx));
       end
-    end
-
-    if (ai_valid && ai_ready) begin
-      if (stream_phase && stream_sent++ == 0) stream_first = cycle;
-      pending.sent = 1'b1;
-      inflight.push_back(pending);
-      sent_count++;
-      op_count[pending.op]++;
-      pending = null;
     end
 
     if (flush_valid) begin
+      credits[flush_ctx] = ALU_SLOT_DEPTH;
+      epoch_count[flush_ctx]++;
       for (int slot = inflight.size() - 1; slot >= 0; slot--) begin
         if (inflight[slot].ctx == int'(flush_ctx)) begin
           kill_instr(inflight[slot]);
           inflight.delete(slot);
         end
       end
-      if (pending != null && pending.ctx == int'(flush_ctx)) begin
-        kill_instr(pending);
-        pending = null;
-      end
     end
+    for (ctx = 0; ctx < NUM_CTX; ctx++) epoch[ctx] <= EPOCH_W'(epoch_count[ctx]);
 
     // Registers leave the live set and return to the free pool once nothing reads them.
-    for (int slot = retire_q.size() - 1; slot >= 0; slot--) begin
-      if (readers[retire_q[slot]] == 0 && owner[retire_q[slot]] == null) begin
-        free_q.push_back(retire_q[slot]);
-        retire_q.delete(slot);
-      end
-    end
-
-    if (stream_setup && !stream_phase) begin
-      for (int slot = 0; slot < 2 * MAX_GROUP_REGS; slot++) begin
-        stream_src[slot] = fresh_register(0, 1'b0);
-      end
-      stream_phase = 1'b1;
-    end
+    free_retired();
 
     // Next cycle
-    gate_a <= $urandom_range(99) < grant_pct;
-    gate_b <= $urandom_range(99) < grant_pct;
     gate_w <= $urandom_range(99) < grant_pct;
+    drive_kv();
 
-    flush_valid <= 1'b0;
-    if (!stop_flush && cycle >= next_flush) begin
-      flush_valid <= 1'b1;
-      flush_ctx   <= CTX_W'($urandom_range(NUM_CTX - 1));
-      next_flush = cycle + $urandom_range(150, 600);
+    fill_valid <= 1'b0;
+    if (fill_due.size() != 0 && fill_due[0] <= cycle) begin
+      regs[fill_preg[0]][fill_group[0]] = model_val[fill_preg[0]][fill_group[0]];
+      filling[fill_preg[0]]--;
+      fill_valid <= 1'b1;
+      fill_addr  <= '{preg: PREG_W'(fill_preg[0]), group: GRP_W'(fill_group[0])};
+      void'(fill_preg.pop_front());
+      void'(fill_group.pop_front());
+      void'(fill_due.pop_front());
     end
 
-    offer = $urandom_range(99) < 85;
-    if (stream_phase) offer = stream_sent < STREAM_INSTR;
-    else offer = offer && sent_count + killed_count < NUM_INSTR;
-    if (pending == null && offer && free_q.size() >= (stream_phase ? 1 : 3) * MAX_GROUP_REGS) begin
-      pending = make_instr($urandom_range(NUM_CTX - 1));
+    do_flush = 1'b0;
+    flush_to = 0;
+    if (forced_flush >= 0) begin
+      do_flush     = 1'b1;
+      flush_to     = forced_flush;
+      forced_flush = -1;
+    end else if (!stop_flush && random_on && $urandom_range(999) < 5) begin
+      do_flush = 1'b1;
+      flush_to = $urandom_range(NUM_CTX - 1);
     end
-    ai_valid <= pending != null;
-    if (pending != null) ai <= make_uop(pending);
+    flush_valid <= do_flush;
+    flush_ctx   <= CTX_W'(flush_to);
+
+    // The issue unit sends nothing of a context in its flush cycle.
+    ai_valid <= 1'b0;
+    rec = null;
+    if (directed_q.size() != 0) begin
+      if (credits[directed_q[0].ctx] > 0 && !(do_flush && flush_to == directed_q[0].ctx)) begin
+        rec = directed_q.pop_front();
+      end
+    end else if (random_on && sent_count + killed_count < NUM_INSTR && $urandom_range(99) < 85
+                 && free_q.size() >= 3 * MAX_GROUP_REGS) begin
+      ctx = $urandom_range(NUM_CTX - 1);
+      if (credits[ctx] > 0 && !(do_flush && flush_to == ctx)) rec = make_instr(ctx);
+    end
+    if (rec != null) begin
+      credits[rec.ctx]--;
+      ai_valid <= 1'b1;
+      ai       <= make_uop(rec);
+      inflight.push_back(rec);
+      sent_count++;
+      op_count[rec.op]++;
+      if (stream_phase && stream_first == 0) stream_first = cycle;
+    end
+  endtask
+
+  // DIRECTED TESTS
+  task automatic wait_idle();
+    wait (directed_q.size() == 0 && inflight.size() == 0 && fill_due.size() == 0);
+    repeat (30) @(posedge clk);
+  endtask
+
+  function automatic int sources1(int preg, output int regs_out[MAX_GROUP_REGS]);
+    for (int slot = 0; slot < MAX_GROUP_REGS; slot++) regs_out[slot] = preg;
+    return preg;
+  endfunction
+
+  // One dependent step at vl 8 on the result of the step before.
+  function automatic instr_rec head_step(int ctx, elk_op_e op, int src, int row, word_t imm);
+    int src_a[MAX_GROUP_REGS];
+    int src_b[MAX_GROUP_REGS];
+    void'(sources1(src, src_a));
+    void'(sources1(row, src_b));
+    return build_instr(ctx, op, 1, 8, imm, src_a, src_b, 1'b0);
+  endfunction
+
+  // Seven per-head steps of the online softmax, each on the result of the one before.
+  function automatic void head_chain(int ctx, int start, int other, ref instr_rec chain[$]);
+    instr_rec rec;
+    rec = head_step(ctx, OP_VMULI, start, start, 32'h3e02_93ee);
+    chain.push_back(rec);
+    rec = head_step(ctx, OP_CEIL, rec.pdst[0], rec.pdst[0], 32'd0);
+    chain.push_back(rec);
+    rec = head_step(ctx, OP_VMAX, rec.pdst[0], other, 32'd0);
+    chain.push_back(rec);
+    rec = head_step(ctx, OP_VMULI, rec.pdst[0], rec.pdst[0], 32'hbf80_0000);
+    chain.push_back(rec);
+    rec = head_step(ctx, OP_VADD, other, rec.pdst[0], 32'd0);
+    chain.push_back(rec);
+    rec = head_step(ctx, OP_EXP2, rec.pdst[0], rec.pdst[0], 32'd0);
+    chain.push_back(rec);
+    rec = head_step(ctx, OP_VMUL, other, rec.pdst[0], 32'd0);
+    chain.push_back(rec);
+  endfunction
+
+  // A two-register VADD whose second vs1 register has its groups from written_groups on late.
+  function automatic instr_rec stalled_vadd(int ctx, int written_groups, int delay);
+    int src_a[MAX_GROUP_REGS];
+    int src_b[MAX_GROUP_REGS];
+    for (int slot = 0; slot < MAX_GROUP_REGS; slot++) begin
+      src_a[slot] = 0;
+      src_b[slot] = 0;
+    end
+    src_a[0] = (written_groups < 0) ? fresh_register(ctx, 1'b0, 0, delay) : fresh_register(ctx, 1'b0);
+    src_a[1] = fresh_register(ctx, 1'b0, (written_groups < 0) ? 0 : written_groups, delay);
+    src_b[0] = fresh_register(ctx, 1'b0);
+    src_b[1] = fresh_register(ctx, 1'b0);
+    return build_instr(ctx, OP_VADD, 2, 2 * GROUPS_PER_REG * ELEMS, 32'd0, src_a, src_b, 1'b0);
+  endfunction
+
+  function automatic int groups_written(instr_rec rec);
+    int count;
+    count = 0;
+    for (int group = 0; group < GROUP_MAX; group++) count += rec.written[group];
+    return count;
+  endfunction
+
+  // A context stalled in the middle of an instruction on a late group, while another context
+  // runs its dependent per-head steps through.
+  task automatic test_stall();
+    instr_rec long_rec;
+    instr_rec chain   [$];
+    int       start;
+    int       fill_at;
+    int       waits_before;
+    long_rec = stalled_vadd(0, 1, 400);
+    fill_at  = cycle + 400;
+    head_chain(1, fresh_register(1, 1'b0), fresh_register(1, 1'b0), chain);
+    waits_before = wait_cycles;
+    start = cycle;
+    directed_q.push_back(long_rec);
+    foreach (chain[step_index]) directed_q.push_back(chain[step_index]);
+    wait (chain[chain.size()-1].done);
+    $display("stall: seven dependent steps of context 1 in %0d cycles, context 0 wrote %0d of %0d groups",
+             cycle - start, groups_written(long_rec), long_rec.nd * GROUPS_PER_REG);
+    if (long_rec.done) fail("stalled instruction completed before its late group");
+    if (cycle >= fill_at) fail("dependent steps waited for the stalled context");
+    if (groups_written(long_rec) == 0) fail("stalled instruction wrote nothing before the stall");
+    if (groups_written(long_rec) >= 6) fail("stalled instruction passed its late group");
+    if (wait_cycles == waits_before) fail("no wait counted while a slot waited");
+    wait_idle();
+    if (!long_rec.done) fail("stalled instruction never completed");
+  endtask
+
+  // Flush of a context stalled mid-instruction and of one waiting on its first group, then
+  // new work on both.
+  task automatic test_flush();
+    instr_rec mid_rec;
+    instr_rec first_rec;
+    int       completions;
+    mid_rec   = stalled_vadd(0, 2, 300);
+    first_rec = stalled_vadd(1, -1, 300);
+    directed_q.push_back(mid_rec);
+    directed_q.push_back(first_rec);
+    wait (groups_written(mid_rec) >= 2);
+    repeat (20) @(posedge clk);
+    if (groups_written(first_rec) != 0) fail("waiting instruction wrote before its first group");
+    forced_flush = 0;
+    repeat (30) @(posedge clk);
+    forced_flush = 1;
+    completions = done_count;
+    wait (fill_due.size() == 0);
+    repeat (100) @(posedge clk);
+    if (!mid_rec.killed || !first_rec.killed) fail("flushed instructions not killed");
+    if (done_count != completions) fail("completion after the flushes");
+    $display("flush: mid-instruction wrote %0d groups, waiting one %0d, %0d stale writes dropped",
+             groups_written(mid_rec), groups_written(first_rec), dropped_writes);
+    for (int count = 0; count < 4 * ALU_SLOT_DEPTH; count++) begin
+      wait (free_q.size() >= 3 * MAX_GROUP_REGS);
+      directed_q.push_back(make_instr(count % 2));
+      @(posedge clk);
+    end
+    wait_idle();
+  endtask
+
+  // The ALU part of one 32-token softmax block of every context, contexts interleaved.
+  task automatic test_kernel();
+    instr_rec block    [NUM_CTX][$];
+    int       m        [NUM_CTX];
+    int       l        [NUM_CTX];
+    int       scores   [MAX_GROUP_REGS];
+    int       src_b    [MAX_GROUP_REGS];
+    int       vl_scores;
+    int       beats_start;
+    int       cycle_start;
+    int       beats;
+    int       longest;
+    instr_rec rec;
+    instr_rec step_rec;
+    vl_scores = MAX_GROUP_REGS * GROUPS_PER_REG * ELEMS;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      while (live[ctx].size() != 0) retire_q.push_back(live[ctx].pop_front());
+    end
+    repeat (5) @(posedge clk);
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      m[ctx] = fresh_register(ctx, 1'b1);
+      l[ctx] = fresh_register(ctx, 1'b0);
+    end
+    beats_start = busy_beats;
+    cycle_start = cycle;
+    for (int block_index = 0; block_index < KERNEL_BLOCKS; block_index++) begin
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        for (int slot = 0; slot < MAX_GROUP_REGS; slot++) scores[slot] = fresh_register(ctx, 1'b1);
+        void'(sources1(scores[0], src_b));
+        rec = build_instr(ctx, OP_RMAX, MAX_GROUP_REGS, vl_scores, 32'd0, scores, src_b, 1'b0);
+        block[ctx].push_back(rec);
+        rec = head_step(ctx, OP_VMULI, rec.pdst[0], rec.pdst[0], 32'h3e02_93ee);
+        block[ctx].push_back(rec);
+        rec = head_step(ctx, OP_CEIL, rec.pdst[0], rec.pdst[0], 32'd0);
+        block[ctx].push_back(rec);
+        rec = head_step(ctx, OP_VMAX, rec.pdst[0], m[ctx], 32'd0);
+        block[ctx].push_back(rec);
+        m[ctx] = rec.pdst[0];
+        rec = head_step(ctx, OP_VMULI, rec.pdst[0], rec.pdst[0], 32'hbf80_0000);
+        block[ctx].push_back(rec);
+        step_rec = rec;  // -m'
+        void'(sources1(step_rec.pdst[0], src_b));
+        rec = build_instr(ctx, OP_EXP2B, MAX_GROUP_REGS, vl_scores, 32'h3e02_93ee, scores, src_b,
+                          1'b0);
+        block[ctx].push_back(rec);
+        void'(sources1(rec.pdst[0], src_b));
+        scores[0] = rec.pdst[0];
+        scores[1] = rec.pdst[1];
+        rec = build_instr(ctx, OP_RSUMB, 2, vl_scores, 32'd0, scores, src_b, 1'b0);
+        block[ctx].push_back(rec);
+        rec = head_step(ctx, OP_VADD, rec.pdst[0], step_rec.pdst[0], 32'd0);
+        block[ctx].push_back(rec);
+        rec = head_step(ctx, OP_EXP2, rec.pdst[0], rec.pdst[0], 32'd0);
+        block[ctx].push_back(rec);
+        rec = head_step(ctx, OP_VMUL, l[ctx], rec.pdst[0], 32'd0);
+        block[ctx].push_back(rec);
+        rec = head_step(ctx, OP_VADD, rec.pdst[0], block[ctx][6].pdst[0], 32'd0);
+        block[ctx].push_back(rec);
+        l[ctx] = rec.pdst[0];
+      end
+      longest = 0;
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) if (block[ctx].size() > longest) longest = block[ctx].size();
+      for (int index = 0; index < longest; index++) begin
+        for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+          if (index < block[ctx].size()) directed_q.push_back(block[ctx][index]);
+        end
+      end
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) block[ctx].delete();
+      wait (directed_q.size() == 0 && inflight.size() == 0);
+      repeat (5) @(posedge clk);
+    end
+    beats = busy_beats - beats_start;
+    $display("kernel: %0d lane beats and %0d cycles for %0d blocks of %0d contexts, %0d beats a block and context",
+             beats, cycle - cycle_start, KERNEL_BLOCKS, NUM_CTX, beats / (KERNEL_BLOCKS * NUM_CTX));
+    if (GROUP_W == 512) begin
+      if (beats > KERNEL_BEATS * KERNEL_BLOCKS * NUM_CTX) fail("kernel over its lane-beat budget");
+    end else begin
+      $display("kernel: the lane-beat budget is set for the large build");
+    end
+    wait_idle();
+  endtask
+
+  // Throughput of independent full-length VADDs with every port granted.
+  task automatic test_stream();
+    int src_a     [  MAX_GROUP_REGS];
+    int src_b     [  MAX_GROUP_REGS];
+    int stream_src[2*MAX_GROUP_REGS];
+    grant_pct = 100;
+    kv_pct    = 0;
+    repeat (20) @(posedge clk);
+    for (int slot = 0; slot < 2 * MAX_GROUP_REGS; slot++) stream_src[slot] = fresh_register(0, 1'b0);
+    stream_phase = 1'b1;
+    for (int count = 0; count < STREAM_INSTR; count++) begin
+      wait (free_q.size() >= MAX_GROUP_REGS);
+      for (int slot = 0; slot < MAX_GROUP_REGS; slot++) begin
+        src_a[slot] = stream_src[slot+$urandom_range(1)*MAX_GROUP_REGS];
+        src_b[slot] = stream_src[slot+$urandom_range(1)*MAX_GROUP_REGS];
+      end
+      directed_q.push_back(build_instr(0, OP_VADD, MAX_GROUP_REGS,
+                                       MAX_GROUP_REGS * GROUPS_PER_REG * ELEMS, 32'd0, src_a,
+                                       src_b, 1'b0));
+    end
+    wait (directed_q.size() == 0 && inflight.size() == 0);
+    stream_phase = 1'b0;
+    $display("stream: %0d groups written in %0d cycles, %0d from the first write",
+             stream_groups, stream_last - stream_first, stream_last - stream_first_write + 1);
+    if (stream_groups * 10 < (stream_last - stream_first) * 9) begin
+      fail("stream throughput below 0.9 groups a cycle");
+    end
+    grant_pct = 80;
+    kv_pct    = 70;
   endtask
 
   // END OF TEST
@@ -732,22 +1129,16 @@ module tb_valu;
     wait (rst_n);
     wait (sent_count + killed_count >= NUM_INSTR / 2);
     mid_traffic_reset();
-    wait (sent_count + killed_count >= NUM_INSTR && pending == null);
-    stop_flush = 1'b1;
-    wait (inflight.size() == 0);
-    repeat (50) @(posedge clk);
-
-    // Throughput of independent instructions with no port stalls.
-    grant_pct    = 100;
-    stream_setup = 1'b1;
-    wait (stream_phase);
-    wait (stream_sent >= STREAM_INSTR && pending == null);
-    wait (inflight.size() == 0);
-    repeat (20) @(posedge clk);
-    $display("stream: %0d groups written in %0d cycles", stream_groups, stream_last - stream_first);
-    if (stream_groups * 10 < (stream_last - stream_first) * 9) begin
-      fail("stream throughput below 0.9 groups a cycle");
-    end
+    wait (sent_count + killed_count >= NUM_INSTR);
+    random_on = 1'b0;
+    wait_idle();
+    $display("random: %0d instructions, %0d completed, %0d flushed or reset, %0d wait cycles",
+             sent_count, done_count, killed_count, wait_cycles);
+    late_pct = 0;
+    test_stall();
+    test_flush();
+    test_kernel();
+    test_stream();
     foreach (op_count[op]) $display("  %-6s %0d", op.name(), op_count[op]);
     $display("instructions %0d, completed %0d, flushed or reset %0d, resets %0d, cycles %0d",
              sent_count, done_count, killed_count, resets, cycle);

@@ -222,7 +222,25 @@ package valu_ref_pkg;
     endfunction
 
     // INSTRUCTIONS
-    // Result words of one ALU instruction over register groups of n registers.
+    // Registers of the destination group.
+    static function int dest_regs(elk_op_e op, int n);
+      if (op inside {OP_RMAX, OP_RSUM, OP_RSUMB}) return 1;
+      if (op == OP_EXP2B) return (n + 1) / 2;
+      return n;
+    endfunction
+
+    // Largest legal vl of a source group of n registers.
+    static function int vl_limit(elk_op_e op, int n);
+      if (op == OP_RSUMB) return n * GROUPS_PER_REG * ELEMS * 2;
+      return n * GROUPS_PER_REG * ELEMS;
+    endfunction
+
+    // BF16 element e of a group of words.
+    static function bit [15:0] bf16_element(const ref words_t src, input int e);
+      return (e % 2) ? src[e/2][31:16] : src[e/2][15:0];
+    endfunction
+
+    // Result words of one ALU instruction over source groups of n registers.
     static function void execute(elk_op_e op, int vl, int n, const ref words_t src_a,
                                  const ref words_t src_b, input word_t imm, ref words_t dst);
       int    words;
@@ -255,20 +273,28 @@ package valu_ref_pkg;
               if (e % 2 == 0) dst[e/2][15:0] = to_bf16(src_a[e]);
               else dst[e/2][31:16] = to_bf16(src_a[e]);
             end
+            OP_EXP2B: begin
+              operand = exp2(add(mul(src_a[e], imm), src_b[e%8]));
+              if (e % 2 == 0) dst[e/2][15:0] = to_bf16(operand);
+              else dst[e/2][31:16] = to_bf16(operand);
+            end
             default:  ;
           endcase
         end
       end
 
-      if (op == OP_RSUM || op == OP_RMAX) begin
+      // Row reductions write the one register vd, rows in elements 0 to 7.
+      if (op inside {OP_RSUM, OP_RMAX, OP_RSUMB}) begin
         for (int row = 0; row < QHEADS; row++) begin
           for (int k = 0; k < 4; k++) sums[k] = 0;
           row_max = 32'hff80_0000;
           for (int j = 0; row + 8 * j < vl; j++) begin
-            sums[j%4] = add(sums[j%4], src_a[row+8*j]);
-            row_max   = max(row_max, src_a[row+8*j]);
+            if (op == OP_RSUMB) operand = from_bf16(bf16_element(src_a, row + 8 * j));
+            else operand = src_a[row+8*j];
+            sums[j%4] = add(sums[j%4], operand);
+            row_max   = max(row_max, operand);
           end
-          dst[row] = (op == OP_RSUM) ? add(add(sums[0], sums[1]), add(sums[2], sums[3])) : row_max;
+          dst[row] = (op == OP_RMAX) ? row_max : add(add(sums[0], sums[1]), add(sums[2], sums[3]));
         end
       end
     endfunction
