@@ -50,16 +50,16 @@ rtl/mac/elk_mac_reduce.sv
 rtl/mac/elk_mac_score.sv
 rtl/mac/elk_mac_unpack.sv
 rtl/valu/elk_valu.sv
+rtl/valu/elk_valu_beat.sv
 rtl/valu/elk_valu_conv.sv
 rtl/valu/elk_valu_fadd.sv
-rtl/valu/elk_valu_fetch.sv
 rtl/valu/elk_valu_fmax.sv
 rtl/valu/elk_valu_fmul.sv
 rtl/valu/elk_valu_func.sv
 rtl/valu/elk_valu_lane.sv
-rtl/valu/elk_valu_opq.sv
 rtl/valu/elk_valu_out.sv
+rtl/valu/elk_valu_pick.sv
 rtl/valu/elk_valu_reduce.sv
-rtl/valu/elk_valu_seq.sv
+rtl/valu/elk_valu_slot.sv
 rtl/power/elk_power.sv
 rtl/elk_vpu.sv
