@@ -6,9 +6,9 @@ module elk_valu
     input logic clk_i,
     input logic rst_ni,
 
-    input  logic               ai_valid_i,
-    input  elk_uop_t           ai_i,
-    output logic [NUM_CTX-1:0] ai_credit_o,
+    input  logic                   ai_valid_i,
+    input  elk_uop_t               ai_i,
+    output logic     [NUM_CTX-1:0] ai_credit_o,
 
     input logic          kv_valid_i,
     input elk_vrf_addr_t kv_addr_i,
@@ -24,9 +24,9 @@ module elk_valu
     input  logic                        b_rvalid_i,
     input  logic          [GROUP_W-1:0] b_rdata_i,
 
-    input logic          [     NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written_i,
-    input logic          [NUM_VRF_WRITERS-1:0]                    wr_done_valid_i,
-    input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                    wr_done_i,
+    input logic          [      NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written_i,
+    input logic          [NUM_VRF_WRITERS-1:0]                     wr_done_valid_i,
+    input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                     wr_done_i,
 
     output logic         wr_valid_o,
     output elk_vrf_ewr_t wr_o,
@@ -50,6 +50,8 @@ module elk_valu
   valu_instr_t [NUM_CTX-1:0]             head;
   valu_prog_t  [NUM_CTX-1:0]             prog;
   logic        [NUM_CTX-1:0][SLOT_W-1:0] head_ptr;
+  logic        [NUM_CTX-1:0]             next_valid;
+  valu_instr_t [NUM_CTX-1:0]             next;
   logic        [NUM_CTX-1:0][SLOT_W-2:0] alloc_index;
   logic        [NUM_CTX-1:0]             ready;
   valu_reads_t [NUM_CTX-1:0]             reads;
@@ -87,6 +89,8 @@ module elk_valu
         .head_o         (head[ctx]),
         .prog_o         (prog[ctx]),
         .head_ptr_o     (head_ptr[ctx]),
+        .next_valid_o   (next_valid[ctx]),
+        .next_o         (next[ctx]),
         .alloc_index_o  (alloc_index[ctx]),
         .ready_o        (ready[ctx]),
         .reads_o        (reads[ctx]),
@@ -108,13 +112,14 @@ module elk_valu
   assign ai_credit_o = credit_q & ~flush;
 
   // PICK
-  logic              retire_push;
-  logic [OCNT_W-1:0] out_count;
-  logic              r3_valid;
-  logic              r3_dead;
-  valu_instr_t       r3_instr;
-  valu_prog_t        r3_prog;
-  logic              r3_swap;
+  logic                     retire_push;
+  logic        [OCNT_W-1:0] out_count;
+  logic                     r3_valid;
+  logic                     r3_dead;
+  valu_instr_t              r3_instr;
+  valu_prog_t               r3_prog;
+  logic                     r3_swap;
+  logic                     r3_twice;
 
   elk_valu_pick u_pick (
       .clk_i        (clk_i),
@@ -125,6 +130,8 @@ module elk_valu
       .head_i       (head),
       .prog_i       (prog),
       .head_ptr_i   (head_ptr),
+      .next_valid_i (next_valid),
+      .next_i       (next),
       .alloc_index_i(alloc_index),
       .ready_i      (ready),
       .reads_i      (reads),
@@ -151,7 +158,8 @@ module elk_valu
       .r3_dead_o    (r3_dead),
       .r3_instr_o   (r3_instr),
       .r3_prog_o    (r3_prog),
-      .r3_swap_o    (r3_swap)
+      .r3_swap_o    (r3_swap),
+      .r3_twice_o   (r3_twice)
   );
 
   // BEAT ASSEMBLY
@@ -166,6 +174,7 @@ module elk_valu
       .r3_instr_i(r3_instr),
       .r3_prog_i (r3_prog),
       .r3_swap_i (r3_swap),
+      .r3_twice_i(r3_twice),
       .a_rvalid_i(a_rvalid_i),
       .a_rdata_i (a_rdata_i),
       .b_rdata_i (b_rdata_i),

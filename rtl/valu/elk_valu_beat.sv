@@ -6,14 +6,15 @@ module elk_valu_beat
     input logic clk_i,
     input logic rst_ni,
 
-    input logic               r3_valid_i,
-    input logic               r3_dead_i,
-    input valu_instr_t        r3_instr_i,
-    input valu_prog_t         r3_prog_i,
-    input logic               r3_swap_i,  // stream A read vs2 and stream B vs1
-    input logic               a_rvalid_i,
-    input logic [GROUP_W-1:0] a_rdata_i,
-    input logic [GROUP_W-1:0] b_rdata_i,
+    input logic                      r3_valid_i,
+    input logic                      r3_dead_i,
+    input valu_instr_t               r3_instr_i,
+    input valu_prog_t                r3_prog_i,
+    input logic                      r3_swap_i,   // stream A read vs2 and stream B vs1
+    input logic                      r3_twice_i,  // stream A data is both sources
+    input logic                      a_rvalid_i,
+    input logic        [GROUP_W-1:0] a_rdata_i,
+    input logic        [GROUP_W-1:0] b_rdata_i,
 
     output valu_ctl_t              s0_ctl_o,
     output valu_opnd_t [LANES-1:0] s0_opnd_o
@@ -35,7 +36,7 @@ module elk_valu_beat
   /* verilator lint_off UNUSEDSIGNAL */
   valu_instr_t instr;  // source registers were used by the pick
   /* verilator lint_on UNUSEDSIGNAL */
-  valu_prog_t  prog;
+  valu_prog_t prog;
   logic [NUM_CHAINS-1:0] touched;
 
   assign instr   = r3_instr_i;
@@ -43,28 +44,28 @@ module elk_valu_beat
   assign touched = touched_q[instr.ctx];
 
   // BEAT CONSTRUCTION
-  valu_ctl_t                    beat;
-  valu_opnd_t [      LANES-1:0] opnd;
-  logic                         first_acc;
-  logic       [ NUM_CHAINS-1:0] writes;
-  logic       [     GIDX_W-1:0] write_group;
-  logic       [         VL_W:0] elem_base;
-  logic       [         VL_W:0] elem;
-  logic       [            4:0] slot;
-  logic       [           31:0] row_value;
-  logic       [           15:0] half;
+  valu_ctl_t                   beat;
+  valu_opnd_t [     LANES-1:0] opnd;
+  logic                        first_acc;
+  logic       [NUM_CHAINS-1:0] writes;
+  logic       [    GIDX_W-1:0] write_group;
+  logic       [        VL_W:0] elem_base;
+  logic       [        VL_W:0] elem;
+  logic       [           4:0] slot;
+  logic       [          31:0] row_value;
+  logic       [          15:0] half;
 
   always_comb begin
-    beat        = '0;
-    opnd        = '0;
-    first_acc   = prog.phase == P_DATA && prog.cnt == '0;
-    writes      = '0;
-    write_group = prog.cnt;
-    elem_base   = (VL_W + 1)'(prog.cnt) << LANE_SHIFT;
-    elem        = '0;
-    slot        = '0;
-    row_value   = '0;
-    half        = '0;
+    beat         = '0;
+    opnd         = '0;
+    first_acc    = prog.phase == P_DATA && prog.cnt == '0;
+    writes       = '0;
+    write_group  = prog.cnt;
+    elem_base    = (VL_W + 1)'(prog.cnt) << LANE_SHIFT;
+    elem         = '0;
+    slot         = '0;
+    row_value    = '0;
+    half         = '0;
 
     beat.valid   = r3_valid_i;
     beat.dead    = r3_dead_i;
@@ -107,6 +108,8 @@ module elk_valu_beat
           endcase
           if (r3_swap_i) begin
             opnd[lane].x = b_rdata_i[32*lane+:32];
+            opnd[lane].y = a_data_q[32*lane+:32];
+          end else if (r3_twice_i) begin
             opnd[lane].y = a_data_q[32*lane+:32];
           end
           if (instr.kind == K_RED) begin

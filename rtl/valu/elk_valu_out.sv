@@ -43,11 +43,11 @@ module elk_valu_out
   // RESULT ASSEMBLY
   // Every context keeps its own held half, because beats of other contexts can come between
   // the two halves of a BF16 group.
-  logic [  LANES-1:0][31:0] masked;
-  logic [  LANES-1:0][15:0] half;
+  logic [  LANES-1:0][     31:0]       masked;
+  logic [  LANES-1:0][     15:0]       half;
   logic [NUM_CTX-1:0][LANES-1:0][15:0] held_q;
-  logic [GROUP_W-1:0]       group_data;
-  logic                     live;
+  logic [GROUP_W-1:0]                  group_data;
+  logic                                live;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -86,16 +86,15 @@ module elk_valu_out
   logic          [   GIDX_W-1:0] zero_q;
   logic                          accept;
 
-  assign push      = live && beat_i.push;
-  assign head_tag  = tag_q[rd_ptr_q];
+  assign push = live && beat_i.push;
+  assign head_tag = tag_q[rd_ptr_q];
   // A write offered in the flush cycle of its context stays offered, and the register file
   // drops it, so that the offer is held as the channel requires.
-  assign head_drop = count_q != '0
-      && (head_tag.dead || head_tag.epoch != epoch_i[head_tag.ctx]);
-  assign accept    = wr_valid_o && wr_ready_i;
+  assign head_drop = count_q != '0 && (head_tag.dead || head_tag.epoch != epoch_i[head_tag.ctx]);
+  assign accept = wr_valid_o && wr_ready_i;
   assign head_done = zeros_q ? zero_q + GIDX_W'(1) == head_tag.zero_to
       : !head_tag.last || head_tag.zero_from == head_tag.zero_to;
-  assign pop       = head_drop || (accept && head_done);
+  assign pop = head_drop || (accept && head_done);
 
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -156,9 +155,9 @@ module elk_valu_out
   end
 
   // COMPLETION
-  logic     cpl_valid_q;
-  elk_cpl_t cpl_q;
-  logic [EPOCH_W-1:0] cpl_epoch_q;
+  logic                   cpl_valid_q;
+  elk_cpl_t               cpl_q;
+  logic     [EPOCH_W-1:0] cpl_epoch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -82,12 +82,12 @@ package elk_valu_pkg;
     valu_entry_e                           entry;
     valu_afn_e                             afn;
     valu_xfn_e                             xfn;
-    logic                                  pack;       // two beats per BF16 destination group
-    logic                                  half_in;    // a beat reads half a group of BF16
-    logic                                  to_bf16;    // result rounded to BF16 at the output
+    logic                                  pack;     // two beats per BF16 destination group
+    logic                                  half_in;  // a beat reads half a group of BF16
+    logic                                  to_bf16;  // result rounded to BF16 at the output
     logic [VL_W-1:0]                       vl;
-    logic [GIDX_W-1:0]                     ndata;      // data beats
-    logic [GIDX_W-1:0]                     ngroups;    // groups of the destination
+    logic [GIDX_W-1:0]                     ndata;    // data beats
+    logic [GIDX_W-1:0]                     ngroups;  // groups of the destination
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_a;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_b;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pdst;
@@ -227,9 +227,9 @@ package elk_valu_pkg;
   // Stream A reads vs1 in group order, and stream B reads vs2 in step with it or the row
   // group that the beat's elements use.
   function automatic valu_reads_t beat_reads(input valu_instr_t instr, input valu_prog_t prog);
-    valu_reads_t       reads;
-    logic [GIDX_W-1:0] a_index;
-    logic [GIDX_W+LANE_SHIFT-1:0] row_elem;
+    valu_reads_t                         reads;
+    logic        [           GIDX_W-1:0] a_index;
+    logic        [GIDX_W+LANE_SHIFT-1:0] row_elem;
     reads    = '0;
     a_index  = instr.half_in ? prog.cnt >> 1 : prog.cnt;
     row_elem = ({{LANE_SHIFT{1'b0}}, prog.cnt} << LANE_SHIFT) & (GIDX_W + LANE_SHIFT)'(QHEADS - 1);

@@ -23,7 +23,7 @@ module elk_valu_reduce
   // Partial sums hold data only. One is read only after the current reduction of its context
   // wrote it, otherwise the initial value is selected, so they need no reset.
   logic [NUM_CTX-1:0][NUM_CHAINS-1:0][31:0] acc_q;
-  logic [          31:0]       init_value;
+  logic [       31:0]                       init_value;
 
   assign init_value = init_max_i ? FP32_NEG_INF : 32'd0;
 

@@ -6,29 +6,31 @@ module elk_valu_slot
     input logic clk_i,
     input logic rst_ni,
 
-    input logic               in_valid_i,
-    input elk_uop_t           in_i,
-    input logic [EPOCH_W-1:0] epoch_i,
-    input logic               flush_i,
+    input logic                   in_valid_i,
+    input elk_uop_t               in_i,
+    input logic     [EPOCH_W-1:0] epoch_i,
+    input logic                   flush_i,
 
-    input logic          [     NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written_i,
-    input logic          [NUM_VRF_WRITERS-1:0]                    wr_done_valid_i,
-    input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                    wr_done_i,
+    input logic          [      NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written_i,
+    input logic          [NUM_VRF_WRITERS-1:0]                     wr_done_valid_i,
+    input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                     wr_done_i,
 
-    input logic              pick_i,
-    input logic              rewind_i,       // the beat picked last cycle was refused
-    input logic [SLOT_W-1:0] rewind_head_i,
-    input valu_prog_t        rewind_prog_i,
-    input logic              release_i,      // the last beat of an instruction went through
+    input logic                    pick_i,
+    input logic                    rewind_i,       // the beat picked last cycle was refused
+    input logic       [SLOT_W-1:0] rewind_head_i,
+    input valu_prog_t              rewind_prog_i,
+    input logic                    release_i,      // the last beat of an instruction went through
 
-    output logic                      head_valid_o,
-    output valu_instr_t               head_o,
-    output valu_prog_t                prog_o,
-    output logic       [  SLOT_W-1:0] head_ptr_o,
-    output logic       [SLOT_W-2:0]   alloc_index_o,
-    output logic                      ready_o,
-    output valu_reads_t               reads_o,
-    output logic                      wait_o
+    output logic                     head_valid_o,
+    output valu_instr_t              head_o,
+    output valu_prog_t               prog_o,
+    output logic        [SLOT_W-1:0] head_ptr_o,
+    output logic                     next_valid_o,   // the instruction after the head
+    output valu_instr_t              next_o,
+    output logic        [SLOT_W-2:0] alloc_index_o,
+    output logic                     ready_o,
+    output valu_reads_t              reads_o,
+    output logic                     wait_o
 );
 
   `include "elk_assert.svh"
@@ -174,10 +176,10 @@ module elk_valu_slot
   // WRITTEN-BIT LOOKAHEAD
   // The operands of the current beat and of the beat after it are looked up one cycle
   // ahead, and the pick selects between the two by whether it took this slot last cycle.
-  function automatic logic is_written(
-      input elk_vrf_addr_t addr, input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
-      input logic [NUM_VRF_WRITERS-1:0] done_valid,
-      input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
+  function automatic logic is_written(input elk_vrf_addr_t addr,
+                                      input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
+                                      input logic [NUM_VRF_WRITERS-1:0] done_valid,
+                                      input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
     logic hit;
     hit = written[addr.preg][addr.group];
     for (int writer = 0; writer < NUM_VRF_WRITERS; writer++) begin
@@ -188,20 +190,20 @@ module elk_valu_slot
     return hit;
   endfunction
 
-  function automatic logic reads_written(
-      input valu_reads_t reads, input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
-      input logic [NUM_VRF_WRITERS-1:0] done_valid,
-      input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
-    return (!reads.a_need || is_written(reads.a_addr, written, done_valid, done))
-        && (!reads.b_need || is_written(reads.b_addr, written, done_valid, done));
+  function automatic logic reads_written(input valu_reads_t reads,
+                                         input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
+                                         input logic [NUM_VRF_WRITERS-1:0] done_valid,
+                                         input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
+    return (!reads.a_need || is_written(reads.a_addr, written, done_valid, done)) &&
+        (!reads.b_need || is_written(reads.b_addr, written, done_valid, done));
   endfunction
 
-  valu_reads_t cur_reads;
-  valu_reads_t nxt_reads;
-  logic        cur_known;
-  logic        nxt_known;
-  valu_instr_t nxt_instr;
-  valu_prog_t  nxt_prog;
+  valu_reads_t              cur_reads;
+  valu_reads_t              nxt_reads;
+  logic                     cur_known;
+  logic                     nxt_known;
+  valu_instr_t              nxt_instr;
+  valu_prog_t               nxt_prog;
   logic        [SLOT_W-1:0] nxt_head;
 
   always_comb begin
@@ -219,6 +221,9 @@ module elk_valu_slot
     cur_reads = beat_reads(head, prog_q);
     nxt_reads = beat_reads(nxt_instr, nxt_prog);
   end
+
+  assign next_valid_o = nxt_head != alloc_q && head_q != alloc_q;
+  assign next_o       = entry_q[nxt_head[IDX_W-1:0]];
 
   logic        look_ok_q;
   logic        picked_q;
