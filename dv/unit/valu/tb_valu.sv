@@ -21,34 +21,34 @@ module tb_valu;
   always #5 clk = ~clk;
 
   // DUT
-  logic                                                   ai_valid;
-  elk_uop_t                                               ai;
-  logic          [        NUM_CTX-1:0]                    ai_credit;
-  logic                                                   kv_valid;
-  elk_vrf_addr_t                                          kv_addr;
-  logic                                                   a_valid;
-  elk_vrf_addr_t                                          a_addr;
-  logic                                                   a_gnt;
-  logic                                                   a_rvalid;
-  logic          [        GROUP_W-1:0]                    a_rdata;
-  logic                                                   b_valid;
-  elk_vrf_addr_t                                          b_addr;
-  logic                                                   b_gnt;
-  logic                                                   b_rvalid;
-  logic          [        GROUP_W-1:0]                    b_rdata;
+  logic                                                    ai_valid;
+  elk_uop_t                                                ai;
+  logic          [        NUM_CTX-1:0]                     ai_credit;
+  logic                                                    kv_valid;
+  elk_vrf_addr_t                                           kv_addr;
+  logic                                                    a_valid;
+  elk_vrf_addr_t                                           a_addr;
+  logic                                                    a_gnt;
+  logic                                                    a_rvalid;
+  logic          [        GROUP_W-1:0]                     a_rdata;
+  logic                                                    b_valid;
+  elk_vrf_addr_t                                           b_addr;
+  logic                                                    b_gnt;
+  logic                                                    b_rvalid;
+  logic          [        GROUP_W-1:0]                     b_rdata;
   logic          [      NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written;
-  logic          [NUM_VRF_WRITERS-1:0]                    wr_done_valid;
-  elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                    wr_done;
-  logic                                                   wr_valid;
-  elk_vrf_ewr_t                                           wr;
-  logic                                                   wr_ready;
-  logic                                                   cpl_valid;
-  elk_cpl_t                                               cpl;
-  logic                                                   flush_valid;
-  logic          [          CTX_W-1:0]                    flush_ctx;
-  logic          [        NUM_CTX-1:0][        EPOCH_W-1:0] epoch;
-  logic                                                   cnt_busy;
-  logic                                                   cnt_wait;
+  logic          [NUM_VRF_WRITERS-1:0]                     wr_done_valid;
+  elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                     wr_done;
+  logic                                                    wr_valid;
+  elk_vrf_ewr_t                                            wr;
+  logic                                                    wr_ready;
+  logic                                                    cpl_valid;
+  elk_cpl_t                                                cpl;
+  logic                                                    flush_valid;
+  logic          [          CTX_W-1:0]                     flush_ctx;
+  logic          [        NUM_CTX-1:0][       EPOCH_W-1:0] epoch;
+  logic                                                    cnt_busy;
+  logic                                                    cnt_wait;
 
   elk_valu dut (
       .clk_i          (clk),
@@ -92,13 +92,13 @@ module tb_valu;
     int                    n;
     int                    nd;  // destination registers
     int                    vl;
-    int                    psrc_a     [MAX_GROUP_REGS];
-    int                    psrc_b     [MAX_GROUP_REGS];
+    int                    psrc_a                       [MAX_GROUP_REGS];
+    int                    psrc_b                       [MAX_GROUP_REGS];
     int                    nsrc_b;
-    int                    pdst       [MAX_GROUP_REGS];
+    int                    pdst                         [MAX_GROUP_REGS];
     word_t                 imm;
-    bit      [GROUP_W-1:0] expect_data[     GROUP_MAX];
-    bit                    written    [     GROUP_MAX];
+    bit      [GROUP_W-1:0] expect_data                  [     GROUP_MAX];
+    bit                    written                      [     GROUP_MAX];
     int                    done_cycle;
     bit                    done;
     bit                    killed;
@@ -107,37 +107,44 @@ module tb_valu;
   // REGISTER-FILE MODEL
   // Reads are granted by bank in the order MAC KV, ALU A, ALU B. A write in cycle t shows in
   // the written bits from t + 1 and in the bypass in cycle t.
-  bit       [GROUP_W-1:0] regs         [NUM_PREGS] [GROUPS_PER_REG];
-  bit       [GROUP_W-1:0] model_val    [NUM_PREGS] [GROUPS_PER_REG];
-  logic                   written_q    [NUM_PREGS] [GROUPS_PER_REG];
-  instr_rec               owner        [NUM_PREGS];
-  int                     readers      [NUM_PREGS];
-  int                     filling      [NUM_PREGS];  // groups the drain model still writes
-  int                     free_q       [        $];
-  int                     retire_q     [        $];
-  int                     live         [  NUM_CTX] [             $];
-  instr_rec               inflight     [        $];
-  int                     fill_preg    [        $];
-  int                     fill_group   [        $];
-  int                     fill_due     [        $];
+  bit [GROUP_W-1:0] regs[NUM_PREGS][GROUPS_PER_REG];
+  bit [GROUP_W-1:0] model_val[NUM_PREGS][GROUPS_PER_REG];
+  logic written_q[NUM_PREGS][GROUPS_PER_REG];
+  instr_rec owner[NUM_PREGS];
+  int readers[NUM_PREGS];
+  int filling[NUM_PREGS];  // groups the drain model still writes
+  int free_q[$];
+  int retire_q[$];
+  int live[NUM_CTX][$];
+  instr_rec inflight[$];
+  int fill_preg[$];
+  int fill_group[$];
+  int fill_due[$];
 
-  logic                   gate_w;
-  logic     [        1:0] pipe_a_valid;
-  logic     [        1:0] pipe_b_valid;
-  logic     [GROUP_W-1:0] pipe_a_data  [        2];
-  logic     [GROUP_W-1:0] pipe_b_data  [        2];
-  logic                   fill_valid;
-  elk_vrf_addr_t          fill_addr;
-  logic                   wr_kept;
-  int                     epoch_count  [  NUM_CTX];
+  logic gate_w;
+  logic [1:0] pipe_a_valid;
+  logic [1:0] pipe_b_valid;
+  logic [GROUP_W-1:0] pipe_a_data[2];
+  logic [GROUP_W-1:0] pipe_b_data[2];
+  logic fill_valid;
+  elk_vrf_addr_t fill_addr;
+  logic wr_kept;
+  int epoch_count[NUM_CTX];
 
   function automatic logic [GRP_W-1:0] bank_of(elk_vrf_addr_t addr);
     return vrf_bank(addr.preg, addr.group);
   endfunction
 
   assign a_gnt = a_valid && !(kv_valid && bank_of(a_addr) == bank_of(kv_addr));
-  assign b_gnt = b_valid && !(kv_valid && bank_of(b_addr) == bank_of(kv_addr))
-      && !(a_valid && bank_of(a_addr) == bank_of(b_addr));
+  assign b_gnt = b_valid && !(kv_valid && bank_of(
+      b_addr
+  ) == bank_of(
+      kv_addr
+  )) && !(a_valid && bank_of(
+      a_addr
+  ) == bank_of(
+      b_addr
+  ));
   assign wr_ready = gate_w;
   assign a_rvalid = pipe_a_valid[1];
   assign a_rdata = pipe_a_data[1];
@@ -150,7 +157,8 @@ module tb_valu;
 
   always_comb begin
     for (int preg = 0; preg < NUM_PREGS; preg++) begin
-      for (int group = 0; group < GROUPS_PER_REG; group++) written[preg][group] = written_q[preg][group];
+      for (int group = 0; group < GROUPS_PER_REG; group++)
+      written[preg][group] = written_q[preg][group];
     end
     wr_done_valid        = '0;
     wr_done              = '0;
@@ -477,7 +485,9 @@ module tb_valu;
     n       = $urandom_range(1, MAX_GROUP_REGS);
     exp2_op = op inside {OP_EXP2, OP_EXP2B};
     if (exp2_op) begin
-      unique case ($urandom_range(4))
+      unique case ($urandom_range(
+          4
+      ))
         0: imm = 32'h3fb8_aa3b;  // log2(e)
         1: imm = 32'h3f80_0000;
         2: imm = 32'hbf80_0000;
@@ -709,7 +719,7 @@ module tb_valu;
   task automatic drive_kv();
     if (kv_left == 0 && $urandom_range(99) < kv_pct) begin
       kv_left = $urandom_range(1, 16);
-      kv_addr <= '{preg: PREG_W'($urandom_range(NUM_PREGS - 1)), group: GRP_W'($urandom)};
+      kv_addr  <= '{preg: PREG_W'($urandom_range(NUM_PREGS - 1)), group: GRP_W'($urandom)};
       kv_valid <= 1'b1;
     end else if (kv_left != 0) begin
       kv_left--;
@@ -867,7 +877,7 @@ module tb_valu;
       flush_to = $urandom_range(NUM_CTX - 1);
     end
     flush_valid <= do_flush;
-    flush_ctx   <= CTX_W'(flush_to);
+    flush_ctx <= CTX_W'(flush_to);
 
     // The issue unit sends nothing of a context in its flush cycle.
     ai_valid <= 1'b0;
@@ -876,8 +886,9 @@ module tb_valu;
       if (credits[directed_q[0].ctx] > 0 && !(do_flush && flush_to == directed_q[0].ctx)) begin
         rec = directed_q.pop_front();
       end
-    end else if (random_on && sent_count + killed_count < NUM_INSTR && $urandom_range(99) < 85
-                 && free_q.size() >= 3 * MAX_GROUP_REGS) begin
+    end else if (random_on && sent_count + killed_count < NUM_INSTR && $urandom_range(
+            99
+        ) < 85 && free_q.size() >= 3 * MAX_GROUP_REGS) begin
       ctx = $urandom_range(NUM_CTX - 1);
       if (credits[ctx] > 0 && !(do_flush && flush_to == ctx)) rec = make_instr(ctx);
     end
@@ -939,7 +950,8 @@ module tb_valu;
       src_a[slot] = 0;
       src_b[slot] = 0;
     end
-    src_a[0] = (written_groups < 0) ? fresh_register(ctx, 1'b0, 0, delay) : fresh_register(ctx, 1'b0);
+    src_a[0] = (written_groups < 0) ? fresh_register(ctx, 1'b0, 0, delay) :
+        fresh_register(ctx, 1'b0);
     src_a[1] = fresh_register(ctx, 1'b0, (written_groups < 0) ? 0 : written_groups, delay);
     src_b[0] = fresh_register(ctx, 1'b0);
     src_b[1] = fresh_register(ctx, 1'b0);
@@ -957,7 +969,7 @@ module tb_valu;
   // runs its dependent per-head steps through.
   task automatic test_stall();
     instr_rec long_rec;
-    instr_rec chain   [$];
+    instr_rec chain        [$];
     int       start;
     int       fill_at;
     int       waits_before;
@@ -969,8 +981,9 @@ module tb_valu;
     directed_q.push_back(long_rec);
     foreach (chain[step_index]) directed_q.push_back(chain[step_index]);
     wait (chain[chain.size()-1].done);
-    $display("stall: seven dependent steps of context 1 in %0d cycles, context 0 wrote %0d of %0d groups",
-             cycle - start, groups_written(long_rec), long_rec.nd * GROUPS_PER_REG);
+    $display(
+        "stall: seven dependent steps of context 1 in %0d cycles, context 0 wrote %0d of %0d groups",
+        cycle - start, groups_written(long_rec), long_rec.nd * GROUPS_PER_REG);
     if (long_rec.done) fail("stalled instruction completed before its late group");
     if (cycle >= fill_at) fail("dependent steps waited for the stalled context");
     if (groups_written(long_rec) == 0) fail("stalled instruction wrote nothing before the stall");
@@ -996,7 +1009,7 @@ module tb_valu;
     forced_flush = 0;
     repeat (30) @(posedge clk);
     forced_flush = 1;
-    completions = done_count;
+    completions  = done_count;
     wait (fill_due.size() == 0);
     repeat (100) @(posedge clk);
     if (!mid_rec.killed || !first_rec.killed) fail("flushed instructions not killed");
@@ -1013,11 +1026,11 @@ module tb_valu;
 
   // The ALU part of one 32-token softmax block of every context, contexts interleaved.
   task automatic test_kernel();
-    instr_rec block    [NUM_CTX][$];
-    int       m        [NUM_CTX];
-    int       l        [NUM_CTX];
-    int       scores   [MAX_GROUP_REGS];
-    int       src_b    [MAX_GROUP_REGS];
+    instr_rec block       [       NUM_CTX] [$];
+    int       m           [       NUM_CTX];
+    int       l           [       NUM_CTX];
+    int       scores      [MAX_GROUP_REGS];
+    int       src_b       [MAX_GROUP_REGS];
     int       vl_scores;
     int       beats_start;
     int       cycle_start;
@@ -1072,7 +1085,8 @@ module tb_valu;
         l[ctx] = rec.pdst[0];
       end
       longest = 0;
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) if (block[ctx].size() > longest) longest = block[ctx].size();
+      for (int ctx = 0; ctx < NUM_CTX; ctx++)
+      if (block[ctx].size() > longest) longest = block[ctx].size();
       for (int index = 0; index < longest; index++) begin
         for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
           if (index < block[ctx].size()) directed_q.push_back(block[ctx][index]);
@@ -1083,8 +1097,9 @@ module tb_valu;
       repeat (5) @(posedge clk);
     end
     beats = busy_beats - beats_start;
-    $display("kernel: %0d lane beats and %0d cycles for %0d blocks of %0d contexts, %0d beats a block and context",
-             beats, cycle - cycle_start, KERNEL_BLOCKS, NUM_CTX, beats / (KERNEL_BLOCKS * NUM_CTX));
+    $display(
+        "kernel: %0d lane beats and %0d cycles for %0d blocks of %0d contexts, %0d beats a block and context",
+        beats, cycle - cycle_start, KERNEL_BLOCKS, NUM_CTX, beats / (KERNEL_BLOCKS * NUM_CTX));
     if (GROUP_W == 512) begin
       if (beats > KERNEL_BEATS * KERNEL_BLOCKS * NUM_CTX) fail("kernel over its lane-beat budget");
     end else begin
@@ -1101,7 +1116,8 @@ module tb_valu;
     grant_pct = 100;
     kv_pct    = 0;
     repeat (20) @(posedge clk);
-    for (int slot = 0; slot < 2 * MAX_GROUP_REGS; slot++) stream_src[slot] = fresh_register(0, 1'b0);
+    for (int slot = 0; slot < 2 * MAX_GROUP_REGS; slot++)
+      stream_src[slot] = fresh_register(0, 1'b0);
     stream_phase = 1'b1;
     for (int count = 0; count < STREAM_INSTR; count++) begin
       wait (free_q.size() >= MAX_GROUP_REGS);
@@ -1109,14 +1125,21 @@ module tb_valu;
         src_a[slot] = stream_src[slot+$urandom_range(1)*MAX_GROUP_REGS];
         src_b[slot] = stream_src[slot+$urandom_range(1)*MAX_GROUP_REGS];
       end
-      directed_q.push_back(build_instr(0, OP_VADD, MAX_GROUP_REGS,
-                                       MAX_GROUP_REGS * GROUPS_PER_REG * ELEMS, 32'd0, src_a,
-                                       src_b, 1'b0));
+      directed_q.push_back(build_instr(
+                           0,
+                           OP_VADD,
+                           MAX_GROUP_REGS,
+                           MAX_GROUP_REGS * GROUPS_PER_REG * ELEMS,
+                           32'd0,
+                           src_a,
+                           src_b,
+                           1'b0
+                           ));
     end
     wait (directed_q.size() == 0 && inflight.size() == 0);
     stream_phase = 1'b0;
-    $display("stream: %0d groups written in %0d cycles, %0d from the first write",
-             stream_groups, stream_last - stream_first, stream_last - stream_first_write + 1);
+    $display("stream: %0d groups written in %0d cycles, %0d from the first write", stream_groups,
+             stream_last - stream_first, stream_last - stream_first_write + 1);
     if (stream_groups * 10 < (stream_last - stream_first) * 9) begin
       fail("stream throughput below 0.9 groups a cycle");
     end
