@@ -168,6 +168,7 @@ module elk_valu_pick
       logic        avoid;
       logic        straight_ok;
       logic        swapped_ok;
+
       // Both sources in one group are read once, on stream A.
       straight = reads_i[ctx];
       twice[ctx] = head_i[ctx].kind == K_VV && prog_i[ctx].phase == P_DATA
@@ -182,6 +183,7 @@ module elk_valu_pick
           banks_free(straight, kv_valid_i, kv_bank, kv_bank_next, r1_b_pending, r1_b_bank);
       swapped_ok = head_i[ctx].kind == K_VV && prog_i[ctx].phase == P_DATA && !twice[ctx]
           && banks_free(swapped, kv_valid_i, kv_bank, kv_bank_next, r1_b_pending, r1_b_bank);
+
       // Of the two ways to read a VADD, VMUL or VMAX beat, take the one whose stream B read
       // leaves a bank free for the stream A read of the slot's following beat.
       if (beat_last(head_i[ctx], prog_i[ctx])) begin

@@ -982,7 +982,7 @@ module tb_valu;
     foreach (chain[step_index]) directed_q.push_back(chain[step_index]);
     wait (chain[chain.size()-1].done);
     $display(
-        "stall: seven dependent steps of context 1 in %0d cycles, context 0 wrote %0d of %0d groups",
+        "stall: seven steps of context 1 in %0d cycles, context 0 wrote %0d of %0d groups",
         cycle - start, groups_written(long_rec), long_rec.nd * GROUPS_PER_REG);
     if (long_rec.done) fail("stalled instruction completed before its late group");
     if (cycle >= fill_at) fail("dependent steps waited for the stalled context");
@@ -1098,7 +1098,7 @@ module tb_valu;
     end
     beats = busy_beats - beats_start;
     $display(
-        "kernel: %0d lane beats and %0d cycles for %0d blocks of %0d contexts, %0d beats a block and context",
+        "kernel: %0d lane beats, %0d cycles, %0d blocks of %0d contexts, %0d a block and context",
         beats, cycle - cycle_start, KERNEL_BLOCKS, NUM_CTX, beats / (KERNEL_BLOCKS * NUM_CTX));
     if (GROUP_W == 512) begin
       if (beats > KERNEL_BEATS * KERNEL_BLOCKS * NUM_CTX) fail("kernel over its lane-beat budget");
