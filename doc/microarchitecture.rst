@@ -878,7 +878,7 @@ Every beat passes a fixed sequence of stages after the issue register: three mul
      - 5
      - ``RECIP``, ``CEIL``, ``VMOV``, ``CVTFB``, ``CVTBF``
 
-A beat is picked only if it leaves the lanes strictly after every beat picked before it, tracked by a counter of the cycles until the youngest beat leaves. Every beat takes four cycles from the pick to the issue register, so the rule works at the pick as it did at issue. Results therefore come out in pick order, and two beats never meet at one stage. Beats that write a destination group are picked only when the result queue has room, counting the writing beats between the pick and the queue. With all ports granted, a ``VADD`` writes its first group 15 cycles after it arrives in an empty slot.
+A beat is picked only if it leaves the lanes strictly after every beat picked before it, tracked by a counter of the cycles until the youngest beat leaves. Every beat takes four cycles from the pick to the issue register, so the rule works at the pick as it did at issue. Results therefore come out in pick order, and two beats never meet at one stage. Beats that write a destination group are picked only when the result queue has room, counting the writing beats between the pick and the queue. With all ports granted, a ``VADD`` writes its first group 14 cycles after it arrives in an empty slot.
 
 Beats of each operation
 ~~~~~~~~~~~~~~~~~~~~~~~
