@@ -7,40 +7,50 @@ module elk_mac
     input logic rst_ni,
 
     // ISSUE
-    input  logic     mi_valid_i,
-    input  elk_uop_t mi_i,
-    output logic     mi_ready_o,
+    input  logic                   mi_valid_i,
+    input  elk_uop_t               mi_i,
+    output logic     [NUM_CTX-1:0] mi_credit_o,
+
+    // WRITTEN BITS
+    input logic          [      NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written_i,
+    input logic          [NUM_VRF_WRITERS-1:0]                     wr_done_valid_i,
+    input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0]                     wr_done_i,
 
     // KV READ PORT
     output logic                        kv_valid_o,
     output elk_vrf_addr_t               kv_addr_o,
-    input  logic                        kv_ready_i,
+    input  logic                        kv_gnt_i,
     input  logic                        kv_rvalid_i,
     input  logic          [GROUP_W-1:0] kv_rdata_i,
 
     // AUXILIARY READ PORT
     output logic                        aux_valid_o,
     output elk_vrf_addr_t               aux_addr_o,
-    input  logic                        aux_ready_i,
+    input  logic                        aux_gnt_i,
     input  logic                        aux_rvalid_i,
     input  logic          [GROUP_W-1:0] aux_rdata_i,
 
     // WRITE PORT
-    output logic        wr_valid_o,
-    output elk_vrf_wr_t wr_o,
-    input  logic        wr_ready_i,
+    output logic         wr_valid_o,
+    output elk_vrf_ewr_t wr_o,
+    input  logic         wr_ready_i,
 
-    // COMPLETION AND FLUSH
-    output logic                 cpl_valid_o,
-    output elk_cpl_t             cpl_o,
-    input  logic                 flush_valid_i,
-    input  logic     [CTX_W-1:0] flush_ctx_i,
+    // COMPLETION, FLUSH AND EPOCHS
+    output logic                                cpl_valid_o,
+    output elk_cpl_t                            cpl_o,
+    input  logic                                flush_valid_i,
+    input  logic     [  CTX_W-1:0]              flush_ctx_i,
+    input  logic     [NUM_CTX-1:0][EPOCH_W-1:0] epoch_i,
 
     // LANE CLOCKS
     output logic [NUM_LANE_GROUPS-1:0] lane_grp_req_o,
     input  logic [NUM_LANE_GROUPS-1:0] lane_grp_en_i,
 
-    output logic [$clog2(NUM_LANES*32+1)-1:0] cnt_macs_o
+    // COUNTERS
+    output logic [$clog2(NUM_LANES*32+1)-1:0] cnt_macs_o,
+    output logic                              cnt_busy_o,
+    output logic                              cnt_wait_o,
+    output logic                              cnt_kv_conflict_o
 );
 
   `include "elk_assert.svh"
@@ -54,11 +64,13 @@ module elk_mac
   logic      [      15:0]           issue_pscale;
   logic      [QHEADS-1:0][RK_W-1:0] issue_rk;
   logic                             ctrl_busy;
+  logic                             ctrl_wait;
   logic                             out_busy;
   logic                             lanes_on;
   logic                             sbuf_free;
   logic      [SBUF_W-1:0]           sbuf_idx;
   logic                             sbuf_alloc;
+  mac_slot_t                        sbuf_slot;
   logic      [   TOK_W:0]           sbuf_ntok;
   logic                             rd_ret;
   logic                             lc_ret;
@@ -66,42 +78,48 @@ module elk_mac
   assign lanes_on = &lane_grp_en_i;
 
   elk_mac_ctrl #(
-      .DEPTH     (4),
       .RD_CREDITS(RD_CREDITS),
       .LC_CREDITS(LC_CREDITS)
   ) u_ctrl (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .mi_valid_i   (mi_valid_i),
-      .mi_i         (mi_i),
-      .mi_ready_o   (mi_ready_o),
-      .aux_valid_o  (aux_valid_o),
-      .aux_addr_o   (aux_addr_o),
-      .aux_ready_i  (aux_ready_i),
-      .aux_rvalid_i (aux_rvalid_i),
-      .aux_rdata_i  (aux_rdata_i),
-      .kv_valid_o   (kv_valid_o),
-      .kv_addr_o    (kv_addr_o),
-      .kv_ready_i   (kv_ready_i),
-      .flush_valid_i(flush_valid_i),
-      .flush_ctx_i  (flush_ctx_i),
-      .lanes_on_i   (lanes_on),
-      .sbuf_free_i  (sbuf_free),
-      .sbuf_idx_i   (sbuf_idx),
-      .sbuf_alloc_o (sbuf_alloc),
-      .sbuf_ntok_o  (sbuf_ntok),
-      .rd_ret_i     (rd_ret),
-      .lc_ret_i     (lc_ret),
-      .slot_o       (issue_slot),
-      .prob_o       (issue_prob),
-      .pscale_o     (issue_pscale),
-      .rk_o         (issue_rk),
-      .busy_o       (ctrl_busy)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .mi_valid_i     (mi_valid_i),
+      .mi_i           (mi_i),
+      .mi_credit_o    (mi_credit_o),
+      .written_i      (written_i),
+      .wr_done_valid_i(wr_done_valid_i),
+      .wr_done_i      (wr_done_i),
+      .aux_valid_o    (aux_valid_o),
+      .aux_addr_o     (aux_addr_o),
+      .aux_gnt_i      (aux_gnt_i),
+      .aux_rvalid_i   (aux_rvalid_i),
+      .aux_rdata_i    (aux_rdata_i),
+      .kv_valid_o     (kv_valid_o),
+      .kv_addr_o      (kv_addr_o),
+      .kv_gnt_i       (kv_gnt_i),
+      .flush_valid_i  (flush_valid_i),
+      .flush_ctx_i    (flush_ctx_i),
+      .epoch_i        (epoch_i),
+      .lanes_on_i     (lanes_on),
+      .sbuf_free_i    (sbuf_free),
+      .sbuf_idx_i     (sbuf_idx),
+      .sbuf_alloc_o   (sbuf_alloc),
+      .sbuf_slot_o    (sbuf_slot),
+      .sbuf_ntok_o    (sbuf_ntok),
+      .rd_ret_i       (rd_ret),
+      .lc_ret_i       (lc_ret),
+      .slot_o         (issue_slot),
+      .prob_o         (issue_prob),
+      .pscale_o       (issue_pscale),
+      .rk_o           (issue_rk),
+      .busy_o         (ctrl_busy),
+      .wait_o         (ctrl_wait)
   );
 
   // SIDEBAND PIPELINE
   // Every slot keeps its place until the end, so that credits come back. A flush only clears live.
   mac_slot_t [NUM_STAGES:1] slot_q;
+  mac_slot_t                issue_live;
 
   function automatic mac_slot_t kill(input mac_slot_t s, input logic flush,
                                      input logic [CTX_W-1:0] ctx);
@@ -113,11 +131,13 @@ module elk_mac
     return r;
   endfunction
 
+  assign issue_live = kill(issue_slot, flush_valid_i, flush_ctx_i);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       slot_q <= '0;
     end else begin
-      slot_q[1] <= issue_slot;
+      slot_q[1] <= issue_live;
       for (int s = 2; s <= NUM_STAGES; s++) begin
         slot_q[s] <= kill(slot_q[s-1], flush_valid_i, flush_ctx_i);
       end
@@ -220,12 +240,11 @@ module elk_mac
   end
 
   // SCORES
-  logic                    score_valid;
-  elk_vrf_wr_t             score_wr;
-  logic        [CTX_W-1:0] score_ctx;
-  logic        [ROB_W-1:0] score_rob;
-  logic                    score_last;
-  logic                    score_ready;
+  logic                     score_valid;
+  elk_vrf_ewr_t             score_wr;
+  logic         [ROB_W-1:0] score_rob;
+  logic                     score_last;
+  logic                     score_ready;
 
   elk_mac_score u_score (
       .clk_i        (clk_i),
@@ -236,11 +255,10 @@ module elk_mac
       .free_o       (sbuf_free),
       .free_idx_o   (sbuf_idx),
       .alloc_i      (sbuf_alloc),
-      .alloc_slot_i (issue_slot),
+      .alloc_slot_i (sbuf_slot),
       .alloc_ntok_i (sbuf_ntok),
       .wreq_valid_o (score_valid),
       .wreq_o       (score_wr),
-      .wreq_ctx_o   (score_ctx),
       .wreq_rob_o   (score_rob),
       .wreq_last_o  (score_last),
       .wreq_ready_i (score_ready),
@@ -259,7 +277,6 @@ module elk_mac
       .rd_slot_i    (slot_q[ST_RD]),
       .score_valid_i(score_valid),
       .score_i      (score_wr),
-      .score_ctx_i  (score_ctx),
       .score_rob_i  (score_rob),
       .score_last_i (score_last),
       .score_ready_o(score_ready),
@@ -272,6 +289,7 @@ module elk_mac
       .lc_ret_o     (lc_ret),
       .flush_valid_i(flush_valid_i),
       .flush_ctx_i  (flush_ctx_i),
+      .epoch_i      (epoch_i),
       .busy_o       (out_busy)
   );
 
@@ -298,16 +316,24 @@ module elk_mac
       cnt_macs_o
   )'(NUM_LANES * 4 * QHEADS)) : '0;
 
+  // EVENT COUNTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_busy_o        <= 1'b0;
+      cnt_wait_o        <= 1'b0;
+      cnt_kv_conflict_o <= 1'b0;
+    end else begin
+      cnt_busy_o        <= issue_slot.valid;
+      cnt_wait_o        <= ctrl_wait;
+      cnt_kv_conflict_o <= kv_valid_o && !kv_gnt_i;
+    end
+  end
+
   // ASSERTIONS
-  logic mi_wait;
   logic kv_slot;
-
-  assign kv_slot = slot_q[ST_DATA].valid &&
-      slot_q[ST_DATA].kind inside {SLOT_QK, SLOT_PV, SLOT_QLOAD};
-
-  assign mi_wait = mi_valid_i && !mi_ready_o && !flush_valid_i;
-
   logic lanes_in_use;
+
+  assign kv_slot = slot_q[ST_DATA].valid && slot_q[ST_DATA].read;
 
   always_comb begin
     lanes_in_use = 1'b0;
@@ -316,18 +342,20 @@ module elk_mac
     end
   end
 
-  `ELK_ASSERT(MiHold, mi_wait |=> flush_valid_i || mi_valid_i && $stable(mi_i))
-  `ELK_ASSERT(KvOnePerCycle, kv_valid_o |-> issue_slot.valid == kv_ready_i)
+  `ELK_ASSERT(KvIssue, kv_valid_o && kv_gnt_i |-> issue_slot.valid && issue_slot.read)
   `ELK_ASSERT(KvReturn, kv_rvalid_i == kv_slot)
+  `ELK_ASSERT(
+      KvSlotKind,
+      issue_slot.valid && issue_slot.live && issue_slot.kind inside {SLOT_QK, SLOT_PV, SLOT_QLOAD} |-> issue_slot.read)
   `ELK_ASSERT(LaneEnable, lanes_in_use |-> lanes_on)
   `ELK_ASSERT(IssueEnable, issue_slot.valid |-> lanes_on)
   `ELK_ASSERT(RequestBeforeUse, lanes_on && issue_slot.valid |-> $past(&lane_grp_req_o))
-  `ELK_ASSERT(NoWriteIdle, wr_valid_o |-> out_busy || score_valid)
-  `ELK_ASSERT(CplKnown, !$isunknown(cpl_valid_o))
+  `ELK_ASSERT(NoWriteIdle, wr_valid_o |-> out_busy)
+  `ELK_ASSERT_KNOWN(CplKnown, cpl_valid_o)
   `ELK_ASSERT_KNOWN(KvValidKnown, kv_valid_o)
-  `ELK_ASSERT_KNOWN(AuxValidKnown, aux_valid_o)
-  `ELK_ASSERT_KNOWN(WrValidKnown, wr_valid_o)
-  `ELK_COVER(CoverBackToBack,
-             slot_q[1].valid && issue_slot.valid && slot_q[1].ctx != issue_slot.ctx)
+  `ELK_ASSERT_KNOWN(CreditKnown, mi_credit_o)
+  `ELK_COVER(
+      CoverBackToBack,
+      slot_q[1].valid && slot_q[1].read && issue_slot.valid && issue_slot.read && slot_q[1].ctx != issue_slot.ctx)
 
 endmodule

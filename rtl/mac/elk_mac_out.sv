@@ -16,17 +16,16 @@ module elk_mac_out
     /* verilator lint_on UNUSEDSIGNAL */
 
     // SCORE WRITES
-    input  logic                    score_valid_i,
-    input  elk_vrf_wr_t             score_i,
-    input  logic        [CTX_W-1:0] score_ctx_i,
-    input  logic        [ROB_W-1:0] score_rob_i,
-    input  logic                    score_last_i,
-    output logic                    score_ready_o,
+    input  logic                     score_valid_i,
+    input  elk_vrf_ewr_t             score_i,
+    input  logic         [ROB_W-1:0] score_rob_i,
+    input  logic                     score_last_i,
+    output logic                     score_ready_o,
 
     // REGISTER-FILE WRITE PORT
-    output logic        wr_valid_o,
-    output elk_vrf_wr_t wr_o,
-    input  logic        wr_ready_i,
+    output logic         wr_valid_o,
+    output elk_vrf_ewr_t wr_o,
+    input  logic         wr_ready_i,
 
     // COMPLETION
     output logic     cpl_valid_o,
@@ -36,9 +35,10 @@ module elk_mac_out
     output logic rd_ret_o,
     output logic lc_ret_o,
 
-    input  logic             flush_valid_i,
-    input  logic [CTX_W-1:0] flush_ctx_i,
-    output logic             busy_o
+    input  logic                            flush_valid_i,
+    input  logic [  CTX_W-1:0]              flush_ctx_i,
+    input  logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch_i,
+    output logic                            busy_o
 );
 
   `include "elk_assert.svh"
@@ -49,17 +49,23 @@ module elk_mac_out
 
   typedef struct packed {
     logic             live;
-    logic [CTX_W-1:0] ctx;
     logic [ROB_W-1:0] rob;
     logic             last;
-    elk_vrf_wr_t      wr;
+    elk_vrf_ewr_t     wr;
   } rd_entry_t;
 
   typedef struct packed {
-    logic             live;
-    logic [CTX_W-1:0] ctx;
-    logic [ROB_W-1:0] rob;
+    logic               live;
+    logic [CTX_W-1:0]   ctx;
+    logic [EPOCH_W-1:0] epoch;
+    logic [ROB_W-1:0]   rob;
   } lc_entry_t;
+
+  function automatic logic fresh(input logic [CTX_W-1:0] ctx, input logic [EPOCH_W-1:0] epoch,
+                                 input logic [NUM_CTX-1:0][EPOCH_W-1:0] current, input logic flush,
+                                 input logic [CTX_W-1:0] flush_ctx);
+    return epoch == current[ctx] && !(flush && flush_ctx == ctx);
+  endfunction
 
   // READOUT CROSSBAR
   // Output element p is dimension off + p of the lane layout, held by lane (off + p) / W.
@@ -87,13 +93,12 @@ module elk_mac_out
   logic                     push_live;
   logic                     rd_pop;
   rd_entry_t                rd_head;
-  logic                     rd_head_live;
+  logic                     rd_head_ok;
 
   assign rd_push = rd_slot_i.valid && rd_slot_i.kind == SLOT_ACCRD;
   assign push_live = rd_slot_i.live && !(flush_valid_i && flush_ctx_i == rd_slot_i.ctx);
   assign rd_head = rd_fifo_q[rd_rp_q];
-  assign rd_head_live = rd_cnt_q != '0 && rd_head.live &&
-      !(flush_valid_i && flush_ctx_i == rd_head.ctx);
+  assign rd_head_ok = rd_cnt_q != '0 && rd_head.live;
 
   // LANE-STATE COMPLETIONS
   lc_entry_t [LC_DEPTH-1:0] lc_fifo_q;
@@ -103,49 +108,67 @@ module elk_mac_out
   logic                     lc_push;
   logic                     lc_pop;
   lc_entry_t                lc_head;
-  logic                     lc_head_live;
 
   assign lc_push = rd_slot_i.valid && rd_slot_i.last && rd_slot_i.kind inside {SLOT_QLOAD,
       SLOT_PV, SLOT_RESCALE, SLOT_CLEAR};
   assign lc_head = lc_fifo_q[lc_rp_q];
-  assign lc_head_live = lc_cnt_q != '0 && lc_head.live &&
-      !(flush_valid_i && flush_ctx_i == lc_head.ctx);
 
-  // WRITE ARBITRATION
-  // A request that was not granted keeps its source, so that the payload holds until accepted.
-  logic hold_q;
-  logic hold_score_q;
-  logic prio_score_q;
-  logic sel_score;
-  logic accept;
-  logic write_cpl;
+  // WRITE REGISTER
+  // The port is driven from a register that reloads when it is empty or accepted. Its source
+  // select uses only local registered state, so a flush never reaches the write data path.
+  logic                     out_valid_q;
+  elk_vrf_ewr_t             out_q;
+  logic         [ROB_W-1:0] out_rob_q;
+  logic                     out_last_q;
+  logic                     prio_score_q;
+  logic                     load;
+  logic                     sel_score;
+  logic                     accept;
+  logic                     write_cpl;
 
-  always_comb begin
-    if (hold_q) begin
-      sel_score = hold_score_q;
-    end else if (score_valid_i && rd_head_live) begin
-      sel_score = prio_score_q;
-    end else begin
-      sel_score = score_valid_i;
-    end
-  end
-
-  assign wr_valid_o = sel_score ? score_valid_i : rd_head_live;
-  assign wr_o = sel_score ? score_i : rd_head.wr;
-  assign accept = wr_valid_o && wr_ready_i;
-  assign score_ready_o = sel_score && wr_ready_i;
-  assign write_cpl = accept && (sel_score ? score_last_i : rd_head.last);
-  assign rd_pop = rd_cnt_q != '0 && (!rd_head.live || (accept && !sel_score) ||
-      (flush_valid_i && flush_ctx_i == rd_head.ctx));
-  assign lc_pop = lc_cnt_q != '0 && (!lc_head.live || (lc_head_live && !write_cpl) ||
-      (flush_valid_i && flush_ctx_i == lc_head.ctx));
+  assign load = !out_valid_q || wr_ready_i;
+  assign sel_score = (score_valid_i && rd_head_ok) ? prio_score_q : score_valid_i;
+  assign score_ready_o = load && sel_score;
+  assign rd_pop = rd_cnt_q != '0 && (!rd_head.live || (load && !sel_score));
+  assign accept = out_valid_q && wr_ready_i;
+  assign write_cpl = accept && out_last_q && fresh(
+      out_q.ctx, out_q.epoch, epoch_i, flush_valid_i, flush_ctx_i
+  );
+  assign lc_pop = lc_cnt_q != '0 && (!lc_head.live || !write_cpl);
   assign rd_ret_o = rd_pop;
   assign lc_ret_o = lc_pop;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_q        <= '0;
+      out_rob_q    <= '0;
+      out_last_q   <= 1'b0;
+      prio_score_q <= 1'b0;
+    end else if (load) begin
+      out_valid_q <= score_valid_i || rd_head_ok;
+      out_q       <= sel_score ? score_i : rd_head.wr;
+      out_rob_q   <= sel_score ? score_rob_i : rd_head.rob;
+      out_last_q  <= sel_score ? score_last_i : rd_head.last;
+      if (score_valid_i || rd_head_ok) begin
+        prio_score_q <= !sel_score;
+      end
+    end
+  end
+
+  assign wr_valid_o = out_valid_q;
+  assign wr_o = out_q;
+
   // COMPLETION
+  // A write completion takes the port first. Completions of a stale epoch are dropped here.
   logic             cpl_valid_q;
   logic [CTX_W-1:0] cpl_ctx_q;
   logic [ROB_W-1:0] cpl_rob_q;
+  logic             lc_fresh;
+
+  assign lc_fresh = lc_head.live && fresh(
+      lc_head.ctx, lc_head.epoch, epoch_i, flush_valid_i, flush_ctx_i
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -153,10 +176,10 @@ module elk_mac_out
       cpl_ctx_q   <= '0;
       cpl_rob_q   <= '0;
     end else begin
-      cpl_valid_q <= write_cpl || lc_head_live;
+      cpl_valid_q <= write_cpl || (lc_pop && lc_fresh);
       if (write_cpl) begin
-        cpl_ctx_q <= sel_score ? score_ctx_i : rd_head.ctx;
-        cpl_rob_q <= sel_score ? score_rob_i : rd_head.rob;
+        cpl_ctx_q <= out_q.ctx;
+        cpl_rob_q <= out_rob_q;
       end else begin
         cpl_ctx_q <= lc_head.ctx;
         cpl_rob_q <= lc_head.rob;
@@ -176,26 +199,17 @@ module elk_mac_out
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_fifo_q <= '0;
-      rd_rp_q <= '0;
-      rd_wp_q <= '0;
-      rd_cnt_q <= '0;
+      rd_rp_q   <= '0;
+      rd_wp_q   <= '0;
+      rd_cnt_q  <= '0;
       lc_fifo_q <= '0;
-      lc_rp_q <= '0;
-      lc_wp_q <= '0;
-      lc_cnt_q <= '0;
-      hold_q <= 1'b0;
-      hold_score_q <= 1'b0;
-      prio_score_q <= 1'b0;
+      lc_rp_q   <= '0;
+      lc_wp_q   <= '0;
+      lc_cnt_q  <= '0;
     end else begin
-      hold_q <= wr_valid_o && !wr_ready_i;
-      hold_score_q <= sel_score;
-      if (accept) begin
-        prio_score_q <= !sel_score;
-      end
-
       if (flush_valid_i) begin
         for (int i = 0; i < RD_DEPTH; i++) begin
-          if (rd_fifo_q[i].ctx == flush_ctx_i) begin
+          if (rd_fifo_q[i].wr.ctx == flush_ctx_i) begin
             rd_fifo_q[i].live <= 1'b0;
           end
         end
@@ -208,10 +222,13 @@ module elk_mac_out
 
       if (rd_push) begin
         rd_fifo_q[rd_wp_q].live <= push_live;
-        rd_fifo_q[rd_wp_q].ctx <= rd_slot_i.ctx;
         rd_fifo_q[rd_wp_q].rob <= rd_slot_i.rob;
         rd_fifo_q[rd_wp_q].last <= rd_slot_i.last;
-        rd_fifo_q[rd_wp_q].wr <= '{preg: rd_slot_i.preg, group: rd_slot_i.dgroup, data: xbar};
+        rd_fifo_q[rd_wp_q].wr <= '{
+            ctx: rd_slot_i.ctx,
+            epoch: rd_slot_i.epoch,
+            wr: '{preg: rd_slot_i.preg, group: rd_slot_i.dgroup, data: xbar}
+        };
         rd_wp_q <= rd_wp_q + RD_PTR_W'(1);
       end
       if (rd_pop) begin
@@ -220,7 +237,12 @@ module elk_mac_out
       rd_cnt_q <= rd_cnt_q + (RD_PTR_W + 1)'(rd_push) - (RD_PTR_W + 1)'(rd_pop);
 
       if (lc_push) begin
-        lc_fifo_q[lc_wp_q] <= '{live: push_live, ctx: rd_slot_i.ctx, rob: rd_slot_i.rob};
+        lc_fifo_q[lc_wp_q] <= '{
+            live: push_live,
+            ctx: rd_slot_i.ctx,
+            epoch: rd_slot_i.epoch,
+            rob: rd_slot_i.rob
+        };
         lc_wp_q <= lc_wp_q + LC_PTR_W'(1);
       end
       if (lc_pop) begin
@@ -230,18 +252,16 @@ module elk_mac_out
     end
   end
 
-  assign busy_o = rd_cnt_q != '0 || lc_cnt_q != '0 || cpl_valid_q;
+  assign busy_o = rd_cnt_q != '0 || lc_cnt_q != '0 || cpl_valid_q || out_valid_q;
 
   // ASSERTIONS
-  logic write_wait;
-
-  assign write_wait = wr_valid_o && !wr_ready_i && !flush_valid_i;
-
   `ELK_ASSERT(RdNoOverflow, rd_push |-> rd_cnt_q < (RD_PTR_W + 1)'(RD_DEPTH) || rd_pop)
   `ELK_ASSERT(LcNoOverflow, lc_push |-> lc_cnt_q < (LC_PTR_W + 1)'(LC_DEPTH) || lc_pop)
-  `ELK_ASSERT(WriteHasSource, wr_valid_o |-> (sel_score ? score_valid_i : rd_head_live))
-  `ELK_ASSERT(WriteHold, write_wait |=> flush_valid_i || wr_valid_o && $stable(wr_o))
+  `ELK_ASSERT_HS(WriteHold, wr_valid_o, wr_ready_i, wr_o)
+  `ELK_ASSERT_KNOWN(WrValidKnown, wr_valid_o)
   `ELK_ASSERT_KNOWN(CplValidKnown, cpl_valid_o)
-  `ELK_COVER(CoverWriteClash, score_valid_i && rd_head_live)
+  `ELK_COVER(CoverWriteClash, score_valid_i && rd_head_ok)
+  `ELK_COVER(CoverStaleWrite, accept && !fresh(out_q.ctx, out_q.epoch, epoch_i, flush_valid_i,
+                                               flush_ctx_i))
 
 endmodule

@@ -12,8 +12,11 @@ package elk_mac_pkg;
   localparam int unsigned MAX_TOKENS = MAX_GROUP_REGS * REG_BYTES / 128;
   localparam int unsigned TOK_W = (MAX_TOKENS > 1) ? $clog2(MAX_TOKENS) : 1;
   localparam int unsigned SLOT_CNT_W = $clog2(MAX_GROUP_REGS * GROUPS_PER_REG);
-  localparam int unsigned NUM_SBUF = 4;  // score buffers
-  localparam int unsigned SBUF_W = 2;
+  localparam int unsigned NUM_SBUF = NUM_CTX + 2;  // score buffers
+  localparam int unsigned SBUF_W = $clog2(NUM_SBUF);
+  localparam int unsigned NUM_ENTRIES = NUM_CTX * MAC_SLOT_DEPTH;  // slot entries of all contexts
+  localparam int unsigned ENTRY_W = $clog2(NUM_ENTRIES);
+  localparam int unsigned SLOT_PTR_W = $clog2(MAC_SLOT_DEPTH);
   localparam int unsigned RK_W = 9;  // rescale exponent, -255 to 255
 
   // PIPELINE STAGES, CYCLES AFTER THE KV GRANT
@@ -38,29 +41,32 @@ package elk_mac_pkg;
   } mac_kind_e;
 
   typedef struct packed {
-    logic              valid;
-    logic              live;       // cleared by a flush of its context
-    mac_kind_e         kind;
-    logic [CTX_W-1:0]  ctx;
-    elk_kv_fmt_e       fmt;        // lane layout in force
-    logic [2:0]        head;       // query load and readout
-    logic [TGRP_W-1:0] grp;        // group of the token, or of the lane slots
-    logic [OFF_W-1:0]  off;        // first element of the group inside the lane span
-    logic [TOK_W-1:0]  token;
-    logic              tok_first;
-    logic              tok_last;
-    logic              last;       // last slot of the instruction
-    logic [SBUF_W-1:0] sbuf;
-    logic [ROB_W-1:0]  rob;
-    logic [PREG_W-1:0] preg;       // destination register of the slot
-    logic [GRP_W-1:0]  dgroup;     // destination group of a readout slot
-    logic [15:0]       kscale;     // INT8 K scale of the token
+    logic               valid;
+    logic               live;       // cleared by a flush of its context
+    mac_kind_e          kind;
+    logic [CTX_W-1:0]   ctx;
+    logic [EPOCH_W-1:0] epoch;
+    logic               read;       // carries a KV group
+    elk_kv_fmt_e        fmt;        // lane layout in force
+    logic [2:0]         head;       // query load and readout
+    logic [TGRP_W-1:0]  grp;        // group of the token, or of the lane slots
+    logic [OFF_W-1:0]   off;        // first element of the group inside the lane span
+    logic [TOK_W-1:0]   token;
+    logic               tok_first;
+    logic               tok_last;
+    logic               last;       // last slot of the instruction
+    logic [SBUF_W-1:0]  sbuf;
+    logic [ROB_W-1:0]   rob;
+    logic [PREG_W-1:0]  preg;       // destination register of the slot
+    logic [GRP_W-1:0]   dgroup;     // destination group of a readout slot
+    logic [15:0]        kscale;     // INT8 K scale of the token
   } mac_slot_t;
 
   // Queued instruction
   typedef struct packed {
     mac_kind_e                             kind;
     logic [CTX_W-1:0]                      ctx;
+    logic [EPOCH_W-1:0]                    epoch;
     logic [ROB_W-1:0]                      rob;
     elk_kv_fmt_e                           fmt;
     logic [2:0]                            nreg;
@@ -306,7 +312,7 @@ package elk_mac_pkg;
     return {a[31], e[7:0], a[22:0]};
   endfunction
 
-  // Rescale exponent from FP32. A NaN factor gives 0, which the specification leaves open.
+  // Rescale exponent from FP32, truncated toward zero and clamped to 255. NaN and zero give 0.
   function automatic logic signed [RK_W-1:0] fp32_to_rk(input logic [31:0] a);
     logic [8:0] mag;
     logic [7:0] e;

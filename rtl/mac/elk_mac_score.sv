@@ -25,12 +25,11 @@ module elk_mac_score
     input  logic      [   TOK_W:0] alloc_ntok_i,
 
     // WRITE REQUEST
-    output logic                    wreq_valid_o,
-    output elk_vrf_wr_t             wreq_o,
-    output logic        [CTX_W-1:0] wreq_ctx_o,
-    output logic        [ROB_W-1:0] wreq_rob_o,
-    output logic                    wreq_last_o,
-    input  logic                    wreq_ready_i,
+    output logic                     wreq_valid_o,
+    output elk_vrf_ewr_t             wreq_o,
+    output logic         [ROB_W-1:0] wreq_rob_o,
+    output logic                     wreq_last_o,
+    input  logic                     wreq_ready_i,
 
     input logic             flush_valid_i,
     input logic [CTX_W-1:0] flush_ctx_i
@@ -48,17 +47,33 @@ module elk_mac_score
   } buf_state_e;
 
   // TOKEN SUMS
-  logic [QHEADS-1:0][31:0] token_q;
-  logic                    gsum_live;
+  // Each context keeps its own partial sums, because the groups of one token may be interleaved
+  // with other contexts' groups. The next group of the same token can follow in the next cycle,
+  // so the chain is one FP32 adder a cycle.
+  logic [NUM_CTX-1:0][QHEADS-1:0][31:0] token_q;
+  logic [NUM_CTX-1:0]                   open_q;  // a token of the context is partly summed
+  logic                                 gsum_live;
 
   assign gsum_live = gsum_slot_i.valid && gsum_slot_i.live && gsum_slot_i.kind == SLOT_QK;
 
-  // The group sums of a token are chained through one FP32 adder a cycle, because the next
-  // group of the same token follows in the next cycle.
   always_ff @(posedge clk_i) begin
     if (gsum_live) begin
       for (int h = 0; h < QHEADS; h++) begin
-        token_q[h] <= gsum_slot_i.tok_first ? gsum_i[h] : fp32_add(token_q[h], gsum_i[h]);
+        token_q[gsum_slot_i.ctx][h] <= gsum_slot_i.tok_first ? gsum_i[h] :
+            fp32_add(token_q[gsum_slot_i.ctx][h], gsum_i[h]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      if (gsum_live) begin
+        open_q[gsum_slot_i.ctx] <= !gsum_slot_i.tok_last;
+      end
+      if (flush_valid_i) begin
+        open_q[flush_ctx_i] <= 1'b0;
       end
     end
   end
@@ -74,24 +89,26 @@ module elk_mac_score
     if (token_done) begin
       for (int h = 0; h < QHEADS; h++) begin
         score_q[token_slot_i.sbuf][32'(token_slot_i.token) * QHEADS + h] <=
-            (token_slot_i.fmt == KV_INT8) ? fp32_mul_bf16(token_q[h], token_slot_i.kscale) :
-            token_q[h];
+            (token_slot_i.fmt == KV_INT8) ?
+            fp32_mul_bf16(token_q[token_slot_i.ctx][h], token_slot_i.kscale) :
+            token_q[token_slot_i.ctx][h];
       end
     end
   end
 
   // BUFFER STATE
-  buf_state_e [NUM_SBUF-1:0]             state_q;
-  logic       [NUM_SBUF-1:0][ CTX_W-1:0] ctx_q;
-  logic       [NUM_SBUF-1:0][ ROB_W-1:0] rob_q;
-  logic       [NUM_SBUF-1:0][PREG_W-1:0] preg_q;
-  logic       [NUM_SBUF-1:0][   TOK_W:0] ntok_q;
-  logic                                  active_q;
-  logic       [  SBUF_W-1:0]             wbuf_q;
-  logic       [   GRP_W-1:0]             wgrp_q;
-  logic                                  pick;
-  logic       [  SBUF_W-1:0]             pick_idx;
-  logic                                  accept;
+  buf_state_e [NUM_SBUF-1:0]              state_q;
+  logic       [NUM_SBUF-1:0][  CTX_W-1:0] ctx_q;
+  logic       [NUM_SBUF-1:0][EPOCH_W-1:0] epoch_q;
+  logic       [NUM_SBUF-1:0][  ROB_W-1:0] rob_q;
+  logic       [NUM_SBUF-1:0][ PREG_W-1:0] preg_q;
+  logic       [NUM_SBUF-1:0][    TOK_W:0] ntok_q;
+  logic                                   active_q;
+  logic       [  SBUF_W-1:0]              wbuf_q;
+  logic       [   GRP_W-1:0]              wgrp_q;
+  logic                                   pick;
+  logic       [  SBUF_W-1:0]              pick_idx;
+  logic                                   accept;
 
   always_comb begin
     free_o = 1'b0;
@@ -116,6 +133,7 @@ module elk_mac_score
     if (!rst_ni) begin
       state_q <= {NUM_SBUF{BUF_FREE}};
       ctx_q <= '0;
+      epoch_q <= '0;
       rob_q <= '0;
       preg_q <= '0;
       ntok_q <= '0;
@@ -126,6 +144,7 @@ module elk_mac_score
       if (alloc_i) begin
         state_q[free_idx_o] <= BUF_BUSY;
         ctx_q[free_idx_o]   <= alloc_slot_i.ctx;
+        epoch_q[free_idx_o] <= alloc_slot_i.epoch;
         rob_q[free_idx_o]   <= alloc_slot_i.rob;
         preg_q[free_idx_o]  <= alloc_slot_i.preg;
         ntok_q[free_idx_o]  <= alloc_ntok_i;
@@ -146,14 +165,15 @@ module elk_mac_score
         end
       end
 
-      // Flush frees the context's buffers and stops a write in progress
+      // Flush frees the context's buffers at once and stops a write in progress. A beat already
+      // in the write register keeps its old epoch and is dropped by the register file.
       if (flush_valid_i) begin
         for (int b = 0; b < NUM_SBUF; b++) begin
           if (ctx_q[b] == flush_ctx_i && state_q[b] != BUF_FREE) begin
             state_q[b] <= BUF_FREE;
           end
         end
-        if (active_q && ctx_q[wbuf_q] == flush_ctx_i) begin
+        if (active_q ? ctx_q[wbuf_q] == flush_ctx_i : ctx_q[pick_idx] == flush_ctx_i) begin
           active_q <= 1'b0;
         end
       end
@@ -163,32 +183,32 @@ module elk_mac_score
   // WRITE DATA
   // Scores past the instruction's tokens are written as zero.
   always_comb begin
-    wreq_o.preg  = preg_q[wbuf_q];
-    wreq_o.group = wgrp_q;
+    wreq_o.ctx      = ctx_q[wbuf_q];
+    wreq_o.epoch    = epoch_q[wbuf_q];
+    wreq_o.wr.preg  = preg_q[wbuf_q];
+    wreq_o.wr.group = wgrp_q;
     for (int e = 0; e < GROUP_SCORES; e++) begin
       int idx;
       idx = 32'(wgrp_q) * GROUP_SCORES + e;
       if (idx < 32'(ntok_q[wbuf_q]) * QHEADS) begin
-        wreq_o.data[e*32+:32] = score_q[wbuf_q][idx];
+        wreq_o.wr.data[e*32+:32] = score_q[wbuf_q][idx];
       end else begin
-        wreq_o.data[e*32+:32] = '0;
+        wreq_o.wr.data[e*32+:32] = '0;
       end
     end
   end
 
-  assign wreq_valid_o = active_q && !(flush_valid_i && flush_ctx_i == ctx_q[wbuf_q]);
-  assign wreq_ctx_o   = ctx_q[wbuf_q];
+  assign wreq_valid_o = active_q;
   assign wreq_rob_o   = rob_q[wbuf_q];
   assign wreq_last_o  = wgrp_q == GRP_W'(GROUPS_PER_REG - 1);
 
   // ASSERTIONS
-  logic wreq_wait;
-
-  assign wreq_wait = wreq_valid_o && !wreq_ready_i && !flush_valid_i;
-
   `ELK_ASSERT(AllocFree, alloc_i |-> free_o)
   `ELK_ASSERT(ActiveReady, active_q |-> state_q[wbuf_q] == BUF_READY)
   `ELK_ASSERT(TokenBusy, token_done |-> state_q[token_slot_i.sbuf] == BUF_BUSY)
-  `ELK_ASSERT(WriteHold, wreq_wait |=> flush_valid_i || wreq_valid_o && $stable(wreq_o))
+  `ELK_ASSERT(
+      TokenOwner,
+      token_done |-> ctx_q[token_slot_i.sbuf] == token_slot_i.ctx && epoch_q[token_slot_i.sbuf] == token_slot_i.epoch)
+  `ELK_ASSERT(TokenOpen, gsum_live && !gsum_slot_i.tok_first |-> open_q[gsum_slot_i.ctx])
 
 endmodule

@@ -4,6 +4,7 @@ rtl/elk_pkg.sv
 rtl/elk_mem_pkg.sv
 rtl/mac/elk_mac_pkg.sv
 rtl/wrap/elk_clock_gate.sv
+rtl/mac/elk_mac_aux.sv
 rtl/mac/elk_mac_ctrl.sv
 rtl/mac/elk_mac_unpack.sv
 rtl/mac/elk_mac_lane.sv

@@ -259,6 +259,9 @@ module tb_mac;
     byte unsigned expect_bytes[$];
     bit           check;
     bit           killed;
+    longint       kill_cycle;
+    longint       sent_cycle;
+    longint       done_cycle;
     bit           done;
     int           written;
     longint       macs;
@@ -273,56 +276,70 @@ module tb_mac;
   always @(posedge clk) cycle <= cycle + 1;
 
   // DUT
-  logic                                       mi_valid;
-  elk_uop_t                                   mi;
-  logic                                       mi_ready;
-  logic                                       kv_valid;
-  elk_vrf_addr_t                              kv_addr;
-  logic                                       kv_ready;
-  logic                                       kv_rvalid;
-  logic          [               GROUP_W-1:0] kv_rdata;
-  logic                                       aux_valid;
-  elk_vrf_addr_t                              aux_addr;
-  logic                                       aux_ready;
-  logic                                       aux_rvalid;
-  logic          [               GROUP_W-1:0] aux_rdata;
-  logic                                       wr_valid;
-  elk_vrf_wr_t                                wr;
-  logic                                       wr_ready;
-  logic                                       cpl_valid;
-  elk_cpl_t                                   cpl;
-  logic                                       flush_valid;
-  logic          [                 CTX_W-1:0] flush_ctx;
-  logic          [       NUM_LANE_GROUPS-1:0] lane_req;
-  logic          [       NUM_LANE_GROUPS-1:0] lane_en;
-  logic          [$clog2(NUM_LANES*32+1)-1:0] cnt_macs;
+  logic                                                    mi_valid;
+  elk_uop_t                                                mi;
+  logic          [               NUM_CTX-1:0]              mi_credit;
+  logic          [             NUM_PREGS-1:0][        3:0] written;
+  logic          [       NUM_VRF_WRITERS-1:0]              wr_done_valid;
+  elk_vrf_addr_t [       NUM_VRF_WRITERS-1:0]              wr_done;
+  logic                                                    kv_valid;
+  elk_vrf_addr_t                                           kv_addr;
+  logic                                                    kv_gnt;
+  logic                                                    kv_rvalid;
+  logic          [               GROUP_W-1:0]              kv_rdata;
+  logic                                                    aux_valid;
+  elk_vrf_addr_t                                           aux_addr;
+  logic                                                    aux_gnt;
+  logic                                                    aux_rvalid;
+  logic          [               GROUP_W-1:0]              aux_rdata;
+  logic                                                    wr_valid;
+  elk_vrf_ewr_t                                            wr;
+  logic                                                    wr_ready;
+  logic                                                    cpl_valid;
+  elk_cpl_t                                                cpl;
+  logic                                                    flush_valid;
+  logic          [                 CTX_W-1:0]              flush_ctx;
+  logic          [               NUM_CTX-1:0][EPOCH_W-1:0] epoch;
+  logic          [       NUM_LANE_GROUPS-1:0]              lane_req;
+  logic          [       NUM_LANE_GROUPS-1:0]              lane_en;
+  logic          [$clog2(NUM_LANES*32+1)-1:0]              cnt_macs;
+  logic                                                    cnt_busy;
+  logic                                                    cnt_wait;
+  logic                                                    cnt_kv_conflict;
 
   elk_mac dut (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .mi_valid_i    (mi_valid),
-      .mi_i          (mi),
-      .mi_ready_o    (mi_ready),
-      .kv_valid_o    (kv_valid),
-      .kv_addr_o     (kv_addr),
-      .kv_ready_i    (kv_ready),
-      .kv_rvalid_i   (kv_rvalid),
-      .kv_rdata_i    (kv_rdata),
-      .aux_valid_o   (aux_valid),
-      .aux_addr_o    (aux_addr),
-      .aux_ready_i   (aux_ready),
-      .aux_rvalid_i  (aux_rvalid),
-      .aux_rdata_i   (aux_rdata),
-      .wr_valid_o    (wr_valid),
-      .wr_o          (wr),
-      .wr_ready_i    (wr_ready),
-      .cpl_valid_o   (cpl_valid),
-      .cpl_o         (cpl),
-      .flush_valid_i (flush_valid),
-      .flush_ctx_i   (flush_ctx),
-      .lane_grp_req_o(lane_req),
-      .lane_grp_en_i (lane_en),
-      .cnt_macs_o    (cnt_macs)
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .mi_valid_i       (mi_valid),
+      .mi_i             (mi),
+      .mi_credit_o      (mi_credit),
+      .written_i        (written),
+      .wr_done_valid_i  (wr_done_valid),
+      .wr_done_i        (wr_done),
+      .kv_valid_o       (kv_valid),
+      .kv_addr_o        (kv_addr),
+      .kv_gnt_i         (kv_gnt),
+      .kv_rvalid_i      (kv_rvalid),
+      .kv_rdata_i       (kv_rdata),
+      .aux_valid_o      (aux_valid),
+      .aux_addr_o       (aux_addr),
+      .aux_gnt_i        (aux_gnt),
+      .aux_rvalid_i     (aux_rvalid),
+      .aux_rdata_i      (aux_rdata),
+      .wr_valid_o       (wr_valid),
+      .wr_o             (wr),
+      .wr_ready_i       (wr_ready),
+      .cpl_valid_o      (cpl_valid),
+      .cpl_o            (cpl),
+      .flush_valid_i    (flush_valid),
+      .flush_ctx_i      (flush_ctx),
+      .epoch_i          (epoch),
+      .lane_grp_req_o   (lane_req),
+      .lane_grp_en_i    (lane_en),
+      .cnt_macs_o       (cnt_macs),
+      .cnt_busy_o       (cnt_busy),
+      .cnt_wait_o       (cnt_wait),
+      .cnt_kv_conflict_o(cnt_kv_conflict)
   );
 
   // POWER CONTROLLER MODEL
@@ -332,41 +349,110 @@ module tb_mac;
   end
 
   // REGISTER FILE MODEL
-  logic [   GROUP_W-1:0]              rf             [NUM_PREGS][4];
-  int                                 kv_pct = 100;
-  int                                 aux_pct = 100;
-  int                                 wr_pct = 100;
-  logic                               kv_coin;
-  logic                               aux_coin;
-  logic                               wr_coin;
-  logic [VRF_RD_LAT-1:0]              kv_pipe_valid;
-  logic [VRF_RD_LAT-1:0][GROUP_W-1:0] kv_pipe_data;
-  logic [VRF_RD_LAT-1:0]              aux_pipe_valid;
-  logic [VRF_RD_LAT-1:0][GROUP_W-1:0] aux_pipe_data;
+  // The KV read is never refused, as the register file's fixed priority gives. Written bits are
+  // set by the drain model (writer 0) and by accepted MAC writes (writer 1), and cleared when a
+  // register is handed to a new producer.
+  typedef struct {
+    int               preg;
+    int               group;
+    bit [GROUP_W-1:0] data;
+    longint           due;
+  } late_write_t;
+
+  logic        [   GROUP_W-1:0]              rf                [NUM_PREGS] [4];
+  int                                        aux_pct = 100;
+  int                                        wr_pct = 100;
+  logic                                      aux_coin;
+  logic                                      wr_coin;
+  logic        [VRF_RD_LAT-1:0]              kv_pipe_valid;
+  logic        [VRF_RD_LAT-1:0][GROUP_W-1:0] kv_pipe_data;
+  logic        [VRF_RD_LAT-1:0]              aux_pipe_valid;
+  logic        [VRF_RD_LAT-1:0][GROUP_W-1:0] aux_pipe_data;
+  late_write_t                               late_q            [        $];
+  late_write_t                               drain_now;
+  bit                                        drain_busy = 1'b0;
 
   always @(negedge clk) begin
-    kv_coin  <= $urandom_range(99) < kv_pct;
     aux_coin <= $urandom_range(99) < aux_pct;
     wr_coin  <= $urandom_range(99) < wr_pct;
   end
 
-  assign kv_ready   = kv_valid && kv_coin && rst_n;
-  assign aux_ready  = aux_valid && aux_coin && rst_n;
-  assign wr_ready   = wr_coin && rst_n;
-  assign kv_rvalid  = kv_pipe_valid[VRF_RD_LAT-1];
-  assign kv_rdata   = kv_pipe_data[VRF_RD_LAT-1];
-  assign aux_rvalid = aux_pipe_valid[VRF_RD_LAT-1];
-  assign aux_rdata  = aux_pipe_data[VRF_RD_LAT-1];
+  assign kv_gnt           = kv_valid && rst_n;
+  assign aux_gnt          = aux_valid && aux_coin && rst_n;
+  assign wr_ready         = wr_coin && rst_n;
+  assign kv_rvalid        = kv_pipe_valid[VRF_RD_LAT-1];
+  assign kv_rdata         = kv_pipe_data[VRF_RD_LAT-1];
+  assign aux_rvalid       = aux_pipe_valid[VRF_RD_LAT-1];
+  assign aux_rdata        = aux_pipe_data[VRF_RD_LAT-1];
+  assign wr_done_valid[2] = 1'b0;
+  assign wr_done[2]       = '0;
+
+  function automatic bit stale_write();
+    return wr.epoch != epoch[wr.ctx] || (flush_valid && flush_ctx == wr.ctx);
+  endfunction
+
+  assign wr_done_valid[1] = wr_valid && wr_ready && !stale_write();
+  assign wr_done[1] = '{preg: wr.wr.preg, group: wr.wr.group};
+
+  // Drain model: one due group a cycle, chosen at random among the due ones.
+  always @(negedge clk) begin
+    int due[$];
+    wr_done_valid[0] <= 1'b0;
+    drain_busy = 1'b0;
+    due.delete();
+    foreach (late_q[i]) if (late_q[i].due <= cycle) due.push_back(i);
+    if (rst_n && due.size() > 0) begin
+      int k;
+      k = due[$urandom_range(due.size()-1)];
+      drain_now = late_q[k];
+      late_q.delete(k);
+      drain_busy = 1'b1;
+      wr_done_valid[0] <= 1'b1;
+      wr_done[0] <= '{preg: PREG_W'(drain_now.preg), group: GRP_W'(drain_now.group)};
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       kv_pipe_valid  <= '0;
       aux_pipe_valid <= '0;
     end else begin
-      kv_pipe_valid  <= {kv_pipe_valid[VRF_RD_LAT-2:0], kv_ready};
+      if (kv_valid && kv_gnt && !written[kv_addr.preg][kv_addr.group]) begin
+        fail($sformatf("KV read of unwritten p%0d.%0d", kv_addr.preg, kv_addr.group));
+      end
+      if (aux_valid && aux_gnt && !written[aux_addr.preg][aux_addr.group]) begin
+        fail($sformatf("auxiliary read of unwritten p%0d.%0d", aux_addr.preg, aux_addr.group));
+      end
+      kv_pipe_valid  <= {kv_pipe_valid[VRF_RD_LAT-2:0], kv_gnt};
       kv_pipe_data   <= {kv_pipe_data[VRF_RD_LAT-2:0], rf[kv_addr.preg][kv_addr.group]};
-      aux_pipe_valid <= {aux_pipe_valid[VRF_RD_LAT-2:0], aux_ready};
+      aux_pipe_valid <= {aux_pipe_valid[VRF_RD_LAT-2:0], aux_gnt};
       aux_pipe_data  <= {aux_pipe_data[VRF_RD_LAT-2:0], rf[aux_addr.preg][aux_addr.group]};
+      if (wr_done_valid[0]) begin
+        rf[drain_now.preg][drain_now.group] = drain_now.data;
+        written[drain_now.preg][drain_now.group] <= 1'b1;
+      end
+      if (wr_done_valid[1]) written[wr.wr.preg][wr.wr.group] <= 1'b1;
+    end
+  end
+
+  // FLUSH EPOCHS AND ISSUE CREDITS
+  int credits[NUM_CTX];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch <= '0;
+      foreach (credits[c]) credits[c] = MAC_SLOT_DEPTH;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (flush_valid && int'(flush_ctx) == c) begin
+          epoch[c] <= epoch[c] + 1'b1;
+          if (mi_credit[c]) fail($sformatf("credit of context %0d in its flush cycle", c));
+          credits[c] = MAC_SLOT_DEPTH;
+        end else if (mi_credit[c]) begin
+          credits[c]++;
+          if (credits[c] > MAC_SLOT_DEPTH) fail($sformatf("context %0d over its credits", c));
+        end
+      end
     end
   end
 
@@ -386,8 +472,6 @@ module tb_mac;
   int       next_rob = 0;
   int       src_ptr = 0;
   int       dst_ptr = 0;
-  longint   flush_cycle = -1;
-  int       flushed_ctx = -1;
   bit       ctx_dead           [  NUM_CTX];
   longint   kv_grants = 0;
   longint   last_en_cycle = 0;
@@ -396,6 +480,9 @@ module tb_mac;
   int       seen_zero = 0;
   int       seen_tiny = 0;
   int       killed_count = 0;
+  longint   wait_cycles = 0;
+  int       stale_writes = 0;
+  int       reg_ctx            [NUM_PREGS];
 
   function automatic void fail(string msg);
     errors++;
@@ -409,19 +496,24 @@ module tb_mac;
   always @(posedge clk) begin
     if (rst_n) begin
       macs_counted += cnt_macs;
+      if (cnt_kv_conflict) fail("KV conflict counted");
+      if (cnt_wait) wait_cycles++;
       if (|lane_en) last_en_cycle = cycle;
-      if (kv_valid && kv_ready) kv_grants++;
-      if (wr_valid && wr_ready) begin
-        if (!owner.exists(int'(wr.preg))) begin
-          fail($sformatf("write to p%0d that no instruction owns", wr.preg));
+      if (kv_valid && kv_gnt) kv_grants++;
+      if (wr_valid && wr_ready && stale_write()) begin
+        stale_writes++;
+      end else if (wr_valid && wr_ready) begin
+        if (!owner.exists(int'(wr.wr.preg))) begin
+          fail($sformatf("write to p%0d that no instruction owns", wr.wr.preg));
         end else begin
           mac_inst it;
-          it = owner[int'(wr.preg)];
+          it = owner[int'(wr.wr.preg)];
           if (it.killed) fail($sformatf("write of flushed instruction %0d", it.id));
+          if (int'(wr.ctx) != it.ctx) fail($sformatf("write context of %0d", it.id));
           for (int r = 0; r < it.ndst; r++) begin
-            if (it.dst[r] == int'(wr.preg)) it.written |= 1 << (r * 4 + int'(wr.group));
+            if (it.dst[r] == int'(wr.wr.preg)) it.written |= 1 << (r * 4 + int'(wr.wr.group));
           end
-          rf[wr.preg][wr.group] = wr.data;
+          rf[wr.wr.preg][wr.wr.group] = wr.wr.data;
         end
       end
       if (cpl_valid) begin
@@ -431,7 +523,9 @@ module tb_mac;
           mac_inst it;
           it = by_rob[int'(cpl.rob)];
           if (int'(cpl.ctx) != it.ctx) fail($sformatf("completion context of %0d", it.id));
-          if (it.killed && cycle > flush_cycle) fail($sformatf("completion of flushed %0d", it.id));
+          if (it.killed && cycle > it.kill_cycle) begin
+            fail($sformatf("completion of flushed %0d", it.id));
+          end
           if (cpl.trap != TRAP_NONE) fail("completion with a trap");
           complete(it);
         end
@@ -441,6 +535,7 @@ module tb_mac;
 
   function automatic void complete(mac_inst it);
     it.done = 1'b1;
+    it.done_cycle = cycle;
     completed++;
     last_cpl_cycle = cycle;
     if (it.check && !it.killed) begin
@@ -480,8 +575,14 @@ module tb_mac;
     release_inst(it);
   endfunction
 
+  // Late groups that the instruction never read are dropped with its registers.
   function automatic void release_inst(mac_inst it);
-    foreach (it.regs[i]) reg_busy[it.regs[i]]--;
+    foreach (it.regs[i]) begin
+      reg_busy[it.regs[i]]--;
+      for (int k = late_q.size() - 1; k >= 0; k--) begin
+        if (late_q[k].preg == it.regs[i]) late_q.delete(k);
+      end
+    end
     for (int r = 0; r < it.ndst; r++) begin
       if (owner.exists(it.dst[r]) && owner[it.dst[r]] == it) owner.delete(it.dst[r]);
     end
@@ -541,7 +642,8 @@ module tb_mac;
   endfunction
 
   // REGISTER ALLOCATION
-  task automatic take_reg(bit dst, output int preg);
+  // Taking a register stands for the dispatch of its new producer, which clears its written bits.
+  task automatic take_reg(bit dst, int ctx, output int preg);
     int found;
     found = -1;
     while (found < 0) begin
@@ -558,7 +660,9 @@ module tb_mac;
       if (found < 0) @(posedge clk);
     end
     reg_busy[found]++;
+    reg_ctx[found] = ctx;
     preg = found;
+    if (dst) written[found] <= '0;
   endtask
 
   task automatic take_rob(output int rob);
@@ -572,36 +676,87 @@ module tb_mac;
     next_rob = (next_rob + 1) % NUM_ROB;
   endtask
 
+  // Source data is written at once, or later by the drain model. In the late modes every group
+  // gets its own due cycle: at random in late_lo to late_hi cycles (LATE_RANDOM), or group k at
+  // late_lo + k * late_hi (LATE_SPACED), so that an instruction's groups arrive out of order or
+  // one by one.
+  typedef enum int {
+    LATE_NONE,
+    LATE_RANDOM,
+    LATE_SPACED
+  } late_mode_e;
+
+  late_mode_e late_mode = LATE_NONE;
+  int         late_pct = 0;
+  int         late_lo = 1;
+  int         late_hi = 40;
+  int         late_first_reg = 0;  // registers before it are written at once
+
   function automatic void put_bytes(int regs[$], ref byte unsigned bytes[$]);
-    foreach (bytes[b]) rf[regs[b/RB]][(b%RB)/GB][(b%GB)*8+:8] = bytes[b];
+    late_mode_e mode;
+    mode = ($urandom_range(99) < late_pct) ? late_mode : LATE_NONE;
+    foreach (regs[r]) begin
+      for (int g = 0; g < 4; g++) begin
+        bit [GROUP_W-1:0] data;
+        for (int b = 0; b < GB; b++) data[b*8+:8] = bytes[r*RB+g*GB+b];
+        if (mode == LATE_NONE || r < late_first_reg) begin
+          rf[regs[r]][g] = data;
+          written[regs[r]][g] <= 1'b1;
+        end else begin
+          late_write_t lw;
+          lw.preg  = regs[r];
+          lw.group = g;
+          lw.data  = data;
+          if (mode == LATE_SPACED) lw.due = cycle + late_lo + (r * 4 + g) * late_hi;
+          else lw.due = cycle + $urandom_range(late_hi, late_lo);
+          written[regs[r]][g] <= 1'b0;
+          late_q.push_back(lw);
+        end
+      end
+    end
+  endfunction
+
+  // A flushed context's gathers are squashed, so their groups are never written.
+  function automatic void drop_late(int ctx);
+    for (int i = late_q.size() - 1; i >= 0; i--) begin
+      if (reg_ctx[late_q[i].preg] == ctx) late_q.delete(i);
+    end
   endfunction
 
   // INSTRUCTION DRIVER
+  // The issue model spends a credit per instruction, never sends in a flush cycle of the
+  // context, and may send on consecutive cycles.
   int gap_max = 3;
   int no_regs[$];
+  int send_seq = 0;
 
   task automatic drive(mac_inst it, elk_uop_t uop);
+    int my_seq;
     repeat ($urandom_range(gap_max)) @(negedge clk);
-    @(negedge clk);
-    if (ctx_dead[it.ctx]) begin
-      it.killed = 1'b1;
-      release_inst(it);
-      return;
+    forever begin
+      @(negedge clk);
+      #0.1;
+      if (ctx_dead[it.ctx]) begin
+        it.killed = 1'b1;
+        release_inst(it);
+        return;
+      end
+      if (credits[it.ctx] > 0 && !(flush_valid && int'(flush_ctx) == it.ctx)) break;
     end
+    credits[it.ctx]--;
     mi_valid <= 1'b1;
     mi <= uop;
     by_rob[it.rob] = it;
-    forever begin
-      @(posedge clk);
-      if (flush_valid && int'(flush_ctx) == it.ctx) begin
-        // The issue queue drops its entry in the flush cycle.
-        break;
-      end
-      if (mi_ready) break;
-    end
+    it.sent_cycle  = cycle;
     sent++;
-    @(negedge clk);
-    mi_valid <= 1'b0;
+    send_seq++;
+    my_seq = send_seq;
+    fork
+      begin
+        @(negedge clk);
+        if (send_seq == my_seq) mi_valid <= 1'b0;
+      end
+    join_none
   endtask
 
   function automatic elk_uop_t make_uop(elk_op_e op, int ctx, elk_kv_fmt_e fmt, int rob, int nreg,
@@ -650,7 +805,7 @@ module tb_mac;
     int           p;
     it = new_inst(OP_QLOAD, ctx, fmt, nreg);
     for (int r = 0; r < nreg; r++) begin
-      take_reg(0, p);
+      take_reg(0, ctx, p);
       src.push_back(p);
       it.regs.push_back(p);
     end
@@ -683,13 +838,13 @@ module tb_mac;
     it   = new_inst(OP_QK, ctx, fmt, nreg);
     ntok = tokens(fmt, nreg);
     for (int r = 0; r < nreg; r++) begin
-      take_reg(0, p);
+      take_reg(0, ctx, p);
       src.push_back(p);
       it.regs.push_back(p);
     end
     fill_kv(fmt, mode, ntok, bytes);
     put_bytes(src, bytes);
-    take_reg(0, sreg);
+    take_reg(0, ctx, sreg);
     it.regs.push_back(sreg);
     so = $urandom_range(RB / 2 - ntok);
     for (int i = 0; i < RB; i++) sbytes.push_back(8'($urandom));
@@ -701,7 +856,7 @@ module tb_mac;
       scale.push_back(s);
     end
     put_bytes({sreg}, sbytes);
-    take_reg(1, dreg);
+    take_reg(1, ctx, dreg);
     it.regs.push_back(dreg);
     it.ndst = 1;
     it.dst[0] = dreg;
@@ -732,14 +887,14 @@ module tb_mac;
     it   = new_inst(OP_PV, ctx, fmt, nreg);
     ntok = tokens(fmt, nreg);
     for (int r = 0; r < nreg; r++) begin
-      take_reg(0, p);
+      take_reg(0, ctx, p);
       src.push_back(p);
       it.regs.push_back(p);
     end
     fill_kv(fmt, mode, ntok, bytes);
     put_bytes(src, bytes);
-    take_reg(0, preg);
-    take_reg(0, sreg);
+    take_reg(0, ctx, preg);
+    take_reg(0, ctx, sreg);
     it.regs.push_back(preg);
     it.regs.push_back(sreg);
     po = $urandom_range(RB / 16 - ntok);
@@ -776,7 +931,7 @@ module tb_mac;
     bit           [31:0] factor[8];
     int                  preg;
     it = new_inst(OP_RESCALE, ctx, fmt, 1);
-    take_reg(0, preg);
+    take_reg(0, ctx, preg);
     it.regs.push_back(preg);
     for (int i = 0; i < RB; i++) bytes.push_back(8'($urandom));
     for (int h = 0; h < 8; h++) begin
@@ -810,7 +965,7 @@ module tb_mac;
     byte unsigned result_bytes[$];
     it = new_inst(OP_ACCRD, ctx, fmt, nreg);
     for (int r = 0; r < nreg; r++) begin
-      take_reg(1, p);
+      take_reg(1, ctx, p);
       dst.push_back(p);
       it.regs.push_back(p);
       it.dst[r] = p;
@@ -856,7 +1011,7 @@ module tb_mac;
   endfunction
 
   function automatic void plan_run(int ctx, elk_kv_fmt_e fmt, data_mode_e mode, int blocks,
-                                       bit readout_all);
+                                   bit readout_all);
     int slice;
     bit clear_late;
     ctx_fmt[ctx] = fmt;
@@ -938,32 +1093,33 @@ module tb_mac;
 
   // FLUSH
   // The flush lands a few cycles after a KV group of the victim context was granted, so that its
-  // instructions are in the queue and in the pipeline.
+  // instructions are in the slot and in the pipeline.
+  function automatic bit victim_read(int ctx);
+    return kv_valid && kv_gnt && reg_ctx[kv_addr.preg] == ctx;
+  endfunction
+
   task automatic flush_after(int ctx, int delay);
     longint start;
-    bit     hit;
     start = cycle;
-    hit   = 1'b0;
-    while (!hit && cycle - start < 4000) begin
+    while (cycle - start < 4000) begin
       @(posedge clk);
-      if (kv_valid && kv_ready) begin
-        foreach (by_rob[r]) begin
-          if (by_rob[r].ctx == ctx && !by_rob[r].done) begin
-            foreach (by_rob[r].regs[i]) if (by_rob[r].regs[i] == int'(kv_addr.preg)) hit = 1'b1;
-          end
-        end
-      end
+      if (victim_read(ctx)) break;
     end
     repeat (delay) @(negedge clk);
+    flush_now(ctx);
+  endtask
+
+  task automatic flush_now(int ctx);
+    @(negedge clk);
     flush_valid <= 1'b1;
     flush_ctx   <= CTX_W'(ctx);
     @(posedge clk);
-    flush_cycle   = cycle;
-    flushed_ctx   = ctx;
     ctx_dead[ctx] = 1'b1;
+    drop_late(ctx);
     foreach (by_rob[r]) begin
       if (by_rob[r].ctx == ctx && !by_rob[r].done) begin
         by_rob[r].killed = 1'b1;
+        by_rob[r].kill_cycle = cycle;
         killed_count++;
       end
     end
@@ -979,20 +1135,89 @@ module tb_mac;
     foreach (dead[i]) release_inst(dead[i]);
   endtask
 
+  // KV GRANT RECORD
+  // Cycle and context of every KV grant while recording, for the stream and interleave checks.
+  bit     rec_on = 1'b0;
+  longint rec_cycle     [$];
+  int     rec_ctx       [$];
+
+  always @(posedge clk) begin
+    if (rst_n && rec_on && kv_valid && kv_gnt) begin
+      rec_cycle.push_back(cycle);
+      rec_ctx.push_back(reg_ctx[kv_addr.preg]);
+    end
+  end
+
+  task automatic record_start();
+    rec_cycle.delete();
+    rec_ctx.delete();
+    rec_on = 1'b1;
+  endtask
+
+  // Idle cycles between the first grant and the last grant of context last_ctx (any context for
+  // -1), and the number of context switches in between.
+  function automatic void grant_gaps(int last_ctx, output int gaps, output int switches,
+                                     output int span);
+    int last;
+    last = -1;
+    foreach (rec_cycle[i]) if (last_ctx < 0 || rec_ctx[i] == last_ctx) last = i;
+    gaps = 0;
+    switches = 0;
+    span = 0;
+    if (last < 0) return;
+    span = int'(rec_cycle[last] - rec_cycle[0]) + 1;
+    gaps = span - (last + 1);
+    for (int i = 1; i <= last; i++) if (rec_ctx[i] != rec_ctx[i-1]) switches++;
+  endfunction
+
+  // Query and accumulator set-up of one context in a format
+  task automatic set_up(int ctx, elk_kv_fmt_e fmt);
+    int slice;
+    ctx_fmt[ctx] = fmt;
+    do_accclr(ctx, fmt);
+    slice = 0;
+    while (slice < QUERY_SLICES) begin
+      int n;
+      n = (QUERY_SLICES - slice > 4) ? 4 : QUERY_SLICES - slice;
+      do_qload(ctx, fmt, slice, n, MODE_NORMAL);
+      slice += n;
+    end
+  endtask
+
+  function automatic mac_inst newest(int ctx);
+    mac_inst found;
+    found = null;
+    foreach (by_rob[r]) begin
+      if (by_rob[r].ctx == ctx && (found == null || by_rob[r].id > found.id)) found = by_rob[r];
+    end
+    return found;
+  endfunction
+
+  task automatic wait_idle();
+    while (kv_valid || dut.u_ctrl.busy_o) @(posedge clk);
+  endtask
+
   // TEST SEQUENCE
   elk_kv_fmt_e fmts[3] = '{KV_BF16, KV_FP8, KV_INT8};
 
   initial begin
-    longint macs_before;
-    longint start;
-    longint grants_before;
-    int     idle_cycles;
+    longint  start;
+    longint  grants_before;
+    longint  waits_before;
+    int      idle_cycles;
+    int      gaps;
+    int      switches;
+    int      span;
+    mac_inst held;
+    mac_inst others        [$];
 
     mi_valid = 1'b0;
     mi = '0;
     flush_valid = 1'b0;
     flush_ctx = '0;
+    written = '1;
     foreach (reg_busy[i]) reg_busy[i] = 0;
+    foreach (reg_ctx[i]) reg_ctx[i] = -1;
     foreach (rf[p, g]) rf[p][g] = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1006,10 +1231,13 @@ module tb_mac;
     end
     $display("phase slices: %0d sent, %0d errors", sent, errors);
 
-    // Random and extreme operands under random grants
-    kv_pct  = 70;
-    aux_pct = 60;
-    wr_pct  = 60;
+    // Random and extreme operands, grants and late source groups
+    aux_pct   = 60;
+    wr_pct    = 60;
+    late_pct  = 30;
+    late_mode = LATE_RANDOM;
+    late_lo   = 1;
+    late_hi   = 40;
     for (int round = 0; round < 6; round++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         plan_run(c, fmts[$urandom_range(2)], data_mode_e'((round * NUM_CTX + c) % 5), 3, 1'b0);
@@ -1017,29 +1245,33 @@ module tb_mac;
       run_programs();
     end
     drain("random");
-    $display("phase random: %0d sent, %0d errors", sent, errors);
+    $display("phase random: %0d sent, %0d errors, %0d cycles waited on groups", sent, errors,
+             wait_cycles);
+    if (wait_cycles == 0) fail("no slot ever waited on an unwritten group");
 
     // Back-to-back streams of every context with every grant, no gaps
-    kv_pct  = 100;
-    aux_pct = 100;
-    wr_pct  = 100;
-    gap_max = 0;
+    aux_pct  = 100;
+    wr_pct   = 100;
+    late_pct = 0;
+    gap_max  = 0;
     for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_NORMAL, 0, 1'b0);
     run_programs();
     drain("stream setup");
     grants_before = kv_grants;
     start = cycle;
+    record_start();
     for (int k = 0; k < 6; k++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (k % 2 == 0) do_qk(c, fmts[c%3], 4, MODE_NORMAL);
         else do_pv(c, fmts[c%3], 4, MODE_NORMAL);
       end
     end
-    while (kv_valid || dut.u_ctrl.busy_o) @(posedge clk);
-    $display("phase stream: %0d KV groups in %0d cycles", kv_grants - grants_before, cycle - start);
-    if ((kv_grants - grants_before) * 100 < (cycle - start) * 90) begin
-      fail("KV stream below 90% of cycles with every grant");
-    end
+    wait_idle();
+    rec_on = 1'b0;
+    grant_gaps(-1, gaps, switches, span);
+    $display("phase stream: %0d KV groups in %0d cycles, %0d idle after the first, %0d switches",
+             kv_grants - grants_before, cycle - start, gaps, switches);
+    if (gaps != 0) fail($sformatf("KV stream of all contexts has %0d idle cycles", gaps));
     drain("stream");
 
     // Short instructions back to back, reported only
@@ -1048,7 +1280,7 @@ module tb_mac;
     for (int k = 0; k < 8; k++) begin
       for (int c = 0; c < NUM_CTX; c++) do_qk(c, fmts[c%3], legal_nreg(fmts[c%3]), MODE_NORMAL);
     end
-    while (kv_valid || dut.u_ctrl.busy_o) @(posedge clk);
+    wait_idle();
     $display("phase short: %0d KV groups in %0d cycles", kv_grants - grants_before, cycle - start);
     drain("short");
 
@@ -1057,11 +1289,122 @@ module tb_mac;
       fail($sformatf("MAC count %0d, expected %0d", macs_counted, macs_expected));
     end
 
-    // Flush one context in the middle of its instructions
-    kv_pct  = 80;
-    aux_pct = 80;
-    wr_pct  = 70;
-    gap_max = 2;
+    // Interleave: context 0's groups arrive one every third cycle, the others fill the gaps
+    for (int c = 0; c < NUM_CTX; c++) set_up(c, fmts[c%3]);
+    drain("interleave setup");
+    record_start();
+    late_pct  = 100;
+    late_mode = LATE_SPACED;
+    late_lo   = 2;
+    late_hi   = 3;
+    do_qk(0, fmts[0], 4, MODE_NORMAL);
+    late_pct = 0;
+    for (int k = 0; k < 4; k++) begin
+      for (int c = 1; c < NUM_CTX; c++) begin
+        if (k % 2 == 0) do_qk(c, fmts[c%3], 4, MODE_NORMAL);
+        else do_pv(c, fmts[c%3], 4, MODE_NORMAL);
+      end
+    end
+    wait_idle();
+    rec_on = 1'b0;
+    grant_gaps(0, gaps, switches, span);
+    $display("phase interleave: %0d cycles to the last group of context 0, %0d idle, %0d switches",
+             span, gaps, switches);
+    if (gaps != 0) fail($sformatf("interleaved KV stream has %0d idle cycles", gaps));
+    if (switches < 16)
+      fail($sformatf("only %0d context switches while context 0 trickled", switches));
+    drain("interleave");
+
+    // Stall: context 0 stops halfway through a QK on groups written 300 cycles later, and context
+    // 1 runs whole instructions meanwhile
+    waits_before   = wait_cycles;
+    late_pct       = 100;
+    late_mode      = LATE_SPACED;
+    late_lo        = 300;
+    late_hi        = 0;
+    late_first_reg = 2;
+    start          = cycle;
+    do_qk(0, fmts[0], 4, MODE_NORMAL);
+    held           = newest(0);
+    late_pct       = 0;
+    late_first_reg = 0;
+    others.delete();
+    for (int k = 0; k < 6; k++) begin
+      if (k % 2 == 0) do_qk(1, fmts[1], 4, MODE_NORMAL);
+      else do_pv(1, fmts[1], 4, MODE_NORMAL);
+      others.push_back(newest(1));
+    end
+    drain("stall");
+    foreach (others[i]) begin
+      if (!others[i].done || others[i].done_cycle >= start + 300) begin
+        fail($sformatf("context 1 instruction %0d waited for the stalled context", others[i].id));
+      end
+    end
+    if (!held.done || held.done_cycle < start + 300) fail("stalled QK did not wait for its groups");
+    $display(
+        "phase stall: context 1 done by cycle %0d, stalled QK done %0d cycles after start, %0d waiting cycles",
+        others[$].done_cycle - start, held.done_cycle - start, wait_cycles - waits_before);
+    if (wait_cycles - waits_before < 250) fail("wait counter missed the stall");
+
+    // Flush of a context whose slot is mid-instruction, with a PV queued behind it
+    late_pct       = 100;
+    late_first_reg = 2;
+    late_lo        = 100000;
+    do_qk(0, fmts[0], 4, MODE_NORMAL);
+    late_first_reg = 0;
+    do_pv(0, fmts[0], 4, MODE_NORMAL);
+    late_pct = 0;
+    fork
+      begin
+        for (int k = 0; k < 6; k++) begin
+          if (k % 2 == 0) do_qk(1, fmts[1], 4, MODE_NORMAL);
+          else do_pv(1, fmts[1], 4, MODE_NORMAL);
+        end
+      end
+      begin
+        repeat (40) @(posedge clk);
+        flush_now(0);
+      end
+    join
+    drain("flush mid-instruction");
+    retire_killed();
+    ctx_dead[0] = 1'b0;
+    if (credits[0] != MAC_SLOT_DEPTH) fail("credits of the flushed context not full");
+
+    // Flush of a context whose slot waits on its first group and its probabilities
+    late_pct  = 100;
+    late_mode = LATE_RANDOM;
+    late_lo   = 100000;
+    late_hi   = 100000;
+    do_pv(0, fmts[0], 4, MODE_NORMAL);
+    do_qk(0, fmts[0], 4, MODE_NORMAL);
+    late_pct = 0;
+    do_qk(1, fmts[1], 4, MODE_NORMAL);
+    repeat (30) @(posedge clk);
+    if (!cnt_wait) fail("waiting slot not counted");
+    flush_now(0);
+    drain("flush waiting");
+    retire_killed();
+    ctx_dead[0] = 1'b0;
+    repeat (4) @(posedge clk);
+    if (cnt_wait) fail("flushed slot still counted as waiting");
+    if (credits[0] != MAC_SLOT_DEPTH) fail("credits of the flushed context not full");
+    late_lo = 1;
+    late_hi = 40;
+
+    // The flushed context starts again and every result still matches
+    for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[(c+2)%3], MODE_NORMAL, 2, 1'b1);
+    run_programs();
+    drain("after directed flush");
+    $display("phase directed flush: %0d flushed, %0d stale writes dropped, %0d errors",
+             killed_count, stale_writes, errors);
+
+    // Flush one context in the middle of its instructions, with late groups
+    aux_pct   = 80;
+    wr_pct    = 70;
+    gap_max   = 2;
+    late_pct  = 30;
+    late_mode = LATE_RANDOM;
     for (int round = 0; round < 10; round++) begin
       int victim;
       victim = $urandom_range(NUM_CTX - 1);
@@ -1075,6 +1418,7 @@ module tb_mac;
       retire_killed();
     end
     for (int c = 0; c < NUM_CTX; c++) ctx_dead[c] = 1'b0;
+    late_pct = 0;
 
     // After the flush every context starts again from a clean state
     for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_SPECIAL, 2, 1'b1);
@@ -1091,6 +1435,9 @@ module tb_mac;
     @(negedge clk);
     rst_n <= 1'b0;
     mi_valid <= 1'b0;
+    late_q.delete();
+    written <= '1;
+    foreach (credits[c]) credits[c] = MAC_SLOT_DEPTH;
     by_rob.delete();
     owner.delete();
     foreach (reg_busy[i]) reg_busy[i] = 0;
