@@ -650,7 +650,8 @@ module tb_mac;
       for (int i = 0; i < (dst ? DST_COUNT : SRC_COUNT); i++) begin
         int p;
         p = dst ? DST_FIRST + (dst_ptr + i) % DST_COUNT : SRC_FIRST + (src_ptr + i) % SRC_COUNT;
-        if (reg_busy[p] == 0) begin
+        // A register whose old group is on its way from the drain is not handed out yet.
+        if (reg_busy[p] == 0 && !(drain_busy && drain_now.preg == p)) begin
           found = p;
           if (dst) dst_ptr = (dst_ptr + i + 1) % DST_COUNT;
           else src_ptr = (src_ptr + i + 1) % SRC_COUNT;
@@ -1092,25 +1093,27 @@ module tb_mac;
   endtask
 
   // FLUSH
-  // The flush lands a few cycles after a KV group of the victim context was granted, so that its
-  // instructions are in the slot and in the pipeline.
+  // The flush lands a few cycles after the victim's KV group number skip was granted, so that
+  // its instructions are in the slot and in the pipeline.
   function automatic bit victim_read(int ctx);
     return kv_valid && kv_gnt && reg_ctx[kv_addr.preg] == ctx;
   endfunction
 
-  task automatic flush_after(int ctx, int delay);
+  task automatic flush_after(int ctx, int delay, int skip);
     longint start;
+    int     seen;
     start = cycle;
-    while (cycle - start < 4000) begin
-      @(posedge clk);
-      if (victim_read(ctx)) break;
+    seen  = 0;
+    while (cycle - start < 4000 && seen <= skip) begin
+      @(negedge clk);
+      if (victim_read(ctx)) seen++;
     end
     repeat (delay) @(negedge clk);
     flush_now(ctx);
   endtask
 
+  // Called at a falling edge, it flushes in the cycle under way.
   task automatic flush_now(int ctx);
-    @(negedge clk);
     flush_valid <= 1'b1;
     flush_ctx   <= CTX_W'(ctx);
     @(posedge clk);
@@ -1362,7 +1365,7 @@ module tb_mac;
         end
       end
       begin
-        repeat (40) @(posedge clk);
+        repeat (40) @(negedge clk);
         flush_now(0);
       end
     join
@@ -1382,6 +1385,7 @@ module tb_mac;
     do_qk(1, fmts[1], 4, MODE_NORMAL);
     repeat (30) @(posedge clk);
     if (!cnt_wait) fail("waiting slot not counted");
+    @(negedge clk);
     flush_now(0);
     drain("flush waiting");
     retire_killed();
@@ -1391,6 +1395,24 @@ module tb_mac;
     if (credits[0] != MAC_SLOT_DEPTH) fail("credits of the flushed context not full");
     late_lo = 1;
     late_hi = 40;
+
+    // Flush of a context whose score and readout writes are held by the write port
+    begin
+      int stale_before;
+      stale_before = stale_writes;
+      wr_pct = 0;
+      do_qk(0, fmts[0], 4, MODE_NORMAL);
+      do_accrd(0, fmts[0], 0, 4);
+      do_qk(1, fmts[1], 4, MODE_NORMAL);
+      while (!(wr_valid && int'(wr.ctx) == 0)) @(negedge clk);
+      repeat (20) @(negedge clk);
+      flush_now(0);
+      wr_pct = 100;
+      drain("flush held writes");
+      retire_killed();
+      ctx_dead[0] = 1'b0;
+      if (stale_writes == stale_before) fail("held write of the flushed context not seen");
+    end
 
     // The flushed context starts again and every result still matches
     for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[(c+2)%3], MODE_NORMAL, 2, 1'b1);
@@ -1405,14 +1427,15 @@ module tb_mac;
     gap_max   = 2;
     late_pct  = 30;
     late_mode = LATE_RANDOM;
-    for (int round = 0; round < 10; round++) begin
+    // The first rounds flush in the very cycle a group of the victim is issued.
+    for (int round = 0; round < 20; round++) begin
       int victim;
       victim = $urandom_range(NUM_CTX - 1);
       for (int c = 0; c < NUM_CTX; c++) ctx_dead[c] = 1'b0;
       for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[(c+round)%3], MODE_NORMAL, 2, 1'b0);
       fork
         run_programs();
-        flush_after(victim, $urandom_range(12));
+        flush_after(victim, (round < 10) ? 0 : $urandom_range(12), $urandom_range(80));
       join
       drain("flush");
       retire_killed();
@@ -1468,6 +1491,7 @@ module tb_mac;
 
     $display("%0d instructions sent, %0d completed, %0d flushed, %0d MACs counted", sent,
              completed, killed_count, macs_counted);
+    $display("%0d stale writes dropped by the register-file model", stale_writes);
     $display("checked words: %0d NaN, %0d infinite, %0d zero, %0d near the flush limit", seen_nan,
              seen_inf, seen_zero, seen_tiny);
     if (errors == 0) begin
