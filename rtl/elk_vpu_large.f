@@ -43,6 +43,7 @@ rtl/scatter/elk_scatter_order.sv
 rtl/scatter/elk_scatter_store.sv
 rtl/vrf/elk_vrf.sv
 rtl/mac/elk_mac.sv
+rtl/mac/elk_mac_aux.sv
 rtl/mac/elk_mac_ctrl.sv
 rtl/mac/elk_mac_lane.sv
 rtl/mac/elk_mac_out.sv
