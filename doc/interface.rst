@@ -465,7 +465,7 @@ The query image holds query head ``h``, dimension ``d`` at BF16 element ``h * 12
 
 ``PV`` adds, for every token ``j < T`` of the V group in order, the probability times the token's V vector into the accumulators of every head. The probability of token ``j`` and head ``h`` is BF16 element ``(po + j) * 8 + h`` of ``vs2``. ``(po + T) * 16 > RB`` is illegal, and so are a format that differs from the accumulators' format and, in INT8, ``so + T > RB / 2``.
 
-``RESCALE`` multiplies every accumulator of head ``h`` by ``2^k(h)``, where ``k(h)`` is FP32 element ``h`` of ``vs2`` truncated toward zero to an integer and clamped to -255 to 255. A NaN element gives 0.
+``RESCALE`` multiplies every accumulator of head ``h`` by ``2^k(h)``, where ``k(h)`` is taken from FP32 element ``h`` of ``vs2`` as Rescale defines.
 
 ``ACCRD`` copies accumulator-image bytes ``slice * RB`` onwards into the group. ``(slice + n) * RB > 4096`` is illegal.
 
@@ -554,6 +554,15 @@ For token ``j`` and head ``h`` the probability ``p`` is read from ``vs2``. In IN
 
 Rescale
 ~~~~~~~
+
+The factor ``f`` of a head gives the integer ``k`` by these rules, in this order:
+
+- NaN gives ``k = 0``.
+- Zero and subnormal values give ``k = 0``.
+- Infinity gives ``k = 255`` or ``k = -255``, by its sign.
+- Any other value is truncated toward zero to an integer and clamped to -255 to 255. For example 3.7 gives 3, -0.5 gives 0 and -300.0 gives -255.
+
+A NaN factor is thus a factor of 1, so a head whose running maximum went NaN keeps its accumulators and is not turned to NaN by the rescale. Its scores and probabilities are NaN already, and they reach the accumulators through ``PV``.
 
 ``acc * 2^k`` changes only the exponent. Zero, infinity and NaN are unchanged. A biased exponent that reaches 0 or below gives zero of the same sign, and one that reaches 255 or above gives infinity of the same sign.
 

@@ -214,7 +214,8 @@ module tb_mac;
       for (int h = 0; h < 8; h++) begin
         int  k;
         real r;
-        if (is_inf(factor[h])) k = factor[h][31] ? -255 : 255;
+        if (is_nan(factor[h])) k = 0;
+        else if (is_inf(factor[h])) k = factor[h][31] ? -255 : 255;
         else begin
           r = to_real(factor[h]);
           if (r >= 256.0) k = 255;
@@ -926,6 +927,10 @@ module tb_mac;
           OP_PV, ctx, fmt, it.rob, nreg, no_regs, src, preg, sreg, 36'({po[3:0], 1'b0, so[6:0]})));
   endtask
 
+  // Factors given in forced_factor replace the random ones while force_factors is set.
+  bit        force_factors = 1'b0;
+  bit [31:0] forced_factor        [8];
+
   task automatic do_rescale(int ctx, elk_kv_fmt_e fmt, bit extreme);
     mac_inst             it;
     byte unsigned        bytes [$];
@@ -951,6 +956,10 @@ module tb_mac;
       end
       factor[h] = mac_model::round_f32(r);
       if (extreme && $urandom_range(7) == 0) factor[h] = {1'($urandom), 8'hff, 23'd0};
+      if (extreme && $urandom_range(7) == 0)
+        factor[h] = {1'($urandom), 8'hff, 23'($urandom) | 23'd1};
+      if (extreme && $urandom_range(7) == 0) factor[h] = {1'($urandom), 8'h00, 23'($urandom)};
+      if (force_factors) factor[h] = forced_factor[h];
       for (int b = 0; b < 4; b++) bytes[h*4+b] = factor[h][8*b+:8];
     end
     put_bytes({preg}, bytes);
@@ -1348,6 +1357,28 @@ module tb_mac;
         "phase stall: context 1 done by cycle %0d, stalled QK done %0d cycles after start, %0d waiting cycles",
         others[$].done_cycle - start, held.done_cycle - start, wait_cycles - waits_before);
     if (wait_cycles - waits_before < 250) fail("wait counter missed the stall");
+
+    // Rescale factors at and past the edges of the rule, on nonzero accumulators
+    forced_factor = '{
+        32'h7fc0_0000,
+        32'hffa0_0001,
+        32'h7f80_0000,
+        32'hff80_0000,
+        32'h0040_0000,
+        32'hbf00_0000,
+        32'h406c_cccd,
+        32'hc396_0000
+    };
+    set_up(0, fmts[0]);
+    do_pv(0, fmts[0], 4, MODE_NORMAL);
+    force_factors = 1'b1;
+    do_rescale(0, fmts[0], 1'b1);
+    force_factors = 1'b0;
+    do_pv(0, fmts[0], 4, MODE_NORMAL);
+    for (int slice = 0; slice < ACC_SLICES; slice += 4) begin
+      do_accrd(0, fmts[0], slice, (ACC_SLICES - slice > 4) ? 4 : ACC_SLICES - slice);
+    end
+    drain("rescale factors");
 
     // Flush of a context whose slot is mid-instruction, with a PV queued behind it
     late_pct       = 100;
