@@ -665,7 +665,7 @@ The worst paths run from a request input through the written-bit lookup and the 
 MAC array
 ---------
 
-The MAC array (``elk_mac``) streams one element group of K or V a cycle from the register file past the query heads and output accumulators that it keeps for each context. We built it as one in-order slot pipeline. Every instruction is cut into slots, one slot enters the pipeline a cycle, and each slot keeps its place to the end. Lane state is read and written only at fixed stages. The order of slots is then the order of lane-state updates, and most hazards disappear by construction.
+The MAC array (``elk_mac``) streams one element group of K or V a cycle from the register file past the query heads and output accumulators that it keeps for each context. Each context has a stream slot, which holds the instruction in progress and the next ones in program order. Every cycle one slot is picked, and one step of its head instruction enters an in-order pipeline. Each step keeps its place to the end, and lane state is read and written only at fixed stages. The order of steps is then the order of lane-state updates, so most hazards disappear by construction, and a context that waits for memory costs no cycle of the others.
 
 .. list-table::
    :header-rows: 1
@@ -673,9 +673,11 @@ The MAC array (``elk_mac``) streams one element group of K or V a cycle from the
    * - Module
      - Contents
    * - ``elk_mac``
-     - sideband pipeline, operand pipeline, clock gates, lane and head instances, MAC count, lane-group requests
+     - sideband pipeline, operand pipeline, clock gates, lane and head instances, MAC count, lane-group requests, event counters
    * - ``elk_mac_ctrl``
-     - instruction queue with operand latches, auxiliary fetch, slot sequencer, recorded formats, credits
+     - stream slots of every context, age order, written lookup, pick, issue register with the KV request, recorded formats, credits
+   * - ``elk_mac_aux``
+     - auxiliary fetch and the operand latches of every slot entry
    * - ``elk_mac_unpack``
      - KV element unpack to BF16 and query-group placement, one element group a cycle
    * - ``elk_mac_lane``
@@ -683,11 +685,11 @@ The MAC array (``elk_mac``) streams one element group of K or V a cycle from the
    * - ``elk_mac_reduce``
      - one head's block-aligned group sum, one instance per head
    * - ``elk_mac_score``
-     - token chain of group sums, INT8 K scale, four score buffers and their writes
+     - per-context token chain of group sums, INT8 K scale, score buffers (two more than contexts) and their writes
    * - ``elk_mac_out``
-     - readout crossbar and queue, lane-state completion queue, write-port arbitration, completions
+     - readout crossbar and queue, lane-state completion queue, write register, completions
    * - ``elk_mac_pkg``
-     - slot and queue types, stage numbers, FP32, BF16, FP8 and INT8 functions
+     - slot and entry types, stage numbers, FP32, BF16, FP8 and INT8 functions
 
 Lane layout
 ~~~~~~~~~~~
@@ -727,19 +729,34 @@ Either way a lane holds ``128 / NUM_LANES`` dimensions of each head (8 in the la
 
 ``QLOAD`` and ``ACCRD`` move a run of one head's dimensions. A query group carries ``GB/2`` BF16 values, which in the BF16 layout go to elements 2i and 2i+1 of each lane and in the 8-bit layout to half of the lanes, four each. The unpack stage does this placement, and a lane writes only its own slots. An ``ACCRD`` group carries ``GB/4`` FP32 values. Each lane presents the four (8-bit layout) or two (BF16 layout) accumulators of the addressed head and slot group, and the readout crossbar picks output element ``p`` from lane ``(off + p) / W``, where ``off`` is the offset of the run inside the lane span and ``W`` is 4 or 2. The register image is therefore in dimension order whatever the lane layout.
 
-Instruction flow
-~~~~~~~~~~~~~~~~
+Stream slots
+~~~~~~~~~~~~
 
-- ``mi`` fills a four-entry queue. Entries of a flushed context are marked and leave the queue at the head without issuing.
-- The auxiliary fetcher serves the oldest entry that still needs operand groups: probabilities (``vs2``, bytes ``po*16`` onwards) and INT8 scales (``vs3``, bytes ``so*2`` onwards) for ``PV``, INT8 scales for ``QK``, and ``vs2`` elements 0 to 7 for ``RESCALE``. Each returning group fills all tokens or heads whose bytes it holds. The rescale exponent is truncated and clamped as it is latched. Operands of the next instructions are fetched while the head streams, so they cost no KV cycles.
-- The sequencer cuts the head instruction into slots: ``4n`` for ``QK``, ``PV``, ``QLOAD`` and ``ACCRD``, and one for ``RESCALE`` and ``ACCCLR``. A ``QK``, ``PV`` or ``QLOAD`` slot needs a KV grant. The entry leaves the queue with its last slot, and the next entry sends its first slot in the following cycle. Instructions of any contexts thus follow each other with no bubble.
-- Every slot carries its context, format, token, group, head, offset, destination and the token's K scale. The token's probabilities and V scale ride in a parallel operand pipeline, where the INT8 probability is multiplied by the V scale one stage after issue.
-- Credits keep the pipeline free of backpressure. A ``QK`` takes a free score buffer with its first slot, an ``ACCRD`` slot takes a readout-queue entry (8 in all), and the last slot of a lane-state instruction takes a completion-queue entry (4 in all). Flushed slots keep flowing without effect, so that they still return their credits.
+A context's slot has ``MAC_SLOT_DEPTH`` (4) entries, used as a FIFO. The issue unit sends an instruction on ``mi`` when it holds a credit for the context, and we return one on ``mi_credit_o[c]`` in the cycle after an entry is freed. An entry is freed when its last step is picked, because the step takes its operands along. The instruction records its context's epoch (``epoch_i``) as it enters. A new entry is marked younger than every entry held, in a 16 x 16 age matrix (8 x 8 in the small build).
+
+A step is one KV or query group of ``QK``, ``PV`` or ``QLOAD`` (``4n`` steps), one readout group of ``ACCRD`` (``4n``), or the single step of ``RESCALE`` or ``ACCCLR``. Steps of one instruction go in register and group order, which is token order and, inside a token, group order. A group that arrives early waits for the ones before it.
+
+The pick is register to register. Every cycle each slot looks up the written bits of three groups of its head (the next one, the one after, and the first group of the entry behind the head), each ORed with the register file's write bypass of that cycle. One of them is registered as ``kv_ok``, chosen by whether the slot is picked and whether the step is its last. A slot is eligible when:
+
+- it holds an instruction whose operand reads have all returned,
+- its next group is written (``kv_ok``), if the step reads one,
+- a score buffer is free for the first step of a ``QK``, a readout-queue entry for an ``ACCRD`` step, and a completion-queue entry for the last step of a lane-state instruction,
+- it did not pick a ``RESCALE`` or ``ACCCLR`` in the last cycle, if the step is a ``PV`` group,
+- every lane group is enabled.
+
+Of the eligible slots the one whose head arrived first is picked, and its step goes into the issue register. ``kv_valid_o`` and ``kv_addr_o`` come straight from that register, so the ALU sees the KV bank a cycle ahead and the request is always granted. A request that is refused all the same holds the issue register and stops the pick for that cycle, so that nothing is lost. ``cnt_kv_conflict_o`` counts such cycles and an assertion fails on them. Because a slot whose group is not written is not eligible, it costs no cycle, and the next picked slot follows with no bubble. Instructions of all contexts reach one group a cycle this way.
+
+Auxiliary fetch
+~~~~~~~~~~~~~~~
+
+``elk_mac_aux`` fills the operand latches of each entry: probabilities (``vs2``, bytes ``po*16`` onwards) and INT8 scales (``vs3``, bytes ``so*2`` onwards) for ``PV``, INT8 scales for ``QK``, and ``vs2`` elements 0 to 7 for ``RESCALE``. Each context offers the first entry from its head that still needs a group. The written bit of that group is looked up a cycle ahead and kept with its address, and the context requests only while its candidate still has that address. Contexts take the auxiliary port in turn. The port has the lowest priority but one, so a request is often refused. It is then offered again, or changed, in the next cycle. Each returning group fills all tokens or heads whose bytes it holds, and the rescale exponent is converted as it is latched. Operands of the next instructions are fetched while the head streams, so they cost no KV cycles.
+
+Every step carries its context, epoch, format, token, group, head, offset, destination and the token's K scale. The token's probabilities and V scale ride in a parallel operand pipeline, where the INT8 probability is multiplied by the V scale one stage after issue.
 
 Pipeline
 ~~~~~~~~
 
-Stages are counted in cycles after the KV grant.
+Stages are counted in cycles after the KV request. The pick is one cycle before stage 0.
 
 .. list-table::
    :header-rows: 1
@@ -747,7 +764,7 @@ Stages are counted in cycles after the KV grant.
    * - Stage
      - Work
    * - 0
-     - slot issued, KV request granted
+     - step in the issue register, KV request granted
    * - 2
      - KV data returns, element unpack into the lane input registers
    * - 3
@@ -763,25 +780,25 @@ Stages are counted in cycles after the KV grant.
    * - 9, 10
      - QK group sum normalized, then rounded to FP32
    * - 11
-     - token chain, the first group taken as it is and later groups added in FP32
+     - token chain of the step's context, the first group taken as it is and later groups added in FP32
    * - 12
      - INT8 K scale and score buffer write
 
 .. list-table::
    :header-rows: 1
 
-   * - Latency from the last slot
+   * - Latency from the last step at stage 0
      - Cycles
    * - ``ACCRD``, last write request
-     - 7
+     - 8
    * - ``QK``, first of four write requests
-     - 14
+     - 15
    * - lane-state instruction, completion
      - 8
-   * - written group to completion
+   * - accepted last write to completion
      - 1
 
-The two-stage accumulate reads a slot in stage 4 and writes it at the end of stage 5. The next token touches the same slot ``G`` groups later, and ``G`` is at least 2 with head dimension 128, so the PV stream runs at one group a cycle. ``RESCALE`` and ``ACCCLR`` change all accumulators of the context in stage 5. A PV slot of the same context in the very next cycle would read the old value in stage 4, so the sequencer leaves one empty cycle in that case only, and a rescale costs two cycles at most. ``ACCRD`` reads in stage 5 and needs no gap. ``QLOAD`` writes and ``QK`` reads the query in the same stage 3, so their order needs nothing either.
+The two-stage accumulate reads a slot in stage 4 and writes it at the end of stage 5. The next token of the same context touches the same slot ``G`` groups later, and ``G`` is at least 2 with head dimension 128. Steps of other contexts only widen that distance, so the PV stream runs at one group a cycle. ``RESCALE`` and ``ACCCLR`` change all accumulators of the context in stage 5. A PV step of the same context in the very next cycle would read the old value in stage 4, so that slot skips one pick, and a rescale costs its own context two cycles at most while other contexts fill the gap. ``ACCRD`` reads in stage 5 and needs no gap. ``QLOAD`` writes and ``QK`` reads the query in the same stage 3, so their order needs nothing either.
 
 Arithmetic
 ~~~~~~~~~~
@@ -791,19 +808,42 @@ The results are defined in the specification, section Numerics. The array comput
 - Unpack converts every KV element to BF16 exactly. FP8 E4M3 subnormals become normal BF16 by their leading one, and INT8 becomes sign, exponent ``127 + p`` of the leading one, and the remaining bits.
 - A QK product is kept as a record (nonzero, special, sign, ``x = eq + ek - 268``, ``M = Mq * Mk``) rather than as a float. The largest ``x`` of a group is found in two steps, within a lane and then across lanes.
 - Every product is aligned with ``floor(M * 2^14 >> (X - x))`` and its sign, zero at a shift of 30 or more, and the terms are summed exactly as 40-bit integers. The sum is converted to FP32 once, with one rounding, and a special operand forces NaN.
-- The group sums of a token arrive one a cycle in group order and are chained through one single-cycle FP32 adder, since the next group of the same token follows in the next cycle.
+- The group sums of a token arrive in group order, but other contexts' groups may come between them. Each context keeps its own partial sums, and they are chained through one single-cycle FP32 adder, since the next group of the same token can follow in the next cycle.
 - The PV multiplier forms a 24 x 8 significand product and rounds it to FP32. The accumulate adder keeps guard, round and sticky bits below the significand, which gives the correctly rounded sum.
-- ``RESCALE`` adds the latched factor to the accumulator exponent. A NaN element is latched as a factor of 0.
+- ``RESCALE`` adds the latched factor to the accumulator exponent. The factor is converted to an integer by the rule of the specification, section Rescale, as it is latched.
 - Every NaN produced is ``0x7FC00000``.
 
-Flush, completion and lane clocks
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+Flush, writes and completions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A flush clears ``live`` in every sideband stage and queue entry of the context, frees its score buffers, stops a score write in progress and gates ``wr_valid_o`` of that context in the flush cycle. A KV or auxiliary request of the context is dropped in the flush cycle even if it was not granted. A queue entry with operand reads in flight leaves the queue only after they return, so that a late return never lands in a reused entry. Completions are registered, so one that was registered before the flush can still appear in the flush cycle itself.
+A flush of context ``c`` acts in its own cycle:
 
-Completions come from the write port, after the last group of a ``QK`` or ``ACCRD`` is accepted, and from the lane-state completion queue. A write completion takes the completion port first. The write port alternates between score writes and readout writes, and a request that was not granted keeps its source until it is.
+- ``c``'s slot is emptied and ``kv_ok`` cleared, and no credit of ``c`` is sent in that cycle.
+- Operand reads of ``c`` in flight are marked dead, so their data never lands in an entry that has been refilled.
+- A pick of ``c`` in that cycle takes nothing, and a held KV request of ``c`` is withdrawn and its step flows on dead.
+- ``live`` is cleared in every pipeline stage of ``c``, including the step that leaves the issue register, and in the readout and completion queues.
+- ``c``'s partial token sums are closed and its score buffers are freed. A dead step writes neither lane state nor score buffers, so a freed buffer can be handed to a new ``QK`` in the next cycle.
 
-Every MAC instruction uses every lane, so all lane groups are requested together on ``lane_grp_req`` while an instruction is offered, queued, or in stages 1 to 6. The sequencer issues only while all enables are high, so the enables stay high until the last slot has left the lanes.
+Flushed steps keep flowing without effect, so that they return their queue credits. The flush does not reach the write data path. The write port is driven from a register, loaded from the score writer or the readout queue, alternately when both have a group, and a request that was not granted holds its payload. A write of ``c`` already in that register goes out with its old epoch, and the register file drops it. Completions come from the write register, after the last group of a ``QK`` or ``ACCRD`` is accepted, and from the lane-state completion queue, and a completion whose epoch is stale, or whose context is being flushed, is dropped. A write completion takes the completion port first.
+
+Every MAC instruction uses every lane, so all lane groups are requested together on ``lane_grp_req`` while an instruction is offered, held in a slot, or in stages 0 to 6. The pick waits until all enables are high, so the enables stay high until the last step has left the lanes.
+
+Event counters
+~~~~~~~~~~~~~~
+
+Each is registered.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - High in the cycle after
+   * - ``cnt_busy_o``
+     - a step entered the pipeline (KV, lane-state or readout)
+   * - ``cnt_wait_o``
+     - some slot held an instruction whose next group was not written
+   * - ``cnt_kv_conflict_o``
+     - the KV request was not granted
 
 Vector ALU
 ----------
