@@ -99,13 +99,10 @@ module elk_mac_aux
       look_ok_q   <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        logic written;
-        written = written_i[cand_addr[c].preg][cand_addr[c].group];
-        for (int w = 0; w < NUM_VRF_WRITERS; w++) begin
-          written = written | (wr_done_valid_i[w] && wr_done_i[w] == cand_addr[c]);
-        end
         look_addr_q[c] <= cand_addr[c];
-        look_ok_q[c]   <= cand_valid[c] && written;
+        look_ok_q[c] <= cand_valid[c] && group_written(
+            written_i, wr_done_valid_i, wr_done_i, cand_addr[c]
+        );
       end
     end
   end

@@ -64,18 +64,6 @@ module elk_mac_ctrl
   localparam int unsigned LCC_W = $clog2(LC_CREDITS + 1);
   localparam int unsigned DEPTH = MAC_SLOT_DEPTH;
 
-  function automatic logic group_written(input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
-                                         input logic [NUM_VRF_WRITERS-1:0] done_valid,
-                                         input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done,
-                                         input elk_vrf_addr_t addr);
-    logic hit;
-    hit = written[addr.preg][addr.group];
-    for (int w = 0; w < NUM_VRF_WRITERS; w++) begin
-      hit = hit | (done_valid[w] && done[w] == addr);
-    end
-    return hit;
-  endfunction
-
   // SLOT STATE
   mac_instr_t  [NUM_ENTRIES-1:0]                  entry_q;
   logic        [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] older_q;  // row entry arrived before column
