@@ -36,7 +36,8 @@ module elk_commit
     output logic          [NUM_CTX-1:0][INUM_W-1:0] safe_inum_o,
     input  logic          [NUM_CTX-1:0][       7:0] cap_rob_i,
     output logic          [NUM_CTX-1:0]             rob_room_o,
-    output logic                                    rob_empty_o
+    output logic                                    rob_empty_o,
+    output logic          [NUM_CTX-1:0][EPOCH_W-1:0] epoch_o
 );
 
   `include "elk_assert.svh"
@@ -260,6 +261,19 @@ module elk_commit
   assign trap_valid_o = flush_valid_o;
   assign trap_ctx_o   = flush_ctx_o;
   assign trap_rec_o   = rec_q[flush_ctx_o];
+
+  // FLUSH EPOCHS
+  logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (flush_valid_o) begin
+      epoch_q[flush_ctx_o] <= epoch_q[flush_ctx_o] + EPOCH_W'(1);
+    end
+  end
+
+  assign epoch_o = epoch_q;
 
   always_comb begin
     for (int e = 0; e < NUM_ROB; e++) begin
@@ -507,6 +521,7 @@ module elk_commit
   `ELK_ASSERT_KNOWN(a_dsp_valid_known, dsp_valid_o)
   `ELK_ASSERT_KNOWN(a_cmt_valid_known, cmt_valid_o)
   `ELK_ASSERT_KNOWN(a_flush_valid_known, flush_valid_o)
+  `ELK_ASSERT_KNOWN(a_epoch_known, epoch_o)
   `ELK_ASSERT_KNOWN(a_cpl_valid_known, cpl_valid)
   `ELK_ASSERT_KNOWN(a_err_valid_known, {rd_err_valid_i, wr_err_valid_i})
 

@@ -72,6 +72,7 @@ module tb_commit;
   logic          [NUM_CTX-1:0][       7:0] cap_rob;
   logic          [NUM_CTX-1:0]             rob_room;
   logic                                    rob_empty;
+  logic          [NUM_CTX-1:0][EPOCH_W-1:0] epoch;
 
   elk_commit dut (
       .clk_i            (clk),
@@ -108,7 +109,8 @@ module tb_commit;
       .safe_inum_o      (safe_inum),
       .cap_rob_i        (cap_rob),
       .rob_room_o       (rob_room),
-      .rob_empty_o      (rob_empty)
+      .rob_empty_o      (rob_empty),
+      .epoch_o          (epoch)
   );
 
   // MODEL STATE
@@ -142,6 +144,8 @@ module tb_commit;
   int n_two_errors;
   int last_flush_cycle;
   bit reset_done;
+  int exp_epoch[NUM_CTX];  // flushes seen, before this cycle
+  int n_epoch_wraps;
 
   function automatic void fail(input string msg);
     errors++;
@@ -367,6 +371,16 @@ module tb_commit;
       end
     end
 
+    // flush epochs count the flushes of each context before this cycle
+    for (int c = 0; c < NUM_CTX; c++) begin
+      if (epoch[c] != EPOCH_W'(exp_epoch[c]))
+        fail($sformatf("ctx %0d epoch %0d, expected %0d", c, epoch[c], exp_epoch[c] % (1 << EPOCH_W)));
+    end
+    if (flush_valid) begin
+      exp_epoch[int'(flush_ctx)]++;
+      if (exp_epoch[int'(flush_ctx)] % (1 << EPOCH_W) == 0) n_epoch_wraps++;
+    end
+
     // trap and flush
     if (trap_valid != flush_valid || (flush_valid && (trap_ctx != flush_ctx)))
       fail("trap and flush outputs disagree");
@@ -581,6 +595,7 @@ module tb_commit;
       fe_trapped[c] = 1'b0;
       err_seen[c] = 1'b0;
       last_cmt_cycle[c] = 0;
+      exp_epoch[c] = 0;
     end
     for (int p = 0; p < 4; p++) jobs[p].delete();
     foreach (rob_used[e]) rob_used[e] = 1'b0;
@@ -664,6 +679,7 @@ module tb_commit;
              n_err_with_commit, n_safe_ahead);
     $display("errors aimed at a trap: same cycle %0d, cycle after %0d; two errors at once %0d",
              n_err_at_due, n_err_after_due, n_two_errors);
+    $display("epoch wraps %0d", n_epoch_wraps);
     if (errors == 0) $display("PASS tb_commit");
     else $display("FAIL tb_commit: %0d errors, first ones above", errors);
     $finish;
