@@ -104,14 +104,11 @@ module elk_gather_fv
   logic [CLASS_W-1:0] beat_ret_class;
   logic dw_ready;
   elk_vrf_wr_t vrf_wr;
-  logic arrived_valid;
-  logic [PREG_W-1:0] arrived_preg;
   logic rd_err_valid;
   logic [CTX_W-1:0] rd_err_ctx;
   logic [ADDR_W-1:0] rd_err_info;
   logic tags_idle;
-  logic gdat_valid;
-  logic [PREG_W-1:0] gdat_preg;
+  logic [TAG_W:0] tags_used;
   logic [NUM_CTX-1:0] reads_busy;
   logic [NUM_CTX-1:0][NUM_GENS-1:0] gen_busy;
   logic [NUM_PREGS-1:0] preg_pending;  // read by the bound checks through the hierarchy
@@ -142,8 +139,6 @@ module elk_gather_fv
       .dw_ready_o      (dw_ready),
       .vrf_wr_valid_o  (vrf_wr_valid_o),
       .vrf_wr_o        (vrf_wr),
-      .arrived_valid_o (arrived_valid),
-      .arrived_preg_o  (arrived_preg),
       .free_valid_o    (free_valid),
       .free_preg_o     (free_preg),
       .rd_err_valid_o  (rd_err_valid),
@@ -154,6 +149,7 @@ module elk_gather_fv
       .cmt_rob_i       (ROB_W'(cmt_rob_i)),
       .flush_valid_i   (flush_valid_i),
       .flush_ctx_i     (flush_ctx_i),
+      .cnt_tags_used_o (tags_used),
       .idle_o          (tags_idle)
   );
 
@@ -169,16 +165,10 @@ module elk_gather_fv
       .init_ctx_i     ('0),
       .init_rob_i     ('0),
       .gen_i          ('0),
-      .close_valid_i  (1'b0),
-      .close_preg_i   ('0),
-      .push_valid_i   (1'b0),
-      .push_preg_i    ('0),
       .accept_valid_i (grant_valid),
       .accept_preg_i  (grant.burst.preg),
       .grant_valid_i  (grant_valid),
       .grant_preg_i   (grant.burst.preg),
-      .arrived_valid_i(1'b0),
-      .arrived_preg_i ('0),
       .free_valid_i   (free_valid),
       .free_preg_i    (free_preg),
       .cmt_valid_i    (cmt_valid_i),
@@ -186,8 +176,6 @@ module elk_gather_fv
       .cmt_rob_i      (ROB_W'(cmt_rob_i)),
       .flush_valid_i  (flush_valid_i),
       .flush_ctx_i    (flush_ctx_i),
-      .gdat_valid_o   (gdat_valid),
-      .gdat_preg_o    (gdat_preg),
       .preg_pending_o (preg_pending),
       .reads_busy_o   (reads_busy),
       .gen_busy_o     (gen_busy)

@@ -40,8 +40,6 @@ module elk_gather
 
     output logic                        vrf_wr_valid_o,
     output elk_vrf_wr_t                 vrf_wr_o,
-    output logic                        gdat_valid_o,
-    output logic        [   PREG_W-1:0] gdat_preg_o,
     output logic                        cpl_valid_o,
     output elk_cpl_t                    cpl_o,
     output logic                        rd_err_valid_o,
@@ -60,8 +58,12 @@ module elk_gather
     output elk_ord_g2s_t ord_o,
     input  elk_ord_s2g_t ord_i,
 
-    output logic cnt_xl_stall_o,
-    output logic idle_o
+    output logic               gq_done_valid_o,
+    output logic [CLASS_W-1:0] gq_done_class_o,
+
+    output logic           cnt_xl_stall_o,
+    output logic [TAG_W:0] cnt_tags_used_o,
+    output logic           idle_o
 );
 
   `include "elk_assert.svh"
@@ -93,6 +95,7 @@ module elk_gather
   elk_gblocks_t blocks;
   logic         job_ready;
   logic         xlt_idle;
+  logic [NUM_CLASSES-1:0][2:0] xlt_read_end;
 
   elk_gather_xlt u_xlt (
       .clk_i            (clk_i),
@@ -113,6 +116,7 @@ module elk_gather
       .job_ready_i      (job_ready),
       .flush_valid_i    (flush_valid_i),
       .flush_ctx_i      (flush_ctx_i),
+      .read_end_o       (xlt_read_end),
       .stall_o          (cnt_xl_stall_o),
       .idle_o           (xlt_idle)
   );
@@ -133,8 +137,7 @@ module elk_gather
   logic        [MAX_GROUP_REGS-1:0][PREG_W-1:0] init_preg;
   logic        [         CTX_W-1:0]             init_ctx;
   logic        [         ROB_W-1:0]             init_rob;
-  logic                                         close_valid;
-  logic        [        PREG_W-1:0]             close_preg;
+  logic        [   NUM_CLASSES-1:0][   CPL_W:0] agen_read_end;
   logic                                         agen_idle;
 
   elk_gather_agen u_agen (
@@ -159,10 +162,9 @@ module elk_gather
       .init_preg_o   (init_preg),
       .init_ctx_o    (init_ctx),
       .init_rob_o    (init_rob),
-      .close_valid_o (close_valid),
-      .close_preg_o  (close_preg),
       .cpl_valid_o   (cpl_valid_o),
       .cpl_o         (cpl_o),
+      .read_end_o    (agen_read_end),
       .flush_valid_i (flush_valid_i),
       .flush_ctx_i   (flush_ctx_i),
       .idle_o        (agen_idle)
@@ -196,8 +198,6 @@ module elk_gather
   );
 
   // READ TAGS AND DRAIN
-  logic              arrived_valid;
-  logic [PREG_W-1:0] arrived_preg;
   logic              free_valid;
   logic [PREG_W-1:0] free_preg;
   logic              tags_idle;
@@ -225,8 +225,6 @@ module elk_gather
       .dw_ready_o      (dw_ready),
       .vrf_wr_valid_o  (vrf_wr_valid_o),
       .vrf_wr_o        (vrf_wr_o),
-      .arrived_valid_o (arrived_valid),
-      .arrived_preg_o  (arrived_preg),
       .free_valid_o    (free_valid),
       .free_preg_o     (free_preg),
       .rd_err_valid_o  (rd_err_valid_o),
@@ -237,6 +235,7 @@ module elk_gather
       .cmt_rob_i       (cmt_i.rob),
       .flush_valid_i   (flush_valid_i),
       .flush_ctx_i     (flush_ctx_i),
+      .cnt_tags_used_o (cnt_tags_used_o),
       .idle_o          (tags_idle)
   );
 
@@ -250,16 +249,10 @@ module elk_gather
       .init_ctx_i     (init_ctx),
       .init_rob_i     (init_rob),
       .gen_i          (ord_i.gen),
-      .close_valid_i  (close_valid),
-      .close_preg_i   (close_preg),
-      .push_valid_i   (burst_valid && burst_ready),
-      .push_preg_i    (burst.preg),
       .accept_valid_i (accept_valid),
       .accept_preg_i  (bq_o.preg),
       .grant_valid_i  (grant_valid_i),
       .grant_preg_i   (grant_i.burst.preg),
-      .arrived_valid_i(arrived_valid),
-      .arrived_preg_i (arrived_preg),
       .free_valid_i   (free_valid),
       .free_preg_i    (free_preg),
       .cmt_valid_i    (cmt_read),
@@ -267,20 +260,83 @@ module elk_gather
       .cmt_rob_i      (cmt_i.rob),
       .flush_valid_i  (flush_valid_i),
       .flush_ctx_i    (flush_ctx_i),
-      .gdat_valid_o   (gdat_valid_o),
-      .gdat_preg_o    (gdat_preg_o),
       .preg_pending_o (preg_pending_o),
       .reads_busy_o   (ord_o.reads_busy),
       .gen_busy_o     (ord_o.gen_busy)
   );
 
-  assign idle_o = xlt_idle && agen_idle && pool_idle && tags_idle;
+  // ENDED READS
+  // Every gather or load taken at the intake ends exactly once, when its last burst is queued,
+  // when it traps, or when a flush drops it. Several can end in one cycle, so each class keeps
+  // a count of ends not yet reported, and one is reported a cycle.
+  localparam int unsigned OWED_W = 5;
+
+  logic [NUM_CLASSES-1:0][OWED_W-1:0] owed_q;
+  logic [NUM_CLASSES-1:0]             owed_any;
+  logic                               report;
+  logic [CLASS_W-1:0]                 report_class;
+  logic                               gq_done_q;
+  logic [CLASS_W-1:0]                 gq_done_class_q;
+
+  always_comb begin
+    report       = 1'b0;
+    report_class = '0;
+    for (int k = NUM_CLASSES - 1; k >= 0; k--) begin
+      owed_any[k] = (owed_q[k] != '0);
+      if (owed_any[k]) begin
+        report       = 1'b1;
+        report_class = CLASS_W'(k);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q          <= '0;
+      gq_done_q       <= 1'b0;
+      gq_done_class_q <= '0;
+    end else begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        owed_q[k] <= owed_q[k] + OWED_W'(xlt_read_end[k]) + OWED_W'(agen_read_end[k]) -
+                     OWED_W'(report && (report_class == CLASS_W'(k)));
+      end
+      gq_done_q       <= report;
+      gq_done_class_q <= report_class;
+    end
+  end
+
+  assign gq_done_valid_o = gq_done_q;
+  assign gq_done_class_o = gq_done_class_q;
+
+  assign idle_o = xlt_idle && agen_idle && pool_idle && tags_idle && (owed_q == '0);
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // Reads taken at the intake and not yet reported
+  int live_reads[NUM_CLASSES];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int k = 0; k < NUM_CLASSES; k++) live_reads[k] <= 0;
+    end else begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        live_reads[k] <= live_reads[k] +
+            ((gi_valid_i && gi_ready_o && (gi_i.dec.op inside {OP_GATHER, OP_LOAD}) &&
+              (gi_i.dec.cfg.qos_class == CLASS_W'(k))) ? 1 : 0) -
+            ((gq_done_q && (gq_done_class_q == CLASS_W'(k))) ? 1 : 0);
+      end
+    end
+  end
+
+  for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_class_check
+    `ELK_ASSERT(ReadsReportedOnce, live_reads[k] >= 0)
+    `ELK_ASSERT(OwedInRange, owed_q[k] < OWED_W'(1 << (OWED_W - 1)))
+  end
+`endif
+
   `ELK_ASSERT_KNOWN(BqValidKnown, bq_valid_o)
   `ELK_ASSERT_KNOWN(CplValidKnown, cpl_valid_o)
-  `ELK_ASSERT_KNOWN(GdatValidKnown, gdat_valid_o)
-  `ELK_ASSERT(GdatNotPending, gdat_valid_o |-> 1'b1)
+  `ELK_ASSERT_KNOWN(GqDoneKnown, gq_done_valid_o)
   `ELK_ASSERT(NoBurstWhenIdle, idle_o |-> !bq_valid_o && !vrf_wr_valid_o)
 
 endmodule

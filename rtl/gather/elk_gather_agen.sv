@@ -28,11 +28,11 @@ module elk_gather_agen
     output logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] init_preg_o,
     output logic [         CTX_W-1:0]             init_ctx_o,
     output logic [         ROB_W-1:0]             init_rob_o,
-    output logic                                  close_valid_o,
-    output logic [        PREG_W-1:0]             close_preg_o,
 
     output logic     cpl_valid_o,
     output elk_cpl_t cpl_o,
+
+    output logic [NUM_CLASSES-1:0][CPL_W:0] read_end_o,  // reads of each class ended this cycle
 
     input logic             flush_valid_i,
     input logic [CTX_W-1:0] flush_ctx_i,
@@ -48,6 +48,8 @@ module elk_gather_agen
 
   // COMPLETION TABLE
   logic     [CPL_SLOTS-1:0]             cs_valid_q;
+  logic     [CPL_SLOTS-1:0]             cs_read_q;  // gather or load, counted for class room
+  logic     [CPL_SLOTS-1:0][CLASS_W-1:0] cs_cls_q;
   logic     [CPL_SLOTS-1:0]             cs_done_q;
   logic     [CPL_SLOTS-1:0][BCNT_W-1:0] cs_count_q;
   elk_cpl_t [CPL_SLOTS-1:0]             cs_cpl_q;
@@ -97,6 +99,8 @@ module elk_gather_agen
   logic         [    GIDX_W-1:0]            total;
   logic                                     in_data;
   logic                                     step;
+  logic                                     step_any;  // would step without a flush
+  logic                                     last_any;
   logic         [    GIDX_W-1:0]            grp_next;
   logic                                     last_step;
   logic                                     load;
@@ -191,23 +195,18 @@ module elk_gather_agen
       };
 
   // STEP
+  // The job ready is taken from the step as it would be without a flush, so no flush reaches
+  // the intake ready. A flushed job in this stage is dropped whether or not one replaces it.
   always_comb begin
-    step     = 1'b0;
-    grp_next = grp_q;
-    if (burst_valid_o && burst_ready_i) begin
-      step     = 1'b1;
-      grp_next = grp_q + GIDX_W'(beats);
-    end else if (dw_valid_o && dw_ready_i) begin
-      step     = 1'b1;
-      grp_next = grp_q + GIDX_W'(1);
-    end
+    grp_next = in_data ? grp_q + GIDX_W'(beats) : grp_q + GIDX_W'(1);
+    step_any = bg_valid_q && (in_data ? burst_ready_i : dw_ready_i);
+    step     = step_any && !flush_bg;
   end
 
-  assign last_step     = step && (grp_next == total);
-  assign close_valid_o = step && (grp_next[1:0] == 2'd0);
-  assign close_preg_o  = job_q.pdst[grp_q[3:2]];
+  assign last_any      = step_any && (grp_next == total);
+  assign last_step     = last_any && !flush_bg;
 
-  assign job_ready_o   = cs_free_valid && (!bg_valid_q || last_step || flush_bg);
+  assign job_ready_o   = cs_free_valid && (!bg_valid_q || last_any);
   assign load          = job_valid_i && job_ready_o;
   assign load_trap     = load && (job_i.trap != TRAP_NONE);
 
@@ -228,7 +227,7 @@ module elk_gather_agen
       grp_q      <= '0;
       cpl_id_q   <= '0;
     end else begin
-      if (last_step || flush_bg) begin
+      if (last_any || flush_bg) begin
         bg_valid_q <= 1'b0;
       end else if (step) begin
         grp_q <= grp_next;
@@ -252,6 +251,8 @@ module elk_gather_agen
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cs_valid_q <= '0;
+      cs_read_q  <= '0;
+      cs_cls_q   <= '0;
       cs_done_q  <= '0;
       cs_count_q <= '0;
       cs_cpl_q   <= '0;
@@ -282,6 +283,8 @@ module elk_gather_agen
       end
       if (load) begin
         cs_valid_q[cs_free] <= 1'b1;
+        cs_read_q[cs_free] <= (job_i.op != GJ_SGATHER);
+        cs_cls_q[cs_free] <= job_i.cls;
         cs_done_q[cs_free] <= load_trap;
         cs_count_q[cs_free] <= '0;
         cs_cpl_q[cs_free] <= '{
@@ -307,6 +310,20 @@ module elk_gather_agen
         for (int i = 0; i < DONE_DELAY - 1; i++) begin
           if (dd_ctx_q[i] == flush_ctx_i) dd_valid_q[i+1] <= 1'b0;
         end
+      end
+    end
+  end
+
+  // ENDED READS
+  // A slot ends when it completes or is flushed, and a gather or load that ends leaves the
+  // issue unit's class-room count.
+  always_comb begin
+    read_end_o = '0;
+    for (int i = 0; i < CPL_SLOTS; i++) begin
+      if (cs_valid_q[i] && cs_read_q[i] &&
+          ((cs_pick_valid && (cs_pick == CPL_W'(i))) ||
+           (flush_valid_i && (cs_cpl_q[i].ctx == flush_ctx_i)))) begin
+        read_end_o[cs_cls_q[i]] = read_end_o[cs_cls_q[i]] + (CPL_W + 1)'(1);
       end
     end
   end

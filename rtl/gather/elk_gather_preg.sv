@@ -1,4 +1,4 @@
-// Per-register burst counts: pending bits, data-ready pulses and read activity by context.
+// Per-register burst counts, pending bits and read activity by context.
 module elk_gather_preg
   import elk_pkg::*;
   import elk_mem_pkg::*;
@@ -13,16 +13,10 @@ module elk_gather_preg
     input logic [         CTX_W-1:0]             init_ctx_i,
     input logic [         ROB_W-1:0]             init_rob_i,
     input logic [       NUM_CTX-1:0][ GEN_W-1:0] gen_i,
-    input logic                                  close_valid_i,
-    input logic [        PREG_W-1:0]             close_preg_i,
-    input logic                                  push_valid_i,
-    input logic [        PREG_W-1:0]             push_preg_i,
     input logic                                  accept_valid_i,
     input logic [        PREG_W-1:0]             accept_preg_i,
     input logic                                  grant_valid_i,
     input logic [        PREG_W-1:0]             grant_preg_i,
-    input logic                                  arrived_valid_i,
-    input logic [        PREG_W-1:0]             arrived_preg_i,
     input logic                                  free_valid_i,
     input logic [        PREG_W-1:0]             free_preg_i,
 
@@ -32,8 +26,6 @@ module elk_gather_preg
     input logic             flush_valid_i,
     input logic [CTX_W-1:0] flush_ctx_i,
 
-    output logic                               gdat_valid_o,
-    output logic [   PREG_W-1:0]               gdat_preg_o,
     output logic [NUM_PREGS-1:0]               preg_pending_o,
     output logic [  NUM_CTX-1:0]               reads_busy_o,
     output logic [  NUM_CTX-1:0][NUM_GENS-1:0] gen_busy_o
@@ -41,36 +33,23 @@ module elk_gather_preg
 
   `include "elk_assert.svh"
 
+  // The in-flight count falls when the tag is released, which is after the drain has written
+  // or dropped the burst's last beat, so a register never leaves the pending set while a beat
+  // for it still waits in the read reorder buffer.
   logic [NUM_PREGS-1:0][CTX_W-1:0] ctx_q;
   logic [NUM_PREGS-1:0][ROB_W-1:0] rob_q;
   logic [NUM_PREGS-1:0][GEN_W-1:0] gen_q;
   logic [NUM_PREGS-1:0]            committed_q;
-  logic [NUM_PREGS-1:0]            open_q;  // owned by a gather whose data-ready pulse is due
-  logic [NUM_PREGS-1:0]            closed_q;  // every burst of the register handed over
-  logic [NUM_PREGS-1:0]            gdat_req_q;
   logic [NUM_PREGS-1:0][CNT_W-1:0] queued_q;
   logic [NUM_PREGS-1:0][CNT_W-1:0] flight_q;
-  logic [NUM_PREGS-1:0][CNT_W-1:0] waiting_q;  // bursts generated with a beat still to arrive
 
-  // DATA-READY PICK
-  logic                            gdat_found;
-  logic [   PREG_W-1:0]            gdat_pick;
   logic [NUM_PREGS-1:0]            cmt_hit;
   logic [NUM_PREGS-1:0]            dead;
-  logic                            gdat_dead;
 
   always_comb begin
-    gdat_found = 1'b0;
-    gdat_pick  = '0;
-    gdat_dead  = 1'b0;
-    for (int p = NUM_PREGS - 1; p >= 0; p--) begin
+    for (int p = 0; p < NUM_PREGS; p++) begin
       cmt_hit[p] = cmt_valid_i && (ctx_q[p] == cmt_ctx_i) && (rob_q[p] == cmt_rob_i);
       dead[p]    = flush_valid_i && (ctx_q[p] == flush_ctx_i) && !(committed_q[p] || cmt_hit[p]);
-      if (gdat_req_q[p]) begin
-        gdat_found = 1'b1;
-        gdat_pick  = PREG_W'(p);
-        gdat_dead  = dead[p];
-      end
     end
   end
 
@@ -81,82 +60,49 @@ module elk_gather_preg
       rob_q       <= '0;
       gen_q       <= '0;
       committed_q <= '0;
-      open_q      <= '0;
-      closed_q    <= '0;
-      gdat_req_q  <= '0;
       queued_q    <= '0;
       flight_q    <= '0;
-      waiting_q   <= '0;
     end else begin
       for (int p = 0; p < NUM_PREGS; p++) begin
         logic init;
-        logic psh;
         logic acc;
         logic grt;
-        logic arr;
         logic fre;
         logic [CNT_W-1:0] queued;
         logic [CNT_W-1:0] flight;
-        logic [CNT_W-1:0] waiting;
 
         init = 1'b0;
         for (int r = 0; r < MAX_GROUP_REGS; r++) begin
           if (init_valid_i && init_mask_i[r] && init_preg_i[r] == PREG_W'(p)) init = 1'b1;
         end
-        psh = push_valid_i && (push_preg_i == PREG_W'(p));
         acc = accept_valid_i && (accept_preg_i == PREG_W'(p));
         grt = grant_valid_i && (grant_preg_i == PREG_W'(p));
-        arr = arrived_valid_i && (arrived_preg_i == PREG_W'(p));
         fre = free_valid_i && (free_preg_i == PREG_W'(p));
 
         queued = queued_q[p] + CNT_W'(acc) - CNT_W'(grt);
         flight = flight_q[p] + CNT_W'(grt) - CNT_W'(fre);
-        waiting = waiting_q[p] + CNT_W'(psh) - CNT_W'(arr);
 
         if (cmt_hit[p]) committed_q[p] <= 1'b1;
-        if (p == int'(gdat_pick) && gdat_found) gdat_req_q[p] <= 1'b0;
 
         // A flush removes the queued bursts of squashed gathers, and their tags drain as discards.
         if (dead[p]) begin
-          queued  = '0;
-          waiting = '0;
-          open_q[p]     <= 1'b0;
-          gdat_req_q[p] <= 1'b0;
-        end else if (open_q[p] && (closed_q[p] || (close_valid_i && close_preg_i == PREG_W'(p))) &&
-                     waiting == '0) begin
-          open_q[p]     <= 1'b0;
-          gdat_req_q[p] <= 1'b1;
+          queued = '0;
         end
-        if (close_valid_i && close_preg_i == PREG_W'(p)) closed_q[p] <= 1'b1;
 
-        queued_q[p]  <= queued;
-        flight_q[p]  <= flight;
-        waiting_q[p] <= waiting;
+        queued_q[p] <= queued;
+        flight_q[p] <= flight;
 
         if (init) begin
           ctx_q[p]       <= init_ctx_i;
           rob_q[p]       <= init_rob_i;
           gen_q[p]       <= gen_i[init_ctx_i];
           committed_q[p] <= 1'b0;
-          open_q[p]      <= 1'b1;
-          closed_q[p]    <= 1'b0;
-          gdat_req_q[p]  <= 1'b0;
         end
       end
     end
   end
 
   // OUTPUTS
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gdat_valid_o <= 1'b0;
-      gdat_preg_o  <= '0;
-    end else begin
-      gdat_valid_o <= gdat_found && !gdat_dead;
-      gdat_preg_o  <= gdat_pick;
-    end
-  end
-
   logic [NUM_CTX-1:0]               reads_busy_d;
   logic [NUM_CTX-1:0][NUM_GENS-1:0] gen_busy_d;
 
@@ -189,11 +135,8 @@ module elk_gather_preg
                 queued_q[p] == '0 && flight_q[p] == '0)
     `ELK_ASSERT(CountsInRange, queued_q[p] <= CNT_W'(4) && flight_q[p] <= CNT_W'(4))
   end
-  `ELK_ASSERT(PushOpen, push_valid_i |-> open_q[push_preg_i] && !closed_q[push_preg_i])
-  `ELK_ASSERT(AcceptWaiting, accept_valid_i |-> waiting_q[accept_preg_i] != '0)
   `ELK_ASSERT(GrantQueued, grant_valid_i |-> queued_q[grant_preg_i] != '0)
   `ELK_ASSERT(FreeInFlight, free_valid_i |-> flight_q[free_preg_i] != '0)
-  `ELK_ASSERT_KNOWN(GdatValidKnown, gdat_valid_o)
   `ELK_ASSERT_KNOWN(PendingKnown, preg_pending_o)
   `ELK_COVER(CoverFlushQueued, flush_valid_i && (|preg_pending_o))
 

@@ -33,8 +33,6 @@ module elk_gather_tags
     output logic        vrf_wr_valid_o,
     output elk_vrf_wr_t vrf_wr_o,
 
-    output logic              arrived_valid_o,  // last beat of a kept burst is in the buffer
-    output logic [PREG_W-1:0] arrived_preg_o,
     output logic              free_valid_o,
     output logic [PREG_W-1:0] free_preg_o,
 
@@ -48,7 +46,8 @@ module elk_gather_tags
     input logic             flush_valid_i,
     input logic [CTX_W-1:0] flush_ctx_i,
 
-    output logic idle_o
+    output logic [TAG_W:0] cnt_tags_used_o,
+    output logic           idle_o
 );
 
   `include "elk_assert.svh"
@@ -158,16 +157,17 @@ module elk_gather_tags
   end
 
   // WRITE PORT ARBITRATION
-  // Drain and zero or scale writes alternate when both wait, so neither starves.
+  // Drain and zero or scale writes alternate when both wait, so neither starves. The ready of
+  // the zero and scale writes does not look at their valid, which carries the flush.
   logic dw_first_q;
   logic take_drain;
   logic take_dw;
   logic dw_squash;
 
   assign dw_squash  = flush_valid_i && (flush_ctx_i == dw_ctx_i);
-  assign take_drain = drain_found && !(dw_valid_i && dw_first_q);
-  assign take_dw    = dw_valid_i && !take_drain;
-  assign dw_ready_o = take_dw;
+  assign dw_ready_o = !drain_found || dw_first_q;
+  assign take_dw    = dw_valid_i && dw_ready_o;
+  assign take_drain = drain_found && !take_dw;
 
   // DRAIN PIPELINE
   // Stage A reads the buffer, stage B takes its data, stage C holds the register-file write.
@@ -365,30 +365,22 @@ module elk_gather_tags
   end
 
   // EVENTS AND CREDITS
-  logic              arrived_q;
-  logic [PREG_W-1:0] arrived_preg_q;
   logic              err_q;
   logic [ CTX_W-1:0] err_ctx_q;
   logic [ADDR_W-1:0] err_info_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      arrived_q      <= 1'b0;
-      arrived_preg_q <= '0;
       err_q          <= 1'b0;
       err_ctx_q      <= '0;
       err_info_q     <= '0;
     end else begin
-      arrived_q      <= beat_in && beat_last && !discard_now[rtag];
-      arrived_preg_q <= preg_q[rtag];
       err_q          <= beat_in && beat_err && !discard_now[rtag];
       err_ctx_q      <= ctx_q[rtag];
       err_info_q     <= addr_q[rtag];
     end
   end
 
-  assign arrived_valid_o  = arrived_q;
-  assign arrived_preg_o   = arrived_preg_q;
   assign rd_err_valid_o   = err_q;
   assign rd_err_ctx_o     = err_ctx_q;
   assign rd_err_info_o    = err_info_q;
@@ -396,6 +388,19 @@ module elk_gather_tags
   assign beat_ret_class_o = cls_q[rtag];
 
   assign idle_o           = (busy_q == '0) && !sa_valid_q && !sb_valid_q && !sc_valid_q;
+
+  // TAGS IN USE
+  logic [TAG_W:0] used_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      used_q <= '0;
+    end else begin
+      used_q <= (TAG_W + 1)'($countones(busy_q));
+    end
+  end
+
+  assign cnt_tags_used_o = used_q;
 
   // ASSERTIONS
   `ELK_ASSERT(GrantFreeTag, grant_valid_i |-> tag_avail_o && !busy_q[grant_i.tag])

@@ -29,6 +29,7 @@ module elk_gather_xlt
     input logic             flush_valid_i,
     input logic [CTX_W-1:0] flush_ctx_i,
 
+    output logic [NUM_CLASSES-1:0][2:0] read_end_o,  // reads of each class dropped this cycle
     output logic stall_o,
     output logic idle_o
 );
@@ -187,12 +188,8 @@ module elk_gather_xlt
   // A request once offered stays until taken, even if an earlier block missed meanwhile.
   assign xl_req_valid_o = req_hold_q || (xt_valid_q && needs_xl && !drop_q && !stop_q &&
                                          (req_cnt_q != xt_job_q.nblocks));
-  assign xl_req_o = '{
-          ctx: xt_job_q.ctx,
-          seq_id: xt_job_q.seq_id,
-          bt_base: xt_job_q.bt_base,
-          block: first_blk + BLOCK_W'(req_cnt_q)
-      };
+  assign xl_req_o = '{ctx: xt_job_q.ctx, seq_id: xt_job_q.seq_id, bt_base: xt_job_q.bt_base,
+                      block: first_blk + BLOCK_W'(req_cnt_q)};
 
   // A response is matched to the oldest request still open, since the translator answers in order.
   assign rsp_take = xl_rsp_valid_i && xt_valid_q && outstanding;
@@ -210,7 +207,10 @@ module elk_gather_xlt
   assign restart = resolved && !drop_q && miss_q && walk_seen_q && !flush_xt;
   assign to_park = resolved && !drop_q && miss_q && !walk_seen_q && !flush_xt && park_free_valid;
   assign release_now = to_bg || to_park || (resolved && (drop_q || flush_xt));
-  assign xt_free = !xt_valid_q || release_now;
+  // The intake ready leaves the flush out to meet timing. A job flushed in this stage is still
+  // released, and the stage stays empty for that cycle.
+  assign xt_free = !xt_valid_q || (resolved && (drop_q || (miss_q ? (!walk_seen_q &&
+                                   park_free_valid) : job_ready_i)));
   assign load_park = xt_free && park_pick_valid;
   assign gi_ready_o = xt_free && !park_pick_valid;
   assign load_gi = gi_valid_i && gi_ready_o && !(flush_valid_i && flush_ctx_i == gi_i.dec.ctx);
@@ -335,6 +335,20 @@ module elk_gather_xlt
         park_ready_q[park_free] <= done_now[walk_q];
         park_walk_q[park_free]  <= walk_q;
         park_job_q[park_free]   <= xt_job_q;
+      end
+    end
+  end
+
+  // DROPPED READS
+  always_comb begin
+    read_end_o = '0;
+    if (resolved && (drop_q || flush_xt) && (xt_job_q.op != GJ_SGATHER)) begin
+      read_end_o[xt_job_q.cls] = 3'd1;
+    end
+    for (int i = 0; i < PARK_SLOTS; i++) begin
+      if (park_valid_q[i] && flush_valid_i && (park_job_q[i].ctx == flush_ctx_i) &&
+          (park_job_q[i].op != GJ_SGATHER)) begin
+        read_end_o[park_job_q[i].cls] = read_end_o[park_job_q[i].cls] + 3'd1;
       end
     end
   end

@@ -52,8 +52,9 @@ module tb_gather;
   logic                          rready;
   logic                          vrf_wr_valid;
   elk_vrf_wr_t                   vrf_wr;
-  logic                          gdat_valid;
-  logic         [    PREG_W-1:0] gdat_preg;
+  logic                          gq_done_valid;
+  logic         [   CLASS_W-1:0] gq_done_class;
+  logic         [       TAG_W:0] cnt_tags_used;
   logic                          cpl_valid;
   elk_cpl_t                      cpl;
   logic                          rd_err_valid;
@@ -101,8 +102,6 @@ module tb_gather;
       .rready_o         (rready),
       .vrf_wr_valid_o   (vrf_wr_valid),
       .vrf_wr_o         (vrf_wr),
-      .gdat_valid_o     (gdat_valid),
-      .gdat_preg_o      (gdat_preg),
       .cpl_valid_o      (cpl_valid),
       .cpl_o            (cpl),
       .rd_err_valid_o   (rd_err_valid),
@@ -115,7 +114,10 @@ module tb_gather;
       .flush_ctx_i      (flush_ctx),
       .ord_o            (ord_g2s),
       .ord_i            (ord_s2g),
+      .gq_done_valid_o  (gq_done_valid),
+      .gq_done_class_o  (gq_done_class),
       .cnt_xl_stall_o   (xl_stall),
+      .cnt_tags_used_o  (cnt_tags_used),
       .idle_o           (idle)
   );
 
@@ -173,7 +175,6 @@ module tb_gather;
     bit                          written                                 [16];
     bit                          arrived                                 [16];
     bit                          tainted                                 [16];
-    bit                          gdat_seen                               [ 4];
   endclass
 
   instr_c all_instr [        $];
@@ -431,9 +432,6 @@ module tb_gather;
         for (int g = 0; g < 4 * in.nregs; g++) begin
           if (in.exp_trap == TRAP_NONE && !in.written[g]) done = 1'b0;
         end
-        for (int r = 0; r < in.nregs; r++) begin
-          if (in.exp_trap == TRAP_NONE && !in.gdat_seen[r]) done = 1'b0;
-        end
       end
       if (!done) continue;
       for (int r = 0; r < in.nregs; r++) begin
@@ -639,28 +637,6 @@ module tb_gather;
         end
       end
 
-      // data-ready pulses
-      if (gdat_valid) begin
-        instr_c in;
-        in = preg_owner[gdat_preg];
-        if (in == null) begin
-          fail("data-ready pulse for a free register");
-        end else if (!(in.squashed && !in.committed)) begin
-          int r;
-          r = -1;
-          for (int k = 0; k < in.nregs; k++) if (in.pregs[k] == int'(gdat_preg)) r = k;
-          if (in.gdat_seen[r]) fail("second data-ready pulse");
-          in.gdat_seen[r] = 1'b1;
-          for (int g = 4 * r; g < 4 * r + 4; g++) begin
-            if (in.is_data[g] && in.kind != I_SGATHER && !in.arrived[g]) begin
-              fail($sformatf("data-ready before the beats of instruction %0d group %0d", in.id, g));
-            end
-          end
-        end else if (cycle > in.squash_cycle) begin
-          fail("data-ready pulse of a squashed instruction");
-        end
-      end
-
       if (rd_err_valid) begin
         if (err_expect.size() == 0) begin
           fail("unexpected read error report");
@@ -685,6 +661,53 @@ module tb_gather;
     end
   end
 
+  // READS ENDED AND TAGS IN USE
+  // Every gather or load taken at the intake is reported once on gq_done, by class. The tag
+  // count follows a grant or a release two cycles later.
+  int live_reads[NUM_CLASSES];
+  int n_gq_done = 0;
+  int used_now = 0;
+  int used_hist[2] = '{0, 0};
+  int n_squash_waiting = 0;  // flushes that found beats of squashed tags still undrained
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (live_reads[k]) live_reads[k] = 0;
+      used_now = 0;
+      used_hist = '{0, 0};
+    end else begin
+      if (gi_valid && gi_ready && (gi.dec.op inside {OP_GATHER, OP_LOAD}) &&
+          !(flush_valid && flush_ctx == gi.dec.ctx)) begin
+        live_reads[gi.dec.cfg.qos_class]++;
+      end
+      if (gq_done_valid) begin
+        n_gq_done++;
+        live_reads[gq_done_class]--;
+        if (live_reads[gq_done_class] < 0) fail($sformatf("class %0d read ended twice", gq_done_class));
+      end
+      if (cnt_tags_used != (TAG_W + 1)'(used_hist[1]))
+        fail($sformatf("tags in use %0d, expected %0d", cnt_tags_used, used_hist[1]));
+      used_hist[1] = used_hist[0];
+      used_now += (grant_valid ? 1 : 0) - (slot_ret_valid ? 1 : 0);
+      used_hist[0] = used_now;
+
+      // beats of a squashed burst that wait for the drain when the flush comes
+      if (flush_valid) begin
+        foreach (tags[t]) begin
+          if (tags[t].busy && tags[t].burst.ctx == flush_ctx && !tags[t].burst.committed &&
+              tags[t].sent > 0 && all_instr[tags[t].instr].committed == 1'b0) begin
+            instr_c in;
+            int r;
+            in = all_instr[tags[t].instr];
+            r  = -1;
+            for (int k = 0; k < in.nregs; k++) if (in.pregs[k] == int'(tags[t].burst.preg)) r = k;
+            if (r >= 0 && !in.written[4*r+int'(tags[t].burst.group)+tags[t].sent-1]) n_squash_waiting++;
+          end
+        end
+      end
+    end
+  end
+
   // RESET IN MID-TRAFFIC
   bit in_reset = 1'b0;
   bit force_issue = 1'b0;
@@ -692,7 +715,7 @@ module tb_gather;
   // Outputs stay quiet while reset is asserted.
   always @(posedge clk) begin
     if (!rst_n && cycle > 10) begin
-      if (gi_ready || bq_valid || vrf_wr_valid || cpl_valid || gdat_valid || tag_avail || rready ||
+      if (gi_ready || bq_valid || vrf_wr_valid || cpl_valid || gq_done_valid || tag_avail || rready ||
           xl_req_valid || rd_err_valid || slot_ret_valid || beat_ret_valid || preg_pending != '0) begin
         fail("output active in reset");
       end
@@ -1073,9 +1096,6 @@ module tb_gather;
                  ));
           end
         end
-        for (int r = 0; r < in.nregs; r++) begin
-          if (!in.gdat_seen[r]) fail($sformatf("instruction %0d register %0d not ready", in.id, r));
-        end
       end
     end
     if (preg_pending != '0) fail("pending bits left set");
@@ -1085,6 +1105,11 @@ module tb_gather;
       if (beats_by_class[k] != credits_by_class[k]) fail($sformatf("fabric credit class %0d", k));
     end
     if (!idle) fail("unit not idle at the end");
+    foreach (live_reads[k]) begin
+      if (live_reads[k] != 0) fail($sformatf("class %0d: %0d reads never reported ended", k, live_reads[k]));
+    end
+    if (n_squash_waiting == 0) fail("no flush met beats waiting in the read reorder buffer");
+    $display("reads ended %0d, flushes with squashed beats waiting %0d", n_gq_done, n_squash_waiting);
 
     $display(
         "misses %0d, faults %0d, bounds %0d, read errors %0d, zero groups %0d, split bursts %0d, flushes %0d",
