@@ -1,39 +1,41 @@
-// Load, store and arithmetic issue queues with the register scoreboard.
+// Load, store and arithmetic issue queues, stream credits and class room.
 module elk_issue
   import elk_pkg::*;
 (
-    input  logic                                      clk_i,
-    input  logic                                      rst_ni,
-    input  logic                                      dsp_valid_i,
-    input  elk_uop_t                                  dsp_i,
-    output logic                                      dsp_ready_o,
-    output logic                                      gi_valid_o,
-    output elk_uop_t                                  gi_o,
-    input  logic                                      gi_ready_i,
-    output logic                                      si_valid_o,
-    output elk_uop_t                                  si_o,
-    input  logic                                      si_ready_i,
-    output logic                                      mi_valid_o,
-    output elk_uop_t                                  mi_o,
-    input  logic                                      mi_ready_i,
-    output logic                                      ai_valid_o,
-    output elk_uop_t                                  ai_o,
-    input  logic                                      ai_ready_i,
-    input  logic                                      flush_valid_i,
-    input  logic     [         CTX_W-1:0]             flush_ctx_i,
-    input  logic     [       NUM_CTX-1:0][INUM_W-1:0] cmt_inum_i,
-    input  logic     [       NUM_CTX-1:0][INUM_W-1:0] safe_inum_i,
-    input  logic                                      gdat_valid_i,
-    input  logic     [        PREG_W-1:0]             gdat_preg_i,
-    output logic                                      vrf_clr_valid_o,
-    output logic     [MAX_GROUP_REGS-1:0]             vrf_clr_mask_o,
-    output logic     [MAX_GROUP_REGS-1:0][PREG_W-1:0] vrf_clr_preg_o,
-    input  logic     [   NUM_CLASSES-1:0]             class_room_i,
-    input  logic     [       NUM_CTX-1:0][       7:0] cap_iq_i,
-    output logic     [       NUM_CTX-1:0]             load_room_o,
-    output logic     [       NUM_CTX-1:0]             store_room_o,
-    output logic     [       NUM_CTX-1:0]             arith_room_o,
-    output logic                                      iq_empty_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 dsp_valid_i,
+    input  elk_uop_t                                             dsp_i,
+    output logic                                                 dsp_ready_o,
+    output logic                                                 gi_valid_o,
+    output elk_uop_t                                             gi_o,
+    input  logic                                                 gi_ready_i,
+    output logic                                                 si_valid_o,
+    output elk_uop_t                                             si_o,
+    input  logic                                                 si_ready_i,
+    output logic                                                 mi_valid_o,
+    output elk_uop_t                                             mi_o,
+    input  logic     [     NUM_CTX-1:0]                          mi_credit_i,
+    output logic                                                 ai_valid_o,
+    output elk_uop_t                                             ai_o,
+    input  logic     [     NUM_CTX-1:0]                          ai_credit_i,
+    input  logic                                                 flush_valid_i,
+    input  logic     [       CTX_W-1:0]                          flush_ctx_i,
+    input  logic     [     NUM_CTX-1:0][      INUM_W-1:0]        cmt_inum_i,
+    input  logic     [     NUM_CTX-1:0][      INUM_W-1:0]        safe_inum_i,
+    input  logic     [   NUM_PREGS-1:0]                          reg_written_i,
+    output logic                                                 vrf_clr_valid_o,
+    output logic     [MAX_GROUP_REGS-1:0]                        vrf_clr_mask_o,
+    output logic     [MAX_GROUP_REGS-1:0][      PREG_W-1:0]      vrf_clr_preg_o,
+    input  logic     [ NUM_CLASSES-1:0][CLASS_FREE_W-1:0]        class_free_i,
+    input  logic                                                 gq_done_valid_i,
+    input  logic     [     CLASS_W-1:0]                          gq_done_class_i,
+    input  logic                                                 hold_i,
+    input  logic     [     NUM_CTX-1:0][           7:0]          cap_iq_i,
+    output logic     [     NUM_CTX-1:0]                          load_room_o,
+    output logic     [     NUM_CTX-1:0]                          store_room_o,
+    output logic     [     NUM_CTX-1:0]                          arith_room_o,
+    output logic                                                 iq_empty_o
 );
 
   `include "elk_assert.svh"
@@ -41,6 +43,15 @@ module elk_issue
   localparam int unsigned WINDOW_W = 8;  // covers the 64 numbers a context can hold
   localparam int unsigned ALU_PORT = 0;
   localparam int unsigned MAC_PORT = 1;
+  localparam int unsigned SLOT_DEPTH_MAX = (MAC_SLOT_DEPTH > ALU_SLOT_DEPTH) ?
+      MAC_SLOT_DEPTH : ALU_SLOT_DEPTH;
+  localparam int unsigned CREDIT_W = $clog2(SLOT_DEPTH_MAX + 1);
+  localparam int unsigned PAST_W = CLASS_FREE_W;  // gathers of a class past the room check
+  localparam int unsigned ROOM_NEED_W = PAST_W + $clog2(MAX_GATHER_BURSTS) + 2;
+
+  function automatic logic is_read(input elk_op_e op);
+    return (op == OP_GATHER) || (op == OP_LOAD);
+  endfunction
 
   // DISPATCH
   logic                                      dsp_drop;
@@ -59,27 +70,21 @@ module elk_issue
   logic     [       NUM_CTX-1:0][INUM_W-1:0] store_num_q;
   logic                                      dsp_wait;
 
-  // SCOREBOARD
-  logic     [     NUM_PREGS-1:0]             reg_ready_q;
-  logic     [     NUM_PREGS-1:0]             reg_ready_d;
-  logic                                      vrf_clr_valid_q;
-  logic     [MAX_GROUP_REGS-1:0]             vrf_clr_mask_q;
-  logic     [MAX_GROUP_REGS-1:0][PREG_W-1:0] vrf_clr_preg_q;
-
   // QUEUE PORTS
   logic                                      load_empty;
   logic                                      store_empty;
   logic                                      arith_empty;
   logic     [               1:0]             arith_valid;
   elk_uop_t [               1:0]             arith_out;
-  logic     [               1:0]             arith_ready_out;
   logic     [               1:0]             arith_iss_valid;
   elk_uop_t [               1:0]             arith_iss;
+  logic     [               1:0]             arith_kill;
   logic                                      load_iss_valid;
   elk_uop_t                                  load_iss;
-  logic                                      unused_load_iss;
+  logic                                      load_kill;
   logic                                      store_iss_valid;
   elk_uop_t                                  store_iss;
+  logic                                      store_kill;
   logic                                      unused_iss;
 
   // DISPATCH ROUTING
@@ -130,41 +135,21 @@ module elk_issue
       store_num_q[dsp_ctx] - cmt_inum_i[dsp_ctx]
   ) >= 0) && ((dsp_i.dec.op == OP_GATHER) || (dsp_i.dec.op == OP_LOAD));
 
-  // SCOREBOARD
-  // A register is ready once its ALU or MAC producer issues, because the register file holds
-  // each consumer read until the group is written. Gathered registers wait for gdat.
-  always_comb begin
-    reg_ready_d = reg_ready_q;
-    if (gdat_valid_i) begin
-      reg_ready_d[gdat_preg_i] = 1'b1;
-    end
-    for (int p = 0; p < 2; p++) begin
-      if (arith_iss_valid[p] && arith_iss[p].dec.dst.valid) begin
-        for (int k = 0; k < MAX_GROUP_REGS; k++) begin
-          if (3'(k) < arith_iss[p].dec.dst.n) begin
-            reg_ready_d[arith_iss[p].pdst[k]] = 1'b1;
-          end
-        end
-      end
-    end
-    if (dsp_go) begin
-      for (int k = 0; k < MAX_GROUP_REGS; k++) begin
-        if (dsp_dst_mask[k]) begin
-          reg_ready_d[dsp_i.pdst[k]] = 1'b0;
-        end
-      end
-    end
-  end
+  // REGISTER CLEARS
+  // The written bits of a new producer's registers are cleared in the register file two cycles
+  // after dispatch. A consumer is dispatched a cycle later at the earliest and spends a cycle
+  // in its queue and one in the port register before a stream slot sees it.
+  logic                                      vrf_clr_valid_q;
+  logic     [MAX_GROUP_REGS-1:0]             vrf_clr_mask_q;
+  logic     [MAX_GROUP_REGS-1:0][PREG_W-1:0] vrf_clr_preg_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reg_ready_q <= '1;
       vrf_clr_valid_q <= 1'b0;
-      vrf_clr_mask_q <= '0;
+      vrf_clr_mask_q  <= '0;
     end else begin
-      reg_ready_q <= reg_ready_d;
       vrf_clr_valid_q <= dsp_go && (dsp_dst_mask != '0);
-      vrf_clr_mask_q <= dsp_go ? dsp_dst_mask : '0;
+      vrf_clr_mask_q  <= dsp_go ? dsp_dst_mask : '0;
     end
   end
 
@@ -177,6 +162,80 @@ module elk_issue
   assign vrf_clr_valid_o = vrf_clr_valid_q;
   assign vrf_clr_mask_o  = vrf_clr_mask_q;
   assign vrf_clr_preg_o  = vrf_clr_preg_q;
+
+  // STREAM CREDITS
+  // One credit is spent when an instruction moves into the MAC or ALU port register, and one
+  // comes back for each slot entry the unit frees. A flush refills the context's credits.
+  logic [1:0][NUM_CTX-1:0][CREDIT_W-1:0] credit_q;
+  logic [1:0][NUM_CTX-1:0]               credit_ret;
+  logic [1:0][NUM_CTX-1:0]               credit_ok;
+  logic [1:0][CREDIT_W-1:0]              credit_full;
+
+  assign credit_full[ALU_PORT] = CREDIT_W'(ALU_SLOT_DEPTH);
+  assign credit_full[MAC_PORT] = CREDIT_W'(MAC_SLOT_DEPTH);
+  assign credit_ret[ALU_PORT]  = ai_credit_i;
+  assign credit_ret[MAC_PORT]  = mi_credit_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          credit_q[p][c] <= credit_full[p];
+        end
+      end
+    end else begin
+      for (int p = 0; p < 2; p++) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
+            credit_q[p][c] <= credit_full[p];
+          end else begin
+            credit_q[p][c] <= credit_q[p][c] + CREDIT_W'(credit_ret[p][c]) -
+                              CREDIT_W'(arith_iss_valid[p] && (arith_iss[p].dec.ctx == CTX_W'(c)));
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        credit_ok[p][c] = (credit_q[p][c] != '0);
+      end
+    end
+  end
+
+  // CLASS ROOM
+  // Every gather or load past the check counts as MAX_GATHER_BURSTS bursts of its class until
+  // the gather unit reports its last burst queued. One leaves the count early if a flush drops
+  // it from the port register.
+  logic [NUM_CLASSES-1:0][PAST_W-1:0] past_q;
+  logic [NUM_CLASSES-1:0]             class_ok;
+  logic                               read_in;
+  logic                               read_drop;
+
+  assign read_in   = load_iss_valid && is_read(load_iss.dec.op);
+  assign read_drop = load_kill && is_read(gi_o.dec.op);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      past_q <= '0;
+    end else begin
+      for (int k = 0; k < NUM_CLASSES; k++) begin
+        past_q[k] <= past_q[k] +
+                     PAST_W'(read_in && (load_iss.dec.cfg.qos_class == CLASS_W'(k))) -
+                     PAST_W'(read_drop && (gi_o.dec.cfg.qos_class == CLASS_W'(k))) -
+                     PAST_W'(gq_done_valid_i && (gq_done_class_i == CLASS_W'(k)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      class_ok[k] = ROOM_NEED_W'(class_free_i[k]) >=
+                    ROOM_NEED_W'(MAX_GATHER_BURSTS) * (ROOM_NEED_W'(past_q[k]) + ROOM_NEED_W'(1));
+    end
+  end
 
   // LOAD QUEUE
   elk_issue_queue #(
@@ -196,13 +255,16 @@ module elk_issue
       .flush_ctx_i  (flush_ctx_i),
       .cmt_inum_i   (cmt_inum_i),
       .safe_inum_i  (safe_inum_i),
-      .class_room_i (class_room_i),
-      .reg_ready_i  (reg_ready_q),
+      .class_room_i (class_ok),
+      .reg_ready_i  (reg_written_i),
+      .port_ok_i    ('1),
+      .hold_i       (hold_i),
       .out_valid_o  (gi_valid_o),
       .out_o        (gi_o),
       .out_ready_i  (gi_ready_i),
       .iss_valid_o  (load_iss_valid),
       .iss_o        (load_iss),
+      .slot_kill_o  (load_kill),
       .cap_i        (cap_iq_i),
       .room_o       (load_room_o),
       .empty_o      (load_empty)
@@ -226,23 +288,28 @@ module elk_issue
       .flush_ctx_i  (flush_ctx_i),
       .cmt_inum_i   (cmt_inum_i),
       .safe_inum_i  (safe_inum_i),
-      .class_room_i (class_room_i),
-      .reg_ready_i  (reg_ready_q),
+      .class_room_i (class_ok),
+      .reg_ready_i  (reg_written_i),
+      .port_ok_i    ('1),
+      .hold_i       (hold_i),
       .out_valid_o  (si_valid_o),
       .out_o        (si_o),
       .out_ready_i  (si_ready_i),
       .iss_valid_o  (store_iss_valid),
       .iss_o        (store_iss),
+      .slot_kill_o  (store_kill),
       .cap_i        (cap_iq_i),
       .room_o       (store_room_o),
       .empty_o      (store_empty)
   );
 
   // ARITHMETIC QUEUE
+  // Sources are not checked here: the MAC and ALU stream slots wait on the written bits. The
+  // port registers have no ready, since a credit was spent when each one was loaded.
   elk_issue_queue #(
       .NUM_PORTS (2),
-      .NUM_SRC   (2 * MAX_GROUP_REGS + 1),
-      .ORDER_MAC (1'b1),
+      .NUM_SRC   (0),
+      .ORDER_ALL (1'b1),
       .SAFE_CHECK(1'b1),
       .WINDOW_W  (WINDOW_W)
   ) u_arith_queue (
@@ -257,70 +324,59 @@ module elk_issue
       .flush_ctx_i  (flush_ctx_i),
       .cmt_inum_i   (cmt_inum_i),
       .safe_inum_i  (safe_inum_i),
-      .class_room_i (class_room_i),
-      .reg_ready_i  (reg_ready_q),
+      .class_room_i (class_ok),
+      .reg_ready_i  (reg_written_i),
+      .port_ok_i    (credit_ok),
+      .hold_i       (hold_i),
       .out_valid_o  (arith_valid),
       .out_o        (arith_out),
-      .out_ready_i  (arith_ready_out),
+      .out_ready_i  ('1),
       .iss_valid_o  (arith_iss_valid),
       .iss_o        (arith_iss),
+      .slot_kill_o  (arith_kill),
       .cap_i        (cap_iq_i),
       .room_o       (arith_room_o),
       .empty_o      (arith_empty)
   );
 
   assign ai_valid_o = arith_valid[ALU_PORT];
-  assign ai_o = arith_out[ALU_PORT];
+  assign ai_o       = arith_out[ALU_PORT];
   assign mi_valid_o = arith_valid[MAC_PORT];
-  assign mi_o = arith_out[MAC_PORT];
-  assign arith_ready_out[ALU_PORT] = ai_ready_i;
-  assign arith_ready_out[MAC_PORT] = mi_ready_i;
+  assign mi_o       = arith_out[MAC_PORT];
 
   assign iq_empty_o = load_empty && store_empty && arith_empty;
-  assign unused_iss = ^{store_iss_valid, store_iss};
-  assign unused_load_iss = ^{load_iss_valid, load_iss};
+  assign unused_iss = ^{store_iss_valid, store_iss, store_kill, arith_kill, load_iss};
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [NUM_CTX-1:0]             mac_seen_q;
-  logic [NUM_CTX-1:0][INUM_W-1:0] mac_last_q;
-  logic [NUM_CTX-1:0]             st_seen_q;
-  logic [NUM_CTX-1:0][INUM_W-1:0] st_last_q;
-  logic                           mac_take;
-  logic                           store_take;
-  logic                           alu_take;
+  logic [1:0][NUM_CTX-1:0]             arith_seen_q;
+  logic [1:0][NUM_CTX-1:0][INUM_W-1:0] arith_last_q;
+  logic [NUM_CTX-1:0]                  st_seen_q;
+  logic [NUM_CTX-1:0][INUM_W-1:0]      st_last_q;
+  logic [1:0]                          arith_take;
+  logic                                store_take;
 
-  logic                           gdat_hits_dst;
-
-  always_comb begin
-    gdat_hits_dst = 1'b0;
-    for (int k = 0; k < MAX_GROUP_REGS; k++) begin
-      if (dsp_dst_mask[k] && (dsp_i.pdst[k] == gdat_preg_i)) begin
-        gdat_hits_dst = 1'b1;
-      end
-    end
-  end
-
-  assign mac_take   = mi_valid_o && mi_ready_i;
+  assign arith_take = arith_valid;
   assign store_take = si_valid_o && si_ready_i;
-  assign alu_take   = ai_valid_o && ai_ready_i;
 
-  // Program order per context, independent of the queue's own bookkeeping.
+  // Program order per context and port, independent of the queue's own bookkeeping.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      mac_seen_q <= '0;
-      mac_last_q <= '0;
-      st_seen_q  <= '0;
-      st_last_q  <= '0;
+      arith_seen_q <= '0;
+      arith_last_q <= '0;
+      st_seen_q    <= '0;
+      st_last_q    <= '0;
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
-          mac_seen_q[c] <= 1'b0;
-          st_seen_q[c]  <= 1'b0;
+          for (int p = 0; p < 2; p++) arith_seen_q[p][c] <= 1'b0;
+          st_seen_q[c] <= 1'b0;
         end else begin
-          if (mac_take && (mi_o.dec.ctx == CTX_W'(c))) begin
-            mac_seen_q[c] <= 1'b1;
-            mac_last_q[c] <= mi_o.dec.inum;
+          for (int p = 0; p < 2; p++) begin
+            if (arith_take[p] && (arith_out[p].dec.ctx == CTX_W'(c))) begin
+              arith_seen_q[p][c] <= 1'b1;
+              arith_last_q[p][c] <= arith_out[p].dec.inum;
+            end
           end
           if (store_take && (si_o.dec.ctx == CTX_W'(c))) begin
             st_seen_q[c] <= 1'b1;
@@ -331,24 +387,29 @@ module elk_issue
     end
   end
 
-  function automatic logic sources_ready(
-      input logic a_valid, input logic [2:0] a_n, input logic b_valid, input logic [2:0] b_n,
-      input logic c_valid, input logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_a,
-      input logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_b, input logic [PREG_W-1:0] psrc_c,
-      input logic [NUM_PREGS-1:0] ready);
-    sources_ready = 1'b1;
+  // A source register of an instruction on the MAC or ALU port still waiting for its clear.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic clear_pending(input elk_uop_t u, input logic clr_valid,
+                                         input logic [MAX_GROUP_REGS-1:0] clr_mask,
+                                         input logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] clr_preg);
+    clear_pending = 1'b0;
     for (int k = 0; k < MAX_GROUP_REGS; k++) begin
-      if (a_valid && (3'(k) < a_n) && !ready[psrc_a[k]]) begin
-        sources_ready = 1'b0;
+      for (int j = 0; j < MAX_GROUP_REGS; j++) begin
+        if (clr_valid && clr_mask[k]) begin
+          if (u.dec.src_a.valid && (3'(j) < u.dec.src_a.n) && (u.psrc_a[j] == clr_preg[k])) begin
+            clear_pending = 1'b1;
+          end
+          if (u.dec.src_b.valid && (3'(j) < u.dec.src_b.n) && (u.psrc_b[j] == clr_preg[k])) begin
+            clear_pending = 1'b1;
+          end
+        end
       end
-      if (b_valid && (3'(k) < b_n) && !ready[psrc_b[k]]) begin
-        sources_ready = 1'b0;
+      if (clr_valid && clr_mask[k] && u.dec.src_c.valid && (u.psrc_c == clr_preg[k])) begin
+        clear_pending = 1'b1;
       end
-    end
-    if (c_valid && !ready[psrc_c]) begin
-      sources_ready = 1'b0;
     end
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   `ELK_ASSERT(a_dsp_hold, dsp_valid_i && !dsp_ready_o && !flush_valid_i |=> dsp_valid_i && $stable
                           (dsp_i))
@@ -361,41 +422,57 @@ module elk_issue
       dsp_valid_i && (dsp_i.dec.queue == Q_LOAD) |-> !dsp_i.dec.src_a.valid && !dsp_i.dec.src_b.valid && !dsp_i.dec.src_c.valid)
   `ELK_ASSERT(a_mac_port, mi_valid_o |-> mi_o.dec.is_mac)
   `ELK_ASSERT(a_alu_port, ai_valid_o |-> !ai_o.dec.is_mac)
-  `ELK_ASSERT(a_alu_ready, alu_take |-> sources_ready(ai_o.dec.src_a.valid, ai_o.dec.src_a.n,
-                                                      ai_o.dec.src_b.valid, ai_o.dec.src_b.n,
-                                                      ai_o.dec.src_c.valid, ai_o.psrc_a,
-                                                      ai_o.psrc_b, ai_o.psrc_c, reg_ready_q))
-  `ELK_ASSERT(a_mac_ready, mac_take |-> sources_ready(mi_o.dec.src_a.valid, mi_o.dec.src_a.n,
-                                                      mi_o.dec.src_b.valid, mi_o.dec.src_b.n,
-                                                      mi_o.dec.src_c.valid, mi_o.psrc_a,
-                                                      mi_o.psrc_b, mi_o.psrc_c, reg_ready_q))
-  `ELK_ASSERT(a_store_ready, store_take |-> sources_ready(si_o.dec.src_a.valid, si_o.dec.src_a.n,
-                                                          si_o.dec.src_b.valid, si_o.dec.src_b.n,
-                                                          si_o.dec.src_c.valid, si_o.psrc_a,
-                                                          si_o.psrc_b, si_o.psrc_c, reg_ready_q))
-  `ELK_ASSERT(a_mac_order, mac_take && mac_seen_q[mi_o.dec.ctx] |-> $signed
-                           (mi_o.dec.inum - mac_last_q[mi_o.dec.ctx]) > 0)
+  `ELK_ASSERT(a_scatter_written,
+              store_take && si_o.dec.src_a.valid |-> reg_written_i[si_o.psrc_a[0]])
+  `ELK_ASSERT(a_mac_clear_first,
+              mi_valid_o |-> !clear_pending(mi_o, vrf_clr_valid_q, vrf_clr_mask_q, vrf_clr_preg_q))
+  `ELK_ASSERT(a_alu_clear_first,
+              ai_valid_o |-> !clear_pending(ai_o, vrf_clr_valid_q, vrf_clr_mask_q, vrf_clr_preg_q))
+  `ELK_ASSERT(a_mac_order, arith_take[MAC_PORT] && arith_seen_q[MAC_PORT][mi_o.dec.ctx] |-> $signed
+              (mi_o.dec.inum - arith_last_q[MAC_PORT][mi_o.dec.ctx]) > 0)
+  `ELK_ASSERT(a_alu_order, arith_take[ALU_PORT] && arith_seen_q[ALU_PORT][ai_o.dec.ctx] |-> $signed
+              (ai_o.dec.inum - arith_last_q[ALU_PORT][ai_o.dec.ctx]) > 0)
   `ELK_ASSERT(a_store_order, store_take && st_seen_q[si_o.dec.ctx] |-> $signed
                              (si_o.dec.inum - st_last_q[si_o.dec.ctx]) > 0)
   `ELK_ASSERT(
       a_lane_safe,
-      mac_take && ((mi_o.dec.op == OP_QLOAD) || (mi_o.dec.op == OP_PV) || (mi_o.dec.op == OP_RESCALE) || (mi_o.dec.op == OP_ACCCLR)) |-> $signed
+      mi_valid_o && ((mi_o.dec.op == OP_QLOAD) || (mi_o.dec.op == OP_PV) || (mi_o.dec.op == OP_RESCALE) || (mi_o.dec.op == OP_ACCCLR)) |-> $signed
       (safe_inum_i[mi_o.dec.ctx] - mi_o.dec.inum) >= 0)
-  `ELK_ASSERT(
-      a_class_room,
-      load_iss_valid && ((load_iss.dec.op == OP_GATHER) || (load_iss.dec.op == OP_LOAD)) |-> class_room_i[load_iss.dec.cfg.qos_class])
+  `ELK_ASSERT(a_class_room, read_in |-> class_ok[load_iss.dec.cfg.qos_class])
   `ELK_ASSERT(
       a_read_after_store,
-      load_iss_valid && store_seen_q[load_iss.dec.ctx] && ((load_iss.dec.op == OP_GATHER) || (load_iss.dec.op == OP_LOAD)) && ($signed
+      load_iss_valid && store_seen_q[load_iss.dec.ctx] && is_read(load_iss.dec.op) && ($signed
       (store_num_q[load_iss.dec.ctx] - load_iss.dec.inum) < 0) |-> $signed
       (cmt_inum_i[load_iss.dec.ctx] - store_num_q[load_iss.dec.ctx]) > 0)
-  `ELK_ASSERT(a_gdat_not_cleared, gdat_valid_i && dsp_go |-> !gdat_hits_dst)
+  `ELK_ASSERT(a_hold_quiet, hold_i |-> !gi_valid_o && !si_valid_o && !mi_valid_o && !ai_valid_o)
+  `ELK_ASSERT(a_no_flushed_send,
+              flush_valid_i |-> !(mi_valid_o && (mi_o.dec.ctx == flush_ctx_i)) &&
+                                !(ai_valid_o && (ai_o.dec.ctx == flush_ctx_i)))
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_credit_check
+    for (genvar p = 0; p < 2; p++) begin : g_port
+      `ELK_ASSERT(a_credit_range, credit_q[p][c] <= credit_full[p])
+      `ELK_ASSERT(a_credit_return, credit_ret[p][c] |-> credit_q[p][c] < credit_full[p])
+      `ELK_ASSERT(a_no_credit_in_flush,
+                  flush_valid_i && (flush_ctx_i == CTX_W'(c)) |-> !credit_ret[p][c])
+    end
+  end
+
+  for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_class_check
+    `ELK_ASSERT(a_past_no_underflow,
+                gq_done_valid_i && (gq_done_class_i == CLASS_W'(k)) |-> past_q[k] != '0)
+  end
+
   `ELK_ASSERT_KNOWN(a_dsp_valid_known, dsp_valid_i)
   `ELK_ASSERT_KNOWN(a_vrf_clr_known, vrf_clr_valid_o)
-  `ELK_ASSERT_KNOWN(a_gdat_known, gdat_valid_i)
+  `ELK_ASSERT_KNOWN(a_credit_known, {mi_credit_i, ai_credit_i})
+  `ELK_ASSERT_KNOWN(a_hold_known, hold_i)
+  `ELK_ASSERT_KNOWN(a_gq_done_known, gq_done_valid_i)
 
   `ELK_COVER(c_all_ports, gi_valid_o && si_valid_o && mi_valid_o && ai_valid_o)
   `ELK_COVER(c_read_waits, load_ins && dsp_wait)
+  `ELK_COVER(c_two_reads_past, past_q[0] == PAST_W'(2))
+  `ELK_COVER(c_mac_credits_out, credit_q[MAC_PORT][0] == '0)
 `endif
 
 endmodule

@@ -3,9 +3,8 @@ module elk_issue_queue
   import elk_pkg::*;
 #(
     parameter int unsigned NUM_PORTS  = 1,     // 2: port 1 takes dec.is_mac entries
-    parameter int unsigned NUM_SRC    = 0,     // source registers checked: 0, 1 (src_a) or 9
-    parameter bit          ORDER_ALL  = 1'b0,  // every entry of a context in program order
-    parameter bit          ORDER_MAC  = 1'b0,  // MAC entries of a context in program order
+    parameter int unsigned NUM_SRC    = 0,     // source registers checked: 0 or 1 (src_a)
+    parameter bit          ORDER_ALL  = 1'b0,  // a context's entries of one port in program order
     parameter bit          SAFE_CHECK = 1'b0,  // lane-state instructions wait for safe_inum
     parameter bit          MEM_CHECK  = 1'b0,  // older stores and class room for reads
     parameter int unsigned WINDOW_W   = 8
@@ -23,11 +22,14 @@ module elk_issue_queue
     input logic [NUM_CTX-1:0][INUM_W-1:0] safe_inum_i,
     input logic [NUM_CLASSES-1:0] class_room_i,
     input logic [NUM_PREGS-1:0] reg_ready_i,
+    input logic [NUM_PORTS-1:0][NUM_CTX-1:0] port_ok_i,  // the port can take the context now
+    input logic hold_i,
     output logic [NUM_PORTS-1:0] out_valid_o,
     output elk_uop_t [NUM_PORTS-1:0] out_o,
     input logic [NUM_PORTS-1:0] out_ready_i,
     output logic [NUM_PORTS-1:0] iss_valid_o,  // entry moved to the port this cycle
     output elk_uop_t [NUM_PORTS-1:0] iss_o,
+    output logic [NUM_PORTS-1:0] slot_kill_o,  // port register dropped by a flush
     input logic [NUM_CTX-1:0][7:0] cap_i,
     output logic [NUM_CTX-1:0] room_o,
     output logic empty_o
@@ -47,7 +49,6 @@ module elk_issue_queue
   logic     [   IQ_DEPTH-1:0][ IQ_DEPTH-1:0] older_d;
   elk_uop_t [   IQ_DEPTH-1:0]                uop_q;
   logic     [   IQ_DEPTH-1:0][SRC_SLOTS-1:0] need_q;
-  logic     [   IQ_DEPTH-1:0]                ordered_q;
   logic     [   IQ_DEPTH-1:0]                lane_q;  // changes MAC lane state
   logic     [   IQ_DEPTH-1:0]                read_q;  // issues read bursts
   logic     [   IQ_DEPTH-1:0]                wait_q;
@@ -62,7 +63,7 @@ module elk_issue_queue
   logic     [   IQ_DEPTH-1:0]                store_clear;
   logic     [   IQ_DEPTH-1:0]                mem_ok;
   logic     [   IQ_DEPTH-1:0]                req;
-  logic     [   IQ_DEPTH-1:0][ IQ_DEPTH-1:0] same_ctx;
+  logic     [   IQ_DEPTH-1:0][ IQ_DEPTH-1:0] same_stream;  // same context and port
   logic     [   IQ_DEPTH-1:0][ IQ_DEPTH-1:0] older_than;  // [i][j]: entry j is older than entry i
   logic     [(1<<PREG_W)-1:0]                ready_all;  // indexable by any register number
 
@@ -121,7 +122,8 @@ module elk_issue_queue
   always_comb begin
     for (int i = 0; i < IQ_DEPTH; i++) begin
       for (int j = 0; j < IQ_DEPTH; j++) begin
-        same_ctx[i][j] = (uop_q[i].dec.ctx == uop_q[j].dec.ctx);
+        same_stream[i][j] = (uop_q[i].dec.ctx == uop_q[j].dec.ctx) &&
+                            ((NUM_PORTS == 1) || (uop_q[i].dec.is_mac == uop_q[j].dec.is_mac));
       end
     end
   end
@@ -166,8 +168,7 @@ module elk_issue_queue
                        ((!wait_q[i] || store_clear[i]) &&
                         (!read_q[i] || class_room_i[uop_q[i].dec.cfg.qos_class]));
 
-    assign order_ok[i] = !(ORDER_ALL || ORDER_MAC) || !ordered_q[i] ||
-                         ((valid_q & ordered_q & same_ctx[i] & older_than[i]) == '0);
+    assign order_ok[i] = !ORDER_ALL || ((valid_q & same_stream[i] & older_than[i]) == '0);
   end
 
   // Column i of the age matrix: the entries older than entry i.
@@ -185,7 +186,8 @@ module elk_issue_queue
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       for (int i = 0; i < IQ_DEPTH; i++) begin
-        port_req[p][i] = req[i] && ((NUM_PORTS == 1) || (uop_q[i].dec.is_mac == p[0]));
+        port_req[p][i] = req[i] && port_ok_i[p][uop_q[i].dec.ctx] &&
+                         ((NUM_PORTS == 1) || (uop_q[i].dec.is_mac == p[0]));
       end
       for (int i = 0; i < IQ_DEPTH; i++) begin
         port_sel[p][i] = port_req[p][i] && ((port_req[p] & older_than[i]) == '0);
@@ -202,15 +204,19 @@ module elk_issue_queue
   // PORT REGISTERS
   // An entry leaves the queue when it moves into its port register, which holds it until
   // the unit takes it, so a newly ready older entry never changes a uop already offered.
+  // A hold hides the offer and stops the pick, and the uop stays in the port register.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       slot_kill[p] = slot_valid_q[p] && flush_valid_i && (slot_q[p].dec.ctx == flush_ctx_i);
-      out_valid_o[p] = slot_valid_q[p] && !slot_kill[p];
-      port_load[p] = (port_sel[p] != '0) && (!out_valid_o[p] || out_ready_i[p]);
+      out_valid_o[p] = slot_valid_q[p] && !slot_kill[p] && !hold_i;
+      port_load[p] = !hold_i && (port_sel[p] != '0) &&
+                     (!slot_valid_q[p] || slot_kill[p] || out_ready_i[p]);
       iss_valid_o[p] = port_load[p];
       iss_o[p] = uop_q[port_idx[p]];
     end
   end
+
+  assign slot_kill_o = slot_kill;
 
   assign out_o = slot_q;
 
@@ -221,7 +227,7 @@ module elk_issue_queue
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (port_load[p]) begin
           slot_valid_q[p] <= 1'b1;
-        end else if (out_ready_i[p] || slot_kill[p]) begin
+        end else if ((out_valid_o[p] && out_ready_i[p]) || slot_kill[p]) begin
           slot_valid_q[p] <= 1'b0;
         end
       end
@@ -278,7 +284,6 @@ module elk_issue_queue
     if (ins_go) begin
       uop_q[ins_idx] <= ins_i;
       need_q[ins_idx] <= ins_need;
-      ordered_q[ins_idx] <= ORDER_ALL || (ORDER_MAC && ins_i.dec.is_mac);
       lane_q[ins_idx] <= (ins_i.dec.op == OP_QLOAD) || (ins_i.dec.op == OP_PV) ||
                          (ins_i.dec.op == OP_RESCALE) || (ins_i.dec.op == OP_ACCCLR);
       read_q[ins_idx] <= (ins_i.dec.op == OP_GATHER) || (ins_i.dec.op == OP_LOAD);
@@ -313,7 +318,8 @@ module elk_issue_queue
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     `ELK_ASSERT(
         a_out_hold,
-        out_valid_o[p] && !out_ready_i[p] |=> (out_valid_o[p] && $stable(out_o[p])) || slot_kill[p])
+        out_valid_o[p] && !out_ready_i[p] |=> (out_valid_o[p] && $stable(out_o[p])) || slot_kill[p] || hold_i)
+    `ELK_ASSERT(a_hold_quiet, hold_i |-> !out_valid_o[p] && !port_load[p])
     `ELK_ASSERT(a_one_select, $countones(port_sel[p]) <= 1)
     `ELK_ASSERT(a_select_ready, port_load[p] |-> src_ok[port_idx[p]] && valid_q[port_idx[p]])
     `ELK_ASSERT_KNOWN(a_out_valid_known, out_valid_o[p])

@@ -1,4 +1,4 @@
-// Unit testbench of the issue queues and scoreboard against a model of rename, commit and the units.
+// Unit testbench of the issue queues, stream credits and class room against a model of rename, commit and the units.
 module tb_issue;
   import elk_pkg::*;
 
@@ -20,7 +20,7 @@ module tb_issue;
     int       vis_cycle;   // first cycle on its issue port
     int       acc_cycle;   // handshake on its issue port
     int       done_cycle;  // complete from this cycle
-    int       gdat_left;   // gdat pulses still to send
+    bit       wrote;       // its destination registers are written
   } inst_t;
 
   logic clk = 1'b0;
@@ -38,12 +38,16 @@ module tb_issue;
   logic     [         CTX_W-1:0]             flush_ctx;
   logic     [       NUM_CTX-1:0][INUM_W-1:0] cmt_inum;
   logic     [       NUM_CTX-1:0][INUM_W-1:0] safe_inum;
-  logic                                      gdat_valid;
-  logic     [        PREG_W-1:0]             gdat_preg;
+  logic     [       NUM_CTX-1:0]             mi_credit;
+  logic     [       NUM_CTX-1:0]             ai_credit;
+  logic     [     NUM_PREGS-1:0]             reg_written;
+  logic     [   NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
+  logic                                      gq_done_valid;
+  logic     [       CLASS_W-1:0]             gq_done_class;
+  logic                                      hold;
   logic                                      vrf_clr_valid;
   logic     [MAX_GROUP_REGS-1:0]             vrf_clr_mask;
   logic     [MAX_GROUP_REGS-1:0][PREG_W-1:0] vrf_clr_preg;
-  logic     [   NUM_CLASSES-1:0]             class_room;
   logic     [       NUM_CTX-1:0][       7:0] cap_iq;
   logic     [       NUM_CTX-1:0]             load_room;
   logic     [       NUM_CTX-1:0]             store_room;
@@ -64,20 +68,22 @@ module tb_issue;
       .si_ready_i     (port_ready[P_SI]),
       .mi_valid_o     (port_valid[P_MI]),
       .mi_o           (port_uop[P_MI]),
-      .mi_ready_i     (port_ready[P_MI]),
+      .mi_credit_i    (mi_credit),
       .ai_valid_o     (port_valid[P_AI]),
       .ai_o           (port_uop[P_AI]),
-      .ai_ready_i     (port_ready[P_AI]),
+      .ai_credit_i    (ai_credit),
       .flush_valid_i  (flush_valid),
       .flush_ctx_i    (flush_ctx),
       .cmt_inum_i     (cmt_inum),
       .safe_inum_i    (safe_inum),
-      .gdat_valid_i   (gdat_valid),
-      .gdat_preg_i    (gdat_preg),
+      .reg_written_i  (reg_written),
       .vrf_clr_valid_o(vrf_clr_valid),
       .vrf_clr_mask_o (vrf_clr_mask),
       .vrf_clr_preg_o (vrf_clr_preg),
-      .class_room_i   (class_room),
+      .class_free_i   (class_free),
+      .gq_done_valid_i(gq_done_valid),
+      .gq_done_class_i(gq_done_class),
+      .hold_i         (hold),
       .cap_iq_i       (cap_iq),
       .load_room_o    (load_room),
       .store_room_o   (store_room),
@@ -90,14 +96,26 @@ module tb_issue;
   int spec_map[NUM_CTX][NUM_AREGS];
   int cmt_map[NUM_CTX][NUM_AREGS];
   int free_regs[$];
-  int ready_cycle[NUM_PREGS];  // consumers may be selected after
+  bit written[NUM_PREGS];  // the register file's written bits, as this testbench keeps them
+  logic [NUM_PREGS-1:0] rw_prev;
   int next_inum[NUM_CTX];
   int committed[NUM_CTX];
   int rob_used;
-  int gdat_list[$];  // ctx * 1000000 + inum of gathers owing gdat
+  // stream slots of the MAC array and ALU: cycles at which each held instruction frees its entry
+  int slot_free_at[2][NUM_CTX][$];
+  int vis_count[2][NUM_CTX];  // instructions received since the last flush of the context
+  int ret_count[2][NUM_CTX];  // credits returned since the last flush
+  int cred_prev[2][NUM_CTX];  // the issue unit's credits in the cycle before
+  // reads past the class-room check and their end reports
+  int past_vis[NUM_CLASSES];
+  int past_gone[NUM_CLASSES];
+  bit class_ok_prev[NUM_CLASSES];
+  int gq_due[$];  // class * 1000000 + cycle of the report
+  bit hold_prev;
+  bit hold_hist[$];  // hold by cycle, for the cycle in which a uop shown after a hold was picked
+  bit class_ok_hist[$][NUM_CLASSES];
   logic [NUM_CTX-1:0][INUM_W-1:0] safe_prev;
   logic [NUM_CTX-1:0][INUM_W-1:0] cmt_prev;
-  logic [NUM_CLASSES-1:0] class_prev;
   bit clr_expected;
   logic [MAX_GROUP_REGS-1:0] clr_mask_expected;
   logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] clr_preg_expected;
@@ -115,10 +133,22 @@ module tb_issue;
   int n_idle_checks;
   bit reset_done;
   int ready_odds[4];  // in tenths, changed every 400 cycles
+  int n_credit_stall;
+  int n_flush_with_credits_out;
+  int n_class_blocked_past2;
+  int n_hold_cycles;
+  int n_hold_with_offer;
+  int n_gq_done;
+  int hold_left;
+  localparam int CREDIT_FULL[2] = '{ALU_SLOT_DEPTH, MAC_SLOT_DEPTH};
 
   function automatic void fail(input string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int slot_port(input int p);
+    return (p == P_MI) ? 1 : 0;
   endfunction
 
   function automatic int port_of(input elk_uop_t u);
@@ -289,8 +319,11 @@ module tb_issue;
       release_regs(x.uop, 1'b0);
     end
     for (int a = 0; a < NUM_AREGS; a++) spec_map[c][a] = cmt_map[c][a];
-    for (int k = gdat_list.size() - 1; k >= 0; k--) begin
-      if (gdat_list[k] / 1000000 == c) gdat_list.delete(k);
+    for (int q = 0; q < 2; q++) begin
+      if (slot_free_at[q][c].size() > 0) n_flush_with_credits_out++;
+      slot_free_at[q][c].delete();
+      vis_count[q][c] = 0;
+      ret_count[q][c] = 0;
     end
     next_inum[c] = committed[c];
   endfunction
@@ -302,29 +335,32 @@ module tb_issue;
     int prev;
     prev = cycle - 1;
     x = rob[c][i];
+    if (hold_prev) return 0;
     if ((x.port == P_NONE) || (x.dsp_cycle > prev - 1) || (x.vis_cycle <= prev)) return 0;
-    for (int k = 0; k < MAX_GROUP_REGS; k++) begin
-      if (x.uop.dec.src_a.valid && (k < int'(x.uop.dec.src_a.n)) && (ready_cycle[x.uop.psrc_a[k]] > prev))
-        return 0;
-      if (x.uop.dec.src_b.valid && (k < int'(x.uop.dec.src_b.n)) && (ready_cycle[x.uop.psrc_b[k]] > prev))
-        return 0;
+    for (int j = 0; j < i; j++) begin
+      if ((x.port != P_GI) && (rob[c][j].port == x.port) && (rob[c][j].vis_cycle > prev)) return 0;
     end
-    if (x.uop.dec.src_c.valid && (ready_cycle[x.uop.psrc_c] > prev)) return 0;
-    if ((x.port == P_MI) || (x.port == P_SI)) begin
-      for (int j = 0; j < i; j++) begin
-        if ((rob[c][j].port == x.port) && (rob[c][j].vis_cycle > prev)) return 0;
-      end
-    end
+    if ((x.port == P_SI) && x.uop.dec.src_a.valid && !rw_prev[x.uop.psrc_a[0]]) return 0;
+    if (((x.port == P_MI) || (x.port == P_AI)) && (cred_prev[slot_port(x.port)][c] == 0)) return 0;
     if ((x.port == P_MI) && lane_op(x.uop.dec.op) && ($signed(safe_prev[c] - x.uop.dec.inum) < 0))
       return 0;
     if ((x.port == P_GI) && read_op(x.uop.dec.op)) begin
-      if (!class_prev[x.uop.dec.cfg.qos_class]) return 0;
+      if (!class_ok_prev[x.uop.dec.cfg.qos_class]) return 0;
       if (scatter_cmt_cycle[c] == prev) return 0;
       for (int j = 0; j < i; j++) begin
         if (rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) return 0;
       end
     end
     return 1;
+  endfunction
+
+  // The cycle in which a uop first shown in cycle v was picked: the last one before v without
+  // a hold.
+  function automatic int pick_cycle(input int v);
+    int s;
+    s = v - 1;
+    while ((s > 0) && (s < hold_hist.size()) && hold_hist[s]) s--;
+    return s;
   endfunction
 
   // CHECKS AT ISSUE
@@ -338,22 +374,13 @@ module tb_issue;
     if (x.dsp_cycle >= cycle - 1)
       fail($sformatf("ctx %0d inum %0d issued too early", c, x.uop.dec.inum));
 
-    // sources
-    for (int k = 0; k < MAX_GROUP_REGS; k++) begin
-      if (x.uop.dec.src_a.valid && (k < int'(x.uop.dec.src_a.n)) &&
-          (ready_cycle[x.uop.psrc_a[k]] > cycle - 1))
-        fail($sformatf(
-             "ctx %0d inum %0d src_a register %0d not ready", c, x.uop.dec.inum, x.uop.psrc_a[k]));
-      if (x.uop.dec.src_b.valid && (k < int'(x.uop.dec.src_b.n)) &&
-          (ready_cycle[x.uop.psrc_b[k]] > cycle - 1))
-        fail($sformatf(
-             "ctx %0d inum %0d src_b register %0d not ready", c, x.uop.dec.inum, x.uop.psrc_b[k]));
-    end
-    if (x.uop.dec.src_c.valid && (ready_cycle[x.uop.psrc_c] > cycle - 1))
-      fail($sformatf("ctx %0d inum %0d src_c not ready", c, x.uop.dec.inum));
+    // the scatter's source is written
+    if ((p == P_SI) && x.uop.dec.src_a.valid && !rw_prev[x.uop.psrc_a[0]] && !hold_hist[cycle-1])
+      fail($sformatf("ctx %0d scatter inum %0d source %0d not written", c, x.uop.dec.inum,
+                     x.uop.psrc_a[0]));
 
-    // program order of MAC and store-queue instructions
-    if ((p == P_MI) || (p == P_SI)) begin
+    // program order of each context's MAC, ALU and store-queue instructions
+    if (p != P_GI) begin
       for (int j = 0; j < i; j++) begin
         if ((rob[c][j].port == p) && (rob[c][j].vis_cycle == NEVER))
           fail($sformatf(
@@ -370,7 +397,7 @@ module tb_issue;
     if ((p == P_MI) && lane_op(x.uop.dec.op) && ($signed(safe_prev[c] - x.uop.dec.inum) < 0))
       fail($sformatf("ctx %0d inum %0d changed lane state past safe_inum", c, x.uop.dec.inum));
     if ((p == P_GI) && read_op(x.uop.dec.op)) begin
-      if (!class_prev[x.uop.dec.cfg.qos_class])
+      if (!class_ok_hist[pick_cycle(cycle)][x.uop.dec.cfg.qos_class])
         fail($sformatf("ctx %0d inum %0d issued without class room", c, x.uop.dec.inum));
       for (int j = 0; j < i; j++) begin
         if ((rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) && rob[c][j].uop.dec.queue == Q_STORE)
@@ -393,8 +420,17 @@ module tb_issue;
     int used [3];
     bit busy;
 
+    // nothing is offered under a hold
+    hold_hist.push_back(hold);
+    if (hold) begin
+      n_hold_cycles++;
+      if (port_valid != '0) fail($sformatf("ports %b offer under hold", port_valid));
+    end else if (hold_prev && (port_valid != '0)) begin
+      n_hold_with_offer++;
+    end
+
     // work conserving, oldest first: what the model allowed in the cycle before
-    if (!flush_valid && !flush_prev) begin
+    if (!flush_valid && !flush_prev && !hold && !hold_prev) begin
       for (int p = 0; p < 4; p++) begin
         int oldest_c;
         int oldest_i;
@@ -443,6 +479,11 @@ module tb_issue;
     // register clears of the dispatch in the cycle before
     if (vrf_clr_valid != clr_expected)
       fail($sformatf("vrf_clr_valid %0d, expected %0d", vrf_clr_valid, clr_expected));
+    if (vrf_clr_valid) begin
+      for (int k = 0; k < MAX_GROUP_REGS; k++) begin
+        if (vrf_clr_mask[k]) written[vrf_clr_preg[k]] = 1'b0;
+      end
+    end
     if (vrf_clr_valid && clr_expected) begin
       if (vrf_clr_mask != clr_mask_expected) fail("vrf_clr_mask differs");
       for (int k = 0; k < MAX_GROUP_REGS; k++) begin
@@ -466,14 +507,13 @@ module tb_issue;
         x.vis_cycle = NEVER;
         x.acc_cycle = NEVER;
         x.done_cycle = NEVER;
-        x.gdat_left = 0;
+        x.wrote = 1'b0;
         rob[c].push_back(x);
         if (dsp.dec.dst.valid) begin
           clr_expected = 1'b1;
           for (int k = 0; k < MAX_GROUP_REGS; k++) begin
             clr_mask_expected[k] = (k < int'(dsp.dec.dst.n));
             clr_preg_expected[k] = dsp.pdst[k];
-            if (k < int'(dsp.dec.dst.n)) ready_cycle[dsp.pdst[k]] = NEVER;
           end
         end
         if ((dsp.dec.queue == Q_LOAD) && read_op(dsp.dec.op)) begin
@@ -498,32 +538,63 @@ module tb_issue;
           if (rob[c][i].vis_cycle == NEVER) begin
             rob[c][i].vis_cycle = cycle;
             check_selected(p, c, i);
-            if (p == P_MI || p == P_AI) begin
-              if (rob[c][i].uop.dec.dst.valid) begin
-                for (int k = 0; k < int'(rob[c][i].uop.dec.dst.n); k++) begin
-                  ready_cycle[rob[c][i].uop.pdst[k]] = cycle;
-                end
-              end
+            if ((p == P_GI) && read_op(rob[c][i].uop.dec.op)) begin
+              past_vis[rob[c][i].uop.dec.cfg.qos_class]++;
+            end
+            if ((p == P_MI) || (p == P_AI)) begin
+              int q;
+              q = slot_port(p);
+              if (slot_free_at[q][c].size() >= CREDIT_FULL[q])
+                fail($sformatf("ctx %0d slot of port %0d overfilled", c, p));
+              slot_free_at[q][c].push_back(cycle + (($urandom_range(0, 9) == 0) ?
+                                                    $urandom_range(20, 80) : $urandom_range(1, 6)));
+              vis_count[q][c]++;
             end
           end
-          if (port_ready[p]) begin
+          if (port_ready[p] || (p == P_MI) || (p == P_AI)) begin
             if (rob[c][i].acc_cycle != NEVER) fail("issued twice");
             rob[c][i].acc_cycle = cycle;
             n_issued[p]++;
-            if (p == P_GI && rob[c][i].uop.dec.dst.valid) begin
-              rob[c][i].gdat_left = int'(rob[c][i].uop.dec.dst.n);
-              gdat_list.push_back(c * 1000000 + int'(rob[c][i].uop.dec.inum));
-            end else begin
-              rob[c][i].done_cycle = cycle + $urandom_range(1, 20);
+            rob[c][i].done_cycle = cycle + $urandom_range(1, 20);
+            if ((p == P_GI) && read_op(rob[c][i].uop.dec.op)) begin
+              gq_due.push_back(int'(rob[c][i].uop.dec.cfg.qos_class) * 1000000 + cycle +
+                               $urandom_range(1, 40));
             end
           end
         end
       end
     end
 
-    // gdat
-    if (gdat_valid) begin
-      ready_cycle[gdat_preg] = cycle + 1;
+    // credits and class room of this cycle, as the next cycle's check sees them
+    for (int q = 0; q < 2; q++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        cred_prev[q][c] = CREDIT_FULL[q] - vis_count[q][c] + ret_count[q][c];
+        if (cred_prev[q][c] == 0) n_credit_stall++;
+        if ((q == 0) ? ai_credit[c] : mi_credit[c]) ret_count[q][c]++;
+      end
+    end
+    class_ok_hist.push_back(class_ok_prev);
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      int past;
+      past = past_vis[k] - past_gone[k];
+      class_ok_prev[k] = (int'(class_free[k]) >= MAX_GATHER_BURSTS * (past + 1));
+      if (!class_ok_prev[k] && (past >= 2)) n_class_blocked_past2++;
+      class_ok_hist[cycle][k] = class_ok_prev[k];
+    end
+    if (gq_done_valid) begin
+      past_gone[gq_done_class]++;
+      n_gq_done++;
+    end
+    // a read dropped from the port register by a flush leaves the count
+    if (flush_valid) begin
+      int c;
+      c = int'(flush_ctx);
+      for (int i = 0; i < rob[c].size(); i++) begin
+        if ((rob[c][i].port == P_GI) && read_op(rob[c][i].uop.dec.op) &&
+            (rob[c][i].vis_cycle < cycle) && (rob[c][i].acc_cycle == NEVER)) begin
+          past_gone[rob[c][i].uop.dec.cfg.qos_class]++;
+        end
+      end
     end
 
     // occupancy, room and empty (a slot killed in a flush cycle is not visible, so skip those)
@@ -544,7 +615,7 @@ module tb_issue;
         if ((rob[c][i].vis_cycle <= cycle) && (rob[c][i].acc_cycle >= cycle)) busy = 1'b1;
       end
     end
-    if (!flush_valid) begin
+    if (!flush_valid && !hold) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         if (load_room[c] != ((count[0][c] + 4 <= CAP) && (used[0] + 4 <= IQ_DEPTH)))
           fail($sformatf(
@@ -586,7 +657,22 @@ module tb_issue;
 
     safe_prev = safe_inum;
     cmt_prev = cmt_inum;
-    class_prev = class_room;
+    rw_prev = reg_written;
+    hold_prev = hold;
+
+    // producers write their registers when they complete
+    for (int cc = 0; cc < NUM_CTX; cc++) begin
+      for (int i = 0; i < rob[cc].size(); i++) begin
+        if (!rob[cc][i].wrote && (rob[cc][i].done_cycle <= cycle)) begin
+          rob[cc][i].wrote = 1'b1;
+          if (rob[cc][i].uop.dec.dst.valid) begin
+            for (int k = 0; k < int'(rob[cc][i].uop.dec.dst.n); k++) begin
+              written[rob[cc][i].uop.pdst[k]] = 1'b1;
+            end
+          end
+        end
+      end
+    end
 
     // commit one complete head, round robin from a random context
     c = $urandom_range(0, NUM_CTX - 1);
@@ -609,29 +695,41 @@ module tb_issue;
     flush_valid <= flush_now;
     flush_ctx   <= CTX_W'(flush_target);
 
-    // gdat, one register a cycle
-    gdat_valid  <= 1'b0;
-    if (gdat_list.size() > 0 && ($urandom_range(0, 2) != 0)) begin
-      int k;
-      int gc;
-      int gi;
-      k  = $urandom_range(0, gdat_list.size() - 1);
-      gc = gdat_list[k] / 1000000;
-      gi = find_inst(gc, INUM_W'(gdat_list[k] % 1000000));
-      if (gi >= 0) begin
-        int left;
-        left = rob[gc][gi].gdat_left;
-        gdat_valid <= 1'b1;
-        gdat_preg  <= rob[gc][gi].uop.pdst[left-1];
-        rob[gc][gi].gdat_left--;
-        if (rob[gc][gi].gdat_left == 0) begin
-          gdat_list.delete(k);
-          rob[gc][gi].done_cycle = cycle + 2 + $urandom_range(0, 10);
+    for (int r = 0; r < NUM_PREGS; r++) reg_written[r] <= written[r];
+
+    // stream slots free entries and return credits, none for a context in its flush cycle
+    for (int q = 0; q < 2; q++) begin
+      for (int cc = 0; cc < NUM_CTX; cc++) begin
+        bit ret;
+        ret = 1'b0;
+        if ((slot_free_at[q][cc].size() > 0) && (slot_free_at[q][cc][0] <= cycle) &&
+            !(flush_now && (flush_target == cc))) begin
+          void'(slot_free_at[q][cc].pop_front());
+          ret = 1'b1;
         end
-      end else begin
-        gdat_list.delete(k);
+        if (q == 0) ai_credit[cc] <= ret;
+        else mi_credit[cc] <= ret;
       end
     end
+
+    // ended reads, one report a cycle, squashed ones included
+    gq_done_valid <= 1'b0;
+    foreach (gq_due[k]) begin
+      if (gq_due[k] % 1000000 <= cycle) begin
+        gq_done_valid <= 1'b1;
+        gq_done_class <= CLASS_W'(gq_due[k] / 1000000);
+        gq_due.delete(k);
+        break;
+      end
+    end
+
+    // holds of a few to a hundred cycles
+    if (hold_left > 0) begin
+      hold_left--;
+    end else if (!draining && ($urandom_range(0, 299) == 0)) begin
+      hold_left = ($urandom_range(0, 3) == 0) ? $urandom_range(40, 100) : $urandom_range(1, 8);
+    end
+    hold <= (hold_left > 0);
 
     // safe_inum: below the oldest load-queue instruction not yet complete
     for (int cc = 0; cc < NUM_CTX; cc++) begin
@@ -670,7 +768,7 @@ module tb_issue;
           x.vis_cycle = NEVER;
           x.acc_cycle = NEVER;
           x.done_cycle = cycle + 1;
-          x.gdat_left = 0;
+          x.wrote = 1'b0;
           rob[c].push_back(x);
         end else begin
           dsp_valid <= 1'b1;
@@ -685,7 +783,7 @@ module tb_issue;
     end
     for (int p = 0; p < 4; p++) port_ready[p] <= ($urandom_range(0, 9) < ready_odds[p]);
     for (int k = 0; k < NUM_CLASSES; k++) begin
-      if ($urandom_range(0, 19) == 0) class_room[k] <= ~class_room[k];
+      if ($urandom_range(0, 19) == 0) class_free[k] <= CLASS_FREE_W'($urandom_range(0, CLASS_Q_DEPTH));
     end
   endtask
 
@@ -701,8 +799,23 @@ module tb_issue;
   function automatic void reset_model();
     clr_expected = 1'b0;
     flush_prev   = 1'b0;
-    gdat_list.delete();
+    hold_prev    = 1'b0;
+    hold_left    = 0;
+    gq_due.delete();
     free_regs.delete();
+    for (int q = 0; q < 2; q++) begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        slot_free_at[q][c].delete();
+        vis_count[q][c] = 0;
+        ret_count[q][c] = 0;
+        cred_prev[q][c] = CREDIT_FULL[q];
+      end
+    end
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      past_vis[k] = 0;
+      past_gone[k] = 0;
+      class_ok_prev[k] = 1'b0;
+    end
     for (int c = 0; c < NUM_CTX; c++) begin
       rob[c].delete();
       next_inum[c] = 0;
@@ -714,7 +827,8 @@ module tb_issue;
       end
     end
     for (int r = 0; r < NUM_PREGS; r++) begin
-      ready_cycle[r] = 0;
+      written[r] = 1'b1;
+      rw_prev[r] = 1'b1;
       if (r >= NUM_CTX * NUM_AREGS) free_regs.push_back(r);
     end
   endfunction
@@ -727,7 +841,11 @@ module tb_issue;
     reset_model();
     dsp_valid <= 1'b0;
     flush_valid <= 1'b0;
-    gdat_valid <= 1'b0;
+    gq_done_valid <= 1'b0;
+    mi_credit <= '0;
+    ai_credit <= '0;
+    hold <= 1'b0;
+    reg_written <= '1;
     cmt_inum <= '0;
     safe_inum <= '0;
     @(posedge clk);
@@ -747,7 +865,7 @@ module tb_issue;
       x.vis_cycle = NEVER;
       x.acc_cycle = NEVER;
       x.done_cycle = cycle + 1;
-      x.gdat_left = 0;
+      x.wrote = 1'b0;
       rob[0].push_back(x);
     end
   endtask
@@ -777,9 +895,13 @@ module tb_issue;
     flush_ctx = '0;
     cmt_inum = '0;
     safe_inum = '0;
-    gdat_valid = 1'b0;
-    gdat_preg = '0;
-    class_room = '1;
+    gq_done_valid = 1'b0;
+    gq_done_class = '0;
+    mi_credit = '0;
+    ai_credit = '0;
+    hold = 1'b0;
+    reg_written = '1;
+    for (int k = 0; k < NUM_CLASSES; k++) class_free[k] = CLASS_FREE_W'(CLASS_Q_DEPTH);
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -787,15 +909,25 @@ module tb_issue;
     done = 1'b0;
     while (!done) begin
       @(posedge clk);
-      if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL: watchdog after %0d cycles", cycle);
+      if (cycle > WATCHDOG_CYCLES) begin
+        for (int c = 0; c < NUM_CTX; c++) begin
+          if (rob[c].size() > 0)
+            $display("ctx %0d head inum %0d port %0d vis %0d acc %0d done %0d; credits %0d %0d",
+                     c, rob[c][0].uop.dec.inum, rob[c][0].port, rob[c][0].vis_cycle,
+                     rob[c][0].acc_cycle, rob[c][0].done_cycle, cred_prev[0][c], cred_prev[1][c]);
+        end
+        $display("sent %0d, gq_due %0d, dsp_valid %0d, iq_empty %0d", sent, gq_due.size(), dsp_valid,
+                 iq_empty);
+        $fatal(1, "FAIL: watchdog after %0d cycles", cycle);
+      end
       if (!reset_done && (sent >= NUM_WORDS / 2)) begin
         reset_in_traffic();
         reset_done = 1'b1;
       end
       if (sent >= NUM_WORDS) draining = 1'b1;
       if (draining) begin
-        class_room <= '1;
-        done = !dsp_valid && iq_empty;
+        for (int k = 0; k < NUM_CLASSES; k++) class_free[k] <= CLASS_FREE_W'(CLASS_Q_DEPTH);
+        done = !dsp_valid && iq_empty && (gq_due.size() == 0);
         for (int c = 0; c < NUM_CTX; c++) begin
           if (rob[c].size() != 0) done = 1'b0;
         end
@@ -809,6 +941,18 @@ module tb_issue;
         n_issued[P_GI], n_issued[P_SI], n_issued[P_MI], n_issued[P_AI], n_flushes, n_out_of_order,
         n_read_waits);
     $display("queue-full cycles %0d", n_full);
+    $display("credit-stalled context cycles %0d, flushes with credits out %0d, reads ended %0d",
+             n_credit_stall, n_flush_with_credits_out, n_gq_done);
+    $display("class blocked with two reads past the check %0d, hold cycles %0d (%0d ended with an offer)",
+             n_class_blocked_past2, n_hold_cycles, n_hold_with_offer);
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      if (past_vis[k] != past_gone[k])
+        fail($sformatf("class %0d: %0d reads past the check, %0d ended", k, past_vis[k], past_gone[k]));
+    end
+    if (n_credit_stall == 0) fail("no context ran out of credits");
+    if (n_flush_with_credits_out == 0) fail("no flush met credits out");
+    if (n_class_blocked_past2 == 0) fail("no class was blocked by two reads past the check");
+    if (n_hold_with_offer == 0) fail("no hold met an offer");
     if (errors == 0) $display("PASS tb_issue");
     else $display("FAIL tb_issue: %0d errors, first ones above", errors);
     $finish;
