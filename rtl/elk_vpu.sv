@@ -103,10 +103,11 @@ module elk_vpu
   logic                          si_ready;
   logic                          mi_valid;
   elk_uop_t                      mi;
-  logic                          mi_ready;
+  logic [NUM_CTX-1:0]            mi_credit;
   logic                          ai_valid;
   elk_uop_t                      ai;
-  logic                          ai_ready;
+  logic [NUM_CTX-1:0]            ai_credit;
+  logic                          issue_hold;
 
   // COMPLETION, COMMIT, FLUSH, TRAPS
   logic                          cpl_load_valid;
@@ -133,6 +134,7 @@ module elk_vpu
   logic [NUM_CTX-1:0]            resume;
   logic [NUM_CTX-1:0][INUM_W-1:0] cmt_inum;
   logic [NUM_CTX-1:0][INUM_W-1:0] safe_inum;
+  logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch;
 
   // POOL CAPS AND ROOM
   logic [NUM_CTX-1:0][7:0]       cap_rob;
@@ -145,15 +147,19 @@ module elk_vpu
   logic [NUM_CTX-1:0]            store_room;
   logic [NUM_CTX-1:0]            arith_room;
   logic [NUM_CTX-1:0]            store_data_room;
-  logic [NUM_CLASSES-1:0]        class_room;
+  logic [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
+  logic                          gq_done_valid;
+  logic [CLASS_W-1:0]            gq_done_class;
 
-  // SCOREBOARD AND REGISTER RELEASE
-  logic                          gdat_valid;
-  logic [PREG_W-1:0]             gdat_preg;
+  // WRITTEN BITS AND REGISTER RELEASE
   logic                          vrf_clr_valid;
   logic [MAX_GROUP_REGS-1:0]     vrf_clr_mask;
   logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] vrf_clr_preg;
   logic [NUM_PREGS-1:0]          preg_pending;
+  logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] vrf_written;
+  logic [NUM_PREGS-1:0]          vrf_reg_written;
+  logic [NUM_VRF_WRITERS-1:0]    vrf_wr_done_valid;
+  elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] vrf_wr_done;
 
   // TRANSLATOR
   logic                          xl_req_valid;
@@ -192,34 +198,34 @@ module elk_vpu
   logic                          vrf_gw_valid;
   elk_vrf_wr_t                   vrf_gw;
   logic                          vrf_mw_valid;
-  elk_vrf_wr_t                   vrf_mw;
+  elk_vrf_ewr_t                  vrf_mw;
   logic                          vrf_mw_ready;
   logic                          vrf_aw_valid;
-  elk_vrf_wr_t                   vrf_aw;
+  elk_vrf_ewr_t                  vrf_aw;
   logic                          vrf_aw_ready;
   logic                          vrf_mkv_valid;
   elk_vrf_addr_t                 vrf_mkv_addr;
-  logic                          vrf_mkv_ready;
+  logic                          vrf_mkv_gnt;
   logic                          vrf_mkv_rvalid;
   logic [GROUP_W-1:0]            vrf_mkv_rdata;
   logic                          vrf_max_valid;
   elk_vrf_addr_t                 vrf_max_addr;
-  logic                          vrf_max_ready;
+  logic                          vrf_max_gnt;
   logic                          vrf_max_rvalid;
   logic [GROUP_W-1:0]            vrf_max_rdata;
   logic                          vrf_aa_valid;
   elk_vrf_addr_t                 vrf_aa_addr;
-  logic                          vrf_aa_ready;
+  logic                          vrf_aa_gnt;
   logic                          vrf_aa_rvalid;
   logic [GROUP_W-1:0]            vrf_aa_rdata;
   logic                          vrf_ab_valid;
   elk_vrf_addr_t                 vrf_ab_addr;
-  logic                          vrf_ab_ready;
+  logic                          vrf_ab_gnt;
   logic                          vrf_ab_rvalid;
   logic [GROUP_W-1:0]            vrf_ab_rdata;
   logic                          vrf_sc_valid;
   elk_vrf_addr_t                 vrf_sc_addr;
-  logic                          vrf_sc_ready;
+  logic                          vrf_sc_gnt;
   logic                          vrf_sc_rvalid;
   logic [GROUP_W-1:0]            vrf_sc_rdata;
 
@@ -229,22 +235,55 @@ module elk_vpu
   logic [31:0]                   ret_idle;
   logic [NUM_LANE_GROUPS-1:0]    lane_grp_req;
   logic [NUM_LANE_GROUPS-1:0]    lane_grp_en;
+  logic [15:0]                   ret_wake;
 
   // COUNTER EVENTS
   logic [$clog2(NUM_LANES*32+1)-1:0] cnt_macs;
   logic [2:0]                    cnt_vrf_rd;
   logic                          cnt_walk;
   logic                          cnt_xl_stall;
+  logic [TAG_W:0]                cnt_tags_used;
+  logic                          cnt_mac_busy;
+  logic                          cnt_mac_wait;
+  logic                          cnt_kv_conflict;
+  logic                          cnt_alu_busy;
+  logic                          cnt_alu_wait;
   logic                          reads_idle;
   logic                          walks_idle;
   logic                          qos_idle;
 
-  // AXI R FAN-OUT: tags to the gather unit, walks to the translator
+  // AXI R PORT REGISTER
+  // Every consumer of R takes the registered copy. Both units hold RREADY high out of reset,
+  // so the register never has to stall.
+  logic                          r_valid_q;
+  logic [AXI_ID_W-1:0]           r_id_q;
+  logic [AXI_DATA_W-1:0]         r_data_q;
+  logic [1:0]                    r_resp_q;
+  logic                          r_last_q;
   logic                          r_to_walk;
   logic                          gather_rready;
   logic                          xlate_rready;
 
-  assign r_to_walk      = (m_axi_rid_i >= AXI_ID_W'(WALK_ID_BASE));
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      r_valid_q <= 1'b0;
+      r_id_q    <= '0;
+      r_resp_q  <= '0;
+      r_last_q  <= 1'b0;
+    end else begin
+      r_valid_q <= m_axi_rvalid_i && m_axi_rready_o;
+      r_id_q    <= m_axi_rid_i;
+      r_resp_q  <= m_axi_rresp_i;
+      r_last_q  <= m_axi_rlast_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    r_data_q <= m_axi_rdata_i;
+  end
+
+  // Tags to the gather unit, walks to the translator
+  assign r_to_walk      = (r_id_q >= AXI_ID_W'(WALK_ID_BASE));
   assign m_axi_rready_o = gather_rready & xlate_rready;
 
   logic                          cmdq_empty;
@@ -308,11 +347,18 @@ module elk_vpu
     .ret_idle_o         (ret_idle),
     .cnt_rbeat_i        (beat_ret_valid),
     .cnt_rbeat_class_i  (beat_ret_class),
-    .cnt_rbusy_i        (m_axi_rvalid_i),
+    .cnt_rbusy_i        (r_valid_q),
     .cnt_macs_i         (cnt_macs),
     .cnt_vrf_rd_i       (cnt_vrf_rd),
     .cnt_walk_i         (cnt_walk),
     .cnt_xl_stall_i     (cnt_xl_stall),
+    .cnt_tags_used_i    (cnt_tags_used),
+    .cnt_mac_busy_i     (cnt_mac_busy),
+    .cnt_mac_wait_i     (cnt_mac_wait),
+    .cnt_alu_busy_i     (cnt_alu_busy),
+    .cnt_alu_wait_i     (cnt_alu_wait),
+    .cnt_kv_conflict_i  (cnt_kv_conflict),
+    .ret_wake_o         (ret_wake),
     .cmdq_empty_o       (cmdq_empty)
   );
 
@@ -371,7 +417,8 @@ module elk_vpu
     .safe_inum_o        (safe_inum),
     .cap_rob_i          (cap_rob),
     .rob_room_o         (rob_room),
-    .rob_empty_o        (rob_empty)
+    .rob_empty_o        (rob_empty),
+    .epoch_o            (epoch)
   );
 
   // ISSUE
@@ -389,20 +436,22 @@ module elk_vpu
     .si_ready_i     (si_ready),
     .mi_valid_o     (mi_valid),
     .mi_o           (mi),
-    .mi_ready_i     (mi_ready),
+    .mi_credit_i    (mi_credit),
     .ai_valid_o     (ai_valid),
     .ai_o           (ai),
-    .ai_ready_i     (ai_ready),
+    .ai_credit_i    (ai_credit),
     .flush_valid_i  (flush_valid),
     .flush_ctx_i    (flush_ctx),
     .cmt_inum_i     (cmt_inum),
     .safe_inum_i    (safe_inum),
-    .gdat_valid_i   (gdat_valid),
-    .gdat_preg_i    (gdat_preg),
+    .reg_written_i  (vrf_reg_written),
     .vrf_clr_valid_o(vrf_clr_valid),
     .vrf_clr_mask_o (vrf_clr_mask),
     .vrf_clr_preg_o (vrf_clr_preg),
-    .class_room_i   (class_room),
+    .class_free_i   (class_free),
+    .gq_done_valid_i(gq_done_valid),
+    .gq_done_class_i(gq_done_class),
+    .hold_i         (issue_hold),
     .cap_iq_i       (cap_iq),
     .load_room_o    (load_room),
     .store_room_o   (store_room),
@@ -424,11 +473,11 @@ module elk_vpu
     .walk_valid_o       (walk_valid),
     .walk_o             (walk),
     .walk_ready_i       (walk_ready),
-    .rvalid_i           (m_axi_rvalid_i & r_to_walk),
-    .rid_i              (m_axi_rid_i),
-    .rdata_i            (m_axi_rdata_i),
-    .rresp_i            (m_axi_rresp_i),
-    .rlast_i            (m_axi_rlast_i),
+    .rvalid_i           (r_valid_q & r_to_walk),
+    .rid_i              (r_id_q),
+    .rdata_i            (r_data_q),
+    .rresp_i            (r_resp_q),
+    .rlast_i            (r_last_q),
     .rready_o           (xlate_rready),
     .inv_valid_i        (xl_inv_valid),
     .inv_seq_i          (xl_inv_seq),
@@ -461,16 +510,14 @@ module elk_vpu
     .slot_ret_class_o   (slot_ret_class),
     .beat_ret_valid_o   (beat_ret_valid),
     .beat_ret_class_o   (beat_ret_class),
-    .rvalid_i           (m_axi_rvalid_i & ~r_to_walk),
-    .rid_i              (m_axi_rid_i),
-    .rdata_i            (m_axi_rdata_i),
-    .rresp_i            (m_axi_rresp_i),
-    .rlast_i            (m_axi_rlast_i),
+    .rvalid_i           (r_valid_q & ~r_to_walk),
+    .rid_i              (r_id_q),
+    .rdata_i            (r_data_q),
+    .rresp_i            (r_resp_q),
+    .rlast_i            (r_last_q),
     .rready_o           (gather_rready),
     .vrf_wr_valid_o     (vrf_gw_valid),
     .vrf_wr_o           (vrf_gw),
-    .gdat_valid_o       (gdat_valid),
-    .gdat_preg_o        (gdat_preg),
     .cpl_valid_o        (cpl_load_valid),
     .cpl_o              (cpl_load),
     .rd_err_valid_o     (rd_err_valid),
@@ -483,7 +530,10 @@ module elk_vpu
     .flush_ctx_i        (flush_ctx),
     .ord_o              (ord_g2s),
     .ord_i              (ord_s2g),
+    .gq_done_valid_o    (gq_done_valid),
+    .gq_done_class_o    (gq_done_class),
     .cnt_xl_stall_o     (cnt_xl_stall),
+    .cnt_tags_used_o    (cnt_tags_used),
     .idle_o             (reads_idle)
   );
 
@@ -522,7 +572,8 @@ module elk_vpu
     .arqos_o           (m_axi_arqos_o),
     .reg_req_i         (qos_reg_req),
     .reg_rdata_o       (qos_reg_rdata),
-    .class_room_o      (class_room),
+    .class_free_o      (class_free),
+    .hold_i            (issue_hold),
     .idle_o            (qos_idle)
   );
 
@@ -535,7 +586,7 @@ module elk_vpu
     .si_ready_o         (si_ready),
     .vrf_rd_valid_o     (vrf_sc_valid),
     .vrf_rd_addr_o      (vrf_sc_addr),
-    .vrf_rd_ready_i     (vrf_sc_ready),
+    .vrf_rd_ready_i     (vrf_sc_gnt),
     .vrf_rd_rvalid_i    (vrf_sc_rvalid),
     .vrf_rd_rdata_i     (vrf_sc_rdata),
     .cmt_valid_i        (cmt_valid),
@@ -582,6 +633,9 @@ module elk_vpu
     .clr_valid_i     (vrf_clr_valid),
     .clr_mask_i      (vrf_clr_mask),
     .clr_preg_i      (vrf_clr_preg),
+    .flush_valid_i   (flush_valid),
+    .flush_ctx_i     (flush_ctx),
+    .epoch_i         (epoch),
     .gw_valid_i      (vrf_gw_valid),
     .gw_i            (vrf_gw),
     .mw_valid_i      (vrf_mw_valid),
@@ -592,29 +646,33 @@ module elk_vpu
     .aw_ready_o      (vrf_aw_ready),
     .mkv_valid_i     (vrf_mkv_valid),
     .mkv_addr_i      (vrf_mkv_addr),
-    .mkv_ready_o     (vrf_mkv_ready),
+    .mkv_gnt_o       (vrf_mkv_gnt),
     .mkv_rvalid_o    (vrf_mkv_rvalid),
     .mkv_rdata_o     (vrf_mkv_rdata),
     .max_valid_i     (vrf_max_valid),
     .max_addr_i      (vrf_max_addr),
-    .max_ready_o     (vrf_max_ready),
+    .max_gnt_o       (vrf_max_gnt),
     .max_rvalid_o    (vrf_max_rvalid),
     .max_rdata_o     (vrf_max_rdata),
     .aa_valid_i      (vrf_aa_valid),
     .aa_addr_i       (vrf_aa_addr),
-    .aa_ready_o      (vrf_aa_ready),
+    .aa_gnt_o        (vrf_aa_gnt),
     .aa_rvalid_o     (vrf_aa_rvalid),
     .aa_rdata_o      (vrf_aa_rdata),
     .ab_valid_i      (vrf_ab_valid),
     .ab_addr_i       (vrf_ab_addr),
-    .ab_ready_o      (vrf_ab_ready),
+    .ab_gnt_o        (vrf_ab_gnt),
     .ab_rvalid_o     (vrf_ab_rvalid),
     .ab_rdata_o      (vrf_ab_rdata),
     .sc_valid_i      (vrf_sc_valid),
     .sc_addr_i       (vrf_sc_addr),
-    .sc_ready_o      (vrf_sc_ready),
+    .sc_gnt_o        (vrf_sc_gnt),
     .sc_rvalid_o     (vrf_sc_rvalid),
     .sc_rdata_o      (vrf_sc_rdata),
+    .written_o       (vrf_written),
+    .reg_written_o   (vrf_reg_written),
+    .wr_done_valid_o (vrf_wr_done_valid),
+    .wr_done_o       (vrf_wr_done),
     .cnt_rd_o        (cnt_vrf_rd)
   );
 
@@ -624,27 +682,34 @@ module elk_vpu
     .rst_ni             (rst_n),
     .mi_valid_i         (mi_valid),
     .mi_i               (mi),
-    .mi_ready_o         (mi_ready),
+    .mi_credit_o        (mi_credit),
     .kv_valid_o         (vrf_mkv_valid),
     .kv_addr_o          (vrf_mkv_addr),
-    .kv_ready_i         (vrf_mkv_ready),
+    .kv_gnt_i           (vrf_mkv_gnt),
     .kv_rvalid_i        (vrf_mkv_rvalid),
     .kv_rdata_i         (vrf_mkv_rdata),
     .aux_valid_o        (vrf_max_valid),
     .aux_addr_o         (vrf_max_addr),
-    .aux_ready_i        (vrf_max_ready),
+    .aux_gnt_i          (vrf_max_gnt),
     .aux_rvalid_i       (vrf_max_rvalid),
     .aux_rdata_i        (vrf_max_rdata),
     .wr_valid_o         (vrf_mw_valid),
     .wr_o               (vrf_mw),
     .wr_ready_i         (vrf_mw_ready),
+    .written_i          (vrf_written),
+    .wr_done_valid_i    (vrf_wr_done_valid),
+    .wr_done_i          (vrf_wr_done),
+    .epoch_i            (epoch),
     .cpl_valid_o        (cpl_mac_valid),
     .cpl_o              (cpl_mac),
     .flush_valid_i      (flush_valid),
     .flush_ctx_i        (flush_ctx),
     .lane_grp_req_o     (lane_grp_req),
     .lane_grp_en_i      (lane_grp_en),
-    .cnt_macs_o         (cnt_macs)
+    .cnt_macs_o         (cnt_macs),
+    .cnt_busy_o         (cnt_mac_busy),
+    .cnt_wait_o         (cnt_mac_wait),
+    .cnt_kv_conflict_o  (cnt_kv_conflict)
   );
 
   // VECTOR ALU
@@ -653,24 +718,32 @@ module elk_vpu
     .rst_ni         (rst_n),
     .ai_valid_i     (ai_valid),
     .ai_i           (ai),
-    .ai_ready_o     (ai_ready),
+    .ai_credit_o    (ai_credit),
+    .kv_valid_i     (vrf_mkv_valid),
+    .kv_addr_i      (vrf_mkv_addr),
     .a_valid_o      (vrf_aa_valid),
     .a_addr_o       (vrf_aa_addr),
-    .a_ready_i      (vrf_aa_ready),
+    .a_gnt_i        (vrf_aa_gnt),
     .a_rvalid_i     (vrf_aa_rvalid),
     .a_rdata_i      (vrf_aa_rdata),
     .b_valid_o      (vrf_ab_valid),
     .b_addr_o       (vrf_ab_addr),
-    .b_ready_i      (vrf_ab_ready),
+    .b_gnt_i        (vrf_ab_gnt),
     .b_rvalid_i     (vrf_ab_rvalid),
     .b_rdata_i      (vrf_ab_rdata),
     .wr_valid_o     (vrf_aw_valid),
     .wr_o           (vrf_aw),
     .wr_ready_i     (vrf_aw_ready),
+    .written_i      (vrf_written),
+    .wr_done_valid_i(vrf_wr_done_valid),
+    .wr_done_i      (vrf_wr_done),
+    .epoch_i        (epoch),
     .cpl_valid_o    (cpl_alu_valid),
     .cpl_o          (cpl_alu),
     .flush_valid_i  (flush_valid),
-    .flush_ctx_i    (flush_ctx)
+    .flush_ctx_i    (flush_ctx),
+    .cnt_busy_o     (cnt_alu_busy),
+    .cnt_wait_o     (cnt_alu_wait)
   );
 
   // POWER
@@ -683,11 +756,14 @@ module elk_vpu
     .qactive_o       (qactive_o),
     .idle_i          (idle),
     .cmd_valid_i     (cmd_valid_i),
+    .psel_i          (psel_i),
     .cmt_valid_i     (cmt_valid),
     .lane_grp_req_i  (lane_grp_req),
     .lane_grp_en_o   (lane_grp_en),
     .ret_idle_i      (ret_idle),
+    .ret_wake_i      (ret_wake),
     .ret_req_o       (ret_req_o),
+    .issue_hold_o    (issue_hold),
     .quiesce_o       (quiesce)
   );
 
