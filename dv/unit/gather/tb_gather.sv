@@ -366,6 +366,8 @@ module tb_gather;
     int         sent;
     int         due;
     bit         err[4];
+    int         grant_cycle;
+    int         arr_cycle[4];
   } tag_t;
 
   tag_t tags[NUM_TAGS];
@@ -478,6 +480,7 @@ module tb_gather;
         tags[t].burst = grant.burst;
         tags[t].sent  = 0;
         tags[t].due   = cycle + $urandom_range(4, 60);
+        tags[t].grant_cycle = cycle;
         for (int b = 0; b < 4; b++) tags[t].err[b] = ($urandom_range(0, 150) == 0);
         for (int i = 0; i < sched_q.size(); i++) begin
           if (sched_q[i].burst == grant.burst) begin
@@ -606,6 +609,7 @@ module tb_gather;
             err_expect.push_back(in.id);
           end
         end
+        tags[t].arr_cycle[tags[t].sent] = cycle;
         tags[t].sent++;
         if (tags[t].sent == int'(tags[t].burst.beats_m1) + 1) begin
           for (int b = 0; b < tags[t].sent; b++) in.arrived[4*r+int'(tags[t].burst.group)+b] = 1;
@@ -691,22 +695,41 @@ module tb_gather;
       used_now += (grant_valid ? 1 : 0) - (slot_ret_valid ? 1 : 0);
       used_hist[0] = used_now;
 
-      // beats of a squashed burst that wait for the drain when the flush comes
+      // beats of a squashed burst that have waited for the drain when the flush comes
       if (flush_valid) begin
-        foreach (tags[t]) begin
-          if (tags[t].busy && tags[t].burst.ctx == flush_ctx && !tags[t].burst.committed &&
-              tags[t].sent > 0 && all_instr[tags[t].instr].committed == 1'b0) begin
-            instr_c in;
-            int r;
-            in = all_instr[tags[t].instr];
-            r  = -1;
-            for (int k = 0; k < in.nregs; k++) if (in.pregs[k] == int'(tags[t].burst.preg)) r = k;
-            if (r >= 0 && !in.written[4*r+int'(tags[t].burst.group)+tags[t].sent-1]) n_squash_waiting++;
-          end
+        for (int t = 0; t < NUM_TAGS; t++) begin
+          if (undrained_beat(t, CTX_W'(flush_ctx))) n_squash_waiting++;
+        end
+      end
+
+      // a register stays pending while a burst for it owes beats, squashed or not
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (tags[t].busy && (tags[t].grant_cycle < int'(cycle)) &&
+            (tags[t].sent <= int'(tags[t].burst.beats_m1)) && !preg_pending[tags[t].burst.preg]) begin
+          fail($sformatf("register %0d released while tag %0d owes beats", tags[t].burst.preg, t));
         end
       end
     end
   end
+
+  // A beat of an uncommitted burst of the context that arrived four or more cycles ago and is
+  // not written: it waits in the read reorder buffer behind the drain.
+  function automatic bit undrained_beat(int t, logic [CTX_W-1:0] c);
+    instr_c in;
+    int r;
+    if (!tags[t].busy || tags[t].burst.ctx != c || tags[t].sent == 0) return 1'b0;
+    in = all_instr[tags[t].instr];
+    if (in.committed || (cmt_valid && cmt.ctx == c && cmt.rob == ROB_W'(in.rob))) return 1'b0;
+    if (in.squashed && in.squash_cycle != int'(cycle)) return 1'b0;
+    r = -1;
+    for (int k = 0; k < in.nregs; k++) if (in.pregs[k] == int'(tags[t].burst.preg)) r = k;
+    if (r < 0) return 1'b0;
+    for (int b = 0; b < tags[t].sent; b++) begin
+      if (tags[t].arr_cycle[b] + 4 <= int'(cycle) &&
+          !in.written[4*r+int'(tags[t].burst.group)+b]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   // RESET IN MID-TRAFFIC
   bit in_reset = 1'b0;
@@ -819,6 +842,15 @@ module tb_gather;
     if (!no_flush && $urandom_range(0, 399) == 0) begin
       flush_valid = 1'b1;
       flush_ctx   = CTX_W'($urandom_range(0, NUM_CTX - 1));
+    end
+    // now and then a flush aimed at beats that wait behind the drain
+    if (!no_flush && !flush_valid && $urandom_range(0, 49) == 0) begin
+      for (int t = 0; t < NUM_TAGS && !flush_valid; t++) begin
+        if (tags[t].busy && undrained_beat(t, tags[t].burst.ctx)) begin
+          flush_valid = 1'b1;
+          flush_ctx   = tags[t].burst.ctx;
+        end
+      end
     end
     for (int k = 0; k < NUM_CTX && !no_commit; k++) begin
       int c;
