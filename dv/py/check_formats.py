@@ -338,6 +338,93 @@ def check_arith(path):
     return errors
 
 
+# EXP2B AND ROW REDUCTIONS, AS INSTRUCTIONS
+def cvtbf(code):
+    if (code >> 7) & 0xFF == 0:
+        return (code >> 15) << 31
+    value = np.float32(bits_to_bf16(code))
+    return 0x7FC00000 if np.isnan(value) else f32_bits(value)
+
+
+def row_result(name, vl, imm, row, source):
+    if name == "EXP2B":
+        out = bytearray()
+        for e in range(vl):
+            x = int.from_bytes(source[4 * e:4 * e + 4], "little")
+            bias = int.from_bytes(row[4 * (e % 8):4 * (e % 8) + 4], "little")
+            out += expected_cvtfb(spec_exp2(ref_add(ref_mul(x, imm), bias))).to_bytes(2, "little")
+        return out
+    out = bytearray()
+    for r in range(8):
+        if name == "RSUMB":
+            values = [cvtbf(int.from_bytes(source[2 * e:2 * e + 2], "little")) for e in range(r, vl, 8)]
+        else:
+            values = [int.from_bytes(source[4 * e:4 * e + 4], "little") for e in range(r, vl, 8)]
+        if name == "RMAX":
+            total = 0xFF800000
+            for value in values:
+                total = ref_max(total, value)
+        else:
+            parts = [0, 0, 0, 0]
+            for j, value in enumerate(values):
+                parts[j % 4] = ref_add(parts[j % 4], value)
+            total = ref_add(ref_add(parts[0], parts[1]), ref_add(parts[2], parts[3]))
+        out += total.to_bytes(4, "little")
+    return out
+
+
+def check_rows(path):
+    errors = 0
+    counts = {}
+    worst = 0.0
+    register_bytes = None
+    for line in path.read_text().split("\n"):
+        fields = line.split()
+        if not fields:
+            continue
+        if fields[0] == "register":
+            register_bytes = int(fields[1])
+            continue
+        name, n, vl, vd, imm, cause = fields[0].removeprefix("OP_"), *(int(field) for field in fields[1:4]), \
+            int(fields[4], 16), int(fields[5])
+        row, source, result = (bytes.fromhex(field) for field in fields[6:9])
+        counts[name] = counts.get(name, 0) + 1
+        written = {"EXP2B": (n + 1) // 2}.get(name, 1)
+        limit = n * register_bytes // (2 if name == "RSUMB" else 4)
+        illegal = vl == 0 or vl > limit or vd + written > 32
+        if illegal:
+            if cause != 1 or result != bytes([0xEE]) * len(result):
+                if errors < 10:
+                        print(f"{name} n {n} vl {vl} vd {vd}: expected an illegal instruction, model cause {cause}")
+                errors += 1
+            continue
+        want = bytearray(row_result(name, vl, imm, row, source))
+        want += bytes(written * register_bytes - len(want))
+        want += bytes([0xEE]) * (len(result) - len(want))
+        if cause != 0 or bytes(want) != result:
+            if errors < 10:
+                print(f"{name} n {n} vl {vl} vd {vd} imm {imm:08x}: model cause {cause}, "
+                      f"first difference at byte {next(i for i in range(len(want)) if i >= len(result) or want[i] != result[i])}")
+            errors += 1
+            continue
+        if name == "RSUMB":
+            for r in range(8):
+                values = [float(np.float32(bits_to_f32(cvtbf(int.from_bytes(source[2 * e:2 * e + 2], "little")))))
+                          for e in range(r, vl, 8)]
+                if not values or not all(math.isfinite(value) for value in values):
+                    continue
+                exact = math.fsum(values)
+                got = bits_to_f32(int.from_bytes(result[4 * r:4 * r + 4], "little"))
+                scale = math.fsum(abs(value) for value in values)
+                if scale > 0:
+                    worst = max(worst, abs(got - exact) / scale)
+    print("row instructions: " + ", ".join(f"{count} {name}" for name, count in counts.items())
+          + f", RSUMB error against float64 at most {worst:.2e} of the sum of magnitudes")
+    if worst > 2.0**-20:
+        errors += 1
+    return errors
+
+
 def main():
     folder = Path(sys.argv[1] if len(sys.argv) > 1 else ".")
     errors = 0
@@ -346,6 +433,7 @@ def main():
     errors += check_cvtfb(folder / "fmt_cvtfb.txt")
     errors += check_functions(folder / "fmt_func.txt")
     errors += check_arith(folder / "fmt_arith.txt")
+    errors += check_rows(folder / "fmt_rows.txt")
     print(f"{'PASS' if errors == 0 else 'FAIL'} formats ({errors} errors)")
     return 1 if errors else 0
 

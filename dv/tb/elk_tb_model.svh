@@ -398,18 +398,21 @@ class elk_model;
 
       // VECTOR ALU
       OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR, OP_VADDI, OP_VMULI, OP_VMAXI,
-      OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB, OP_CVTBF: begin
+      OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB, OP_CVTBF, OP_EXP2B,
+      OP_RSUMB: begin
         elk_op_e op = elk_op_e'(w[63:58]);
         bit two_groups = op inside {OP_VADD, OP_VMUL, OP_VMAX};
-        if (!group_ok(vd, n) || !group_ok(vs1, n) || (two_groups && !group_ok(vs2, n)))
+        int out_regs = alu_dest_regs(op, n);
+        int limit = (op == OP_RSUMB) ? n * REG_BYTES / 2 : n * REG_BYTES / 4;
+        if (!group_ok(vd, out_regs) || !group_ok(vs1, n) || (two_groups && !group_ok(vs2, n)))
           return TRAP_ILLEGAL;
-        if (s.vl == 0 || s.vl > n * REG_BYTES / 4) return TRAP_ILLEGAL;
+        if (s.vl == 0 || s.vl > limit) return TRAP_ILLEGAL;
         read_group(c, vs1, n, src_a);
         read_group(c, vs2, two_groups ? n : 1, src_b);
-        data = new[n * REG_BYTES];
+        data = new[out_regs * REG_BYTES];
         foreach (data[i]) data[i] = 0;
         alu(op, s.vl, w[31:0], src_a, src_b, data);
-        write_group(c, vd, n, data);
+        write_group(c, vd, out_regs, data);
       end
       default: return TRAP_ILLEGAL;
     endcase
@@ -441,15 +444,22 @@ class elk_model;
     return dot;
   endfunction
 
+  // Registers written by an ALU operation whose source group has n registers.
+  static function int alu_dest_regs(elk_op_e op, int n);
+    if (op inside {OP_RMAX, OP_RSUM, OP_RSUMB}) return 1;
+    if (op == OP_EXP2B) return (n + 1) / 2;
+    return n;
+  endfunction
+
   function void alu(elk_op_e op, int vl, f32_t imm, bit [7:0] a[], bit [7:0] b[],
                     ref bit [7:0] out[]);
     case (op)
-      OP_RMAX, OP_RSUM: begin
+      OP_RMAX, OP_RSUM, OP_RSUMB: begin
         for (int r = 0; r < 8; r++) begin
           f32_t best = F32_NINF;
           f32_t part[4] = '{default: 32'h0};
           for (int j = 0; r + 8 * j < vl; j++) begin
-            f32_t x = get_f32(a, r + 8 * j);
+            f32_t x = (op == OP_RSUMB) ? bf16_to_f32(get_bf16(a, r + 8 * j)) : get_f32(a, r + 8 * j);
             if (op == OP_RMAX) best = f32_max(best, x);
             else part[j%4] = f32_add(part[j%4], x);
           end
@@ -458,6 +468,9 @@ class elk_model;
         end
       end
       OP_CVTFB: for (int e = 0; e < vl; e++) put_bf16(out, e, f32_to_bf16(get_f32(a, e)));
+      OP_EXP2B:
+      for (int e = 0; e < vl; e++)
+      put_bf16(out, e, f32_to_bf16(f32_exp2(f32_add(f32_mul(get_f32(a, e), imm), get_f32(b, e % 8)))));
       OP_CVTBF: for (int e = 0; e < vl; e++) put_f32(out, e, bf16_to_f32(get_bf16(a, e)));
       default: begin
         for (int e = 0; e < vl; e++) begin

@@ -93,7 +93,78 @@ class elk_test_formats extends elk_test;
       $fdisplay(fd, "%s %08h", line, qk_group_sum(q, k));
     end
     $fclose(fd);
+
+    // EXP2B and the row reductions, run as instructions by the model
+    fd = open_file("fmt_rows.txt");
+    row_instructions(fd);
+    $fclose(fd);
   endtask
+
+  // One line per instruction: operation, n, vl, vd, immediate, trap cause, the row register,
+  // the source group and the written group, as bytes in hex.
+  function void row_instructions(int fd);
+    elk_op_e ops[4] = '{OP_EXP2B, OP_RSUMB, OP_RMAX, OP_RSUM};
+    elk_model model = new(env.mem.copy());
+    $fdisplay(fd, "register %0d", REG_BYTES);
+    for (int i = 0; i < 2000; i++) begin
+      elk_op_e op = ops[i % 4];
+      int n = $urandom_range(4, 1);
+      int limit = (op == OP_RSUMB) ? n * REG_BYTES / 2 : n * REG_BYTES / 4;
+      int vl = (i % 16 < 2) ? limit : $urandom_range(limit, 1);
+      int vd = ($urandom_range(15) == 0) ? 32 - $urandom_range(2, 1) : 8;
+      f32_t imm = (i % 3 == 0) ? 32'h3e02_93ee : random_f32_special(4.0);
+      bit [7:0] source[];
+      bit [7:0] row[];
+      bit [7:0] result[];
+      int cause;
+      string line;
+      if (i < 8) vl = limit + 1;
+      void'(model.execute(0, enc_cfg_vl(vl, KV_BF16)));
+      for (int r = 0; r < 5; r++)
+      for (int b = 0; b < REG_BYTES; b++) model.ctx[0].vreg[r][b] = 8'($urandom);
+      for (int e = 0; e < n * REG_BYTES / 4; e++)
+      elk_model::put_f32(model.ctx[0].vreg[e * 4 / REG_BYTES], e % (REG_BYTES / 4), row_value());
+      if (op == OP_RSUMB)
+        for (int e = 0; e < n * REG_BYTES / 2; e++)
+        elk_model::put_bf16(model.ctx[0].vreg[e * 2 / REG_BYTES], e % (REG_BYTES / 2),
+                            probability(i % 8 == 1));
+      for (int e = 0; e < 8; e++)
+      elk_model::put_f32(model.ctx[0].vreg[4], e, (i % 3 == 0) ? real_to_f32(
+                         -real'($urandom_range(40))) : random_f32_special(8.0));
+      model.read_group(0, 0, n, source);
+      row = model.ctx[0].vreg[4];
+      for (int r = vd; r < 32; r++)
+      for (int b = 0; b < REG_BYTES; b++) model.ctx[0].vreg[r][b] = 8'hee;
+      cause = model.execute(0, encode(op, .vd(vd), .vs1(0), .vs2(4), .n(n), .fields(36'(imm))));
+      if (cause > 0) model.resume(0);
+      model.read_group(0, vd, 32 - vd > 4 ? 4 : 32 - vd, result);
+      line = $sformatf("%s %0d %0d %0d %08h %0d ", op.name(), n, vl, vd, imm, (cause > 0) ? cause : 0);
+      line = {line, hex_bytes(row), " ", hex_bytes(source), " ", hex_bytes(result)};
+      $fdisplay(fd, "%s", line);
+    end
+  endfunction
+
+  static function string hex_bytes(bit [7:0] data[]);
+    string text = "";
+    foreach (data[b]) text = {text, $sformatf("%02h", data[b])};
+    return text;
+  endfunction
+
+  // Scores spread over the exp2 range, with a few special values.
+  static function f32_t row_value();
+    if ($urandom_range(9) == 0) return random_f32_special(100.0);
+    return real_to_f32(random_real(-60.0, 60.0));
+  endfunction
+
+  static function bf16_t probability(bit special);
+    case (special ? $urandom_range(19) : 19)
+      0: return 16'h0000;
+      1: return {1'b0, 8'h00, 7'($urandom)};  // subnormal
+      2: return 16'h7fa1;  // NaN
+      3: return 16'h7f80;
+      default: return f32_to_bf16(real_to_f32(random_real(0.0, 1.0)));
+    endcase
+  endfunction
 
   function f32_t random_operand();
     case ($urandom_range(
