@@ -20,10 +20,12 @@ UNIT_LISTS := $(sort $(wildcard dv/unit/*/tb_large.f dv/unit/*/tb_small.f))
 UNIT_TESTS := $(foreach f,$(UNIT_LISTS),unit-$(word 3,$(subst /, ,$(f)))-$(patsubst tb_%.f,%,$(notdir $(f))))
 
 # TOP-LEVEL TESTS
-# top-<build>-<test>; attn_perf is the read-bandwidth target run, which is set for the large build.
+# top-<build>-<test>; attn_perf is the read-bandwidth target run, which is set for the large build,
+# and attn_perf250 the same run at a fixed read latency of 250 cycles.
 TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_order review_flush qchannel \
   qos_top counters
-TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf
+TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf \
+  top-large-attn_perf250
 
 # NUMERIC CHECKS AGAINST NUMPY, on what the top-level tests wrote
 PY_TESTS := py-formats py-attn

@@ -56,9 +56,13 @@ package elk_tb_pkg;
         attn = new(env, name, formats, 128, 1);
         return attn;
       end
-      "attn_perf": begin
+      "attn_perf", "attn_perf250": begin
         for (int c = 0; c < NUM_CTX; c++) formats.push_back(KV_INT8);
         attn = new(env, name, formats, 4096, 1);
+        if (name == "attn_perf250") begin
+          env.axi.read_latency_min = 250;
+          env.axi.read_latency_max = 250;
+        end
         return attn;
       end
       "reset": begin

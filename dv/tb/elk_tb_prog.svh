@@ -77,18 +77,30 @@ class elk_attn;
   bit [63:0] words[$];
   int tokens_per_step;
 
-  // REGISTERS OF THE LOOP
-  localparam int REG_SCALES = 16;
-  localparam int REG_SCORES = 17;  // four
-  localparam int REG_BMAX = 21;
-  localparam int REG_TEMP = 22;
-  localparam int REG_NEG_MAX = 25;
-  localparam int REG_DELTA = 26;
-  localparam int REG_POW = 27;
+  // REGISTER PLAN
+  localparam int RING_GROUPS = 5;  // KV groups of four registers, v0 to v19
+  localparam int REG_SCORES = 20;  // four
+  localparam int REG_PROBS = 24;  // two
+  localparam int REG_TEMP = 26;
+  localparam int REG_NEG_MAX = 27;  // -m, followed by l
   localparam int REG_SUM = 28;
-  localparam int REG_ROWSUM = 29;
-  localparam int REG_MINUS126 = 30;
-  localparam int REG_ZERO = 31;
+  localparam int REG_K_SCALES = 29;
+  localparam int REG_V_SCALES = 30;
+  localparam int REG_PART = 31;
+  localparam f32_t LOG2E_RSQRT = 32'h3e02_93ee;
+
+  // KV groups in kernel order, K then V of each block
+  typedef struct {
+    bit is_v;
+    int t0;
+    int nt;
+    int block;
+    int group;
+  } kv_item_t;
+  kv_item_t items[$];
+  int prefetch = RING_GROUPS;
+  int alu_beats[$];  // per block, one beat for each GB / 4 elements of an ALU source
+  int current_vl;
 
   function new(int c, int fmt, int ntokens);
     this.c = c;
@@ -114,6 +126,7 @@ class elk_attn;
     out_base = region + 'h30_0000 + 64 * $urandom_range(63);
     out_size = 4096 + 64 * $urandom_range(64);
     out_wptr = 4 * $urandom_range(out_size / 4 - 1);
+    void'($value$plusargs("prefetch=%d", prefetch));
   endfunction
 
   function int token_bytes();
@@ -183,8 +196,8 @@ class elk_attn;
       mem.write_byte(q_addr + 2 * e + 1, value[15:8]);
     end
 
-    for (int e = 0; e < 2 * REG_BYTES / 4; e++)
-    mem.write_word(const_addr + 4 * e, (e < 8) ? real_to_f32(-126.0) : 32'h0);
+    for (int e = 0; e < 4 * REG_BYTES / 4; e++)
+    mem.write_word(const_addr + 4 * e, (e < 8) ? real_to_f32(126.0) : 32'h0);
     for (int e = 0; e < 64; e++)
     mem.write_word(mask_addr + 4 * e, (e / 8 == e % 8) ? F32_ONE : 32'h0);
   endfunction
@@ -231,7 +244,8 @@ class elk_attn;
     emit(enc_cfg_rsize(0, out_size, out_wptr));
     emit(enc_cfg_rbase(3, stage_addr));
     emit(enc_cfg_rsize(3, 2048, 0));
-    emit(enc_load(REG_MINUS126, 2, const_addr));
+    emit(enc_load(REG_NEG_MAX, 2, const_addr));
+    if (fmt != KV_INT8) emit(enc_load(REG_K_SCALES, 2, const_addr + 2 * REG_BYTES));
     for (int s = 0; s < 2048 / (4 * REG_BYTES); s++) begin
       emit(enc_load(0, 4, q_addr + s * 4 * REG_BYTES));
       emit(encode(OP_QLOAD, .vs1(0), .n(4), .fields(36'(4 * s))));
@@ -239,116 +253,166 @@ class elk_attn;
     emit(encode(OP_ACCCLR));
   endfunction
 
-  function void gather_block(int t0, bit is_v);
-    int block = (ntokens - t0 < 4 * tokens_per_step) ? ntokens - t0 : 4 * tokens_per_step;
-    for (int g = 0; g * tokens_per_step < block; g++) begin
-      int nt = (block - g * tokens_per_step < tokens_per_step) ? block - g * tokens_per_step
-                                                               : tokens_per_step;
-      emit(gather(4 * g, is_v, t0 + g * tokens_per_step, nt));
+  // KV ITEMS AND THEIR GATHERS
+  function void plan_items();
+    int block_tokens = 4 * tokens_per_step;
+    items.delete();
+    for (int t0 = 0, b = 0; t0 < ntokens; t0 += block_tokens, b++) begin
+      int nb = (ntokens - t0 < block_tokens) ? ntokens - t0 : block_tokens;
+      for (int kv = 0; kv < 2; kv++)
+      for (int g = 0; g * tokens_per_step < nb; g++) begin
+        kv_item_t item;
+        item.is_v  = kv;
+        item.t0    = t0 + g * tokens_per_step;
+        item.nt    = (nb - g * tokens_per_step < tokens_per_step) ? nb - g * tokens_per_step
+                                                                  : tokens_per_step;
+        item.block = b;
+        item.group = g;
+        items.push_back(item);
+      end
     end
-    if (fmt == KV_INT8) emit(sgather(REG_SCALES, is_v, t0, block));
   endfunction
 
-  // Online softmax over blocks of four KV groups, with an integer running maximum
-  // in the log2 domain. The maximum swaps between two registers from block to block.
-  function void build_loop();
-    f32_t scale = 32'h3e02_93ee;
-    int   step_vl = tokens_per_step * 8;
-    int   max_reg = 23;
-    int   scales = (fmt == KV_INT8) ? REG_SCALES : REG_ZERO;
-    emit(cfg_vl(step_vl));
-    emit(encode(OP_VMOV, .vd(max_reg), .vs1(REG_MINUS126)));
-    emit(encode(OP_VMOV, .vd(REG_SUM), .vs1(REG_ZERO)));
-    gather_block(0, 0);
-    for (int t0 = 0; t0 < ntokens; t0 += 4 * tokens_per_step) begin
-      int block = (ntokens - t0 < 4 * tokens_per_step) ? ntokens - t0 : 4 * tokens_per_step;
-      int groups = (block + tokens_per_step - 1) / tokens_per_step;
-      int full = block / tokens_per_step;
-      int tail = block % tokens_per_step;
-      int new_max = 47 - max_reg;
+  function int item_base(int i);
+    return 4 * (i % RING_GROUPS);
+  endfunction
 
-      // Scores, then V into the groups just read
-      for (int g = 0; g < groups; g++)
-      emit(encode(
-           OP_QK,
-           .vd(REG_SCORES + g),
-           .vs1(4 * g),
-           .n(4),
-           .vs3(scales),
-           .fields(36'(g * tokens_per_step))
-           ));
-      gather_block(t0, 1);
+  function void gather_item(int i);
+    if (i < items.size()) emit(gather(item_base(i), items[i].is_v, items[i].t0, items[i].nt));
+  endfunction
 
-      // Block maximum, with a partial group reduced on its own tokens only
-      if (full > 0) begin
-        int top = REG_SCORES;
-        if (full >= 2) begin
-          emit(encode(OP_VMAX, .vd(REG_BMAX), .vs1(REG_SCORES), .vs2(REG_SCORES + 1)));
-          top = REG_BMAX;
-        end
-        if (full == 3) emit(encode(OP_VMAX, .vd(REG_BMAX), .vs1(REG_BMAX), .vs2(REG_SCORES + 2)));
-        if (full == 4) begin
-          emit(encode(OP_VMAX, .vd(REG_TEMP), .vs1(REG_SCORES + 2), .vs2(REG_SCORES + 3)));
-          emit(encode(OP_VMAX, .vd(REG_BMAX), .vs1(REG_BMAX), .vs2(REG_TEMP)));
-        end
-        emit(encode(OP_RMAX, .vd(REG_BMAX), .vs1(top)));
-      end
-      if (tail != 0) begin
-        emit(cfg_vl(tail * 8));
-        emit(encode(OP_RMAX, .vd((full > 0) ? REG_TEMP : REG_BMAX), .vs1(REG_SCORES + full)));
-        emit(cfg_vl(step_vl));
-        if (full > 0) emit(encode(OP_VMAX, .vd(REG_BMAX), .vs1(REG_BMAX), .vs2(REG_TEMP)));
-      end
+  function int block_tokens_of(int b);
+    int count = 0;
+    foreach (items[i]) if (items[i].block == b && !items[i].is_v) count += items[i].nt;
+    return count;
+  endfunction
 
-      // New running maximum and rescale
-      emit(encode(OP_VMULI, .vd(new_max), .vs1(REG_BMAX), .fields(36'(scale))));
-      emit(encode(OP_CEIL, .vd(new_max), .vs1(new_max)));
-      emit(encode(OP_VMAX, .vd(new_max), .vs1(new_max), .vs2(max_reg)));
-      emit(encode(OP_VMULI, .vd(REG_NEG_MAX), .vs1(new_max), .fields(36'(32'hbf80_0000))));
-      emit(encode(OP_VADD, .vd(REG_DELTA), .vs1(max_reg), .vs2(REG_NEG_MAX)));
-      emit(encode(OP_RESCALE, .vs2(REG_DELTA)));
-      emit(encode(OP_EXP2, .vd(REG_POW), .vs1(REG_DELTA), .vs2(REG_DELTA), .fields(36'(0))));
-      emit(encode(OP_VMUL, .vd(REG_SUM), .vs1(REG_SUM), .vs2(REG_POW)));
+  // The scales of a block go into their register once the last reader of the previous
+  // block's scales has been emitted.
+  function void gather_scales(int b, bit is_v);
+    int t0 = b * 4 * tokens_per_step;
+    if (fmt != KV_INT8 || t0 >= ntokens) return;
+    emit(sgather(is_v ? REG_V_SCALES : REG_K_SCALES, is_v, t0, block_tokens_of(b)));
+  endfunction
 
-      // Probabilities and row sums
+  // ALU
+  function void set_vl(int vl);
+    if (vl == current_vl) return;
+    emit(cfg_vl(vl));
+    current_vl = vl;
+  endfunction
+
+  function void alu(elk_op_e op, int vd, int vs1, int vs2 = 0, int n = 1, f32_t imm = 0);
+    int per_beat = GROUP_BYTES / 4;
+    emit(encode(op, .vd(vd), .vs1(vs1), .vs2(vs2), .n(n), .fields(36'(imm))));
+    alu_beats[$] += (current_vl + per_beat - 1) / per_beat;
+  endfunction
+
+  // Reduces each score register on its own tokens into temporaries and combines them
+  // at vl 8, for formats whose score registers are only partly filled.
+  function void reduce_each(elk_op_e op, elk_op_e combine, int groups, int nb);
+    int parts[4] = '{REG_TEMP, REG_PROBS, REG_PROBS + 1, REG_PART};
+    for (int g = 0; g < groups; g++) begin
+      int nt = (nb - g * tokens_per_step < tokens_per_step) ? nb - g * tokens_per_step
+                                                            : tokens_per_step;
+      set_vl(8 * nt);
+      alu(op, parts[g], REG_SCORES + g);
+    end
+    set_vl(8);
+    if (groups >= 2) alu(combine, REG_TEMP, REG_TEMP, REG_PROBS);
+    if (groups == 4) alu(combine, REG_PROBS + 1, REG_PROBS + 1, REG_PART);
+    if (groups >= 3) alu(combine, REG_TEMP, REG_TEMP, REG_PROBS + 1);
+  endfunction
+
+  // Online softmax of one block. T holds the block maximum, then d = m - m', then 2^d,
+  // then the row sum. The running maximum is kept negated, so no second copy is needed
+  // to form d.
+  function void softmax(int groups, int nb, bit packed_scores);
+    if (packed_scores) begin
+      set_vl(8 * nb);
+      alu(OP_RMAX, REG_TEMP, REG_SCORES, .n(groups));
+      set_vl(8);
+    end else begin
+      reduce_each(OP_RMAX, OP_VMAX, groups, nb);
+    end
+
+    // New running maximum, d and the rescale
+    alu(OP_VMULI, REG_TEMP, REG_TEMP, .imm(LOG2E_RSQRT));
+    alu(OP_CEIL, REG_TEMP, REG_TEMP);
+    alu(OP_VADD, REG_TEMP, REG_TEMP, REG_NEG_MAX);
+    alu(OP_VMAXI, REG_TEMP, REG_TEMP, .imm(32'h0));
+    alu(OP_VMULI, REG_TEMP, REG_TEMP, .imm(32'hbf80_0000));
+    alu(OP_VADD, REG_NEG_MAX, REG_NEG_MAX, REG_TEMP);
+    emit(encode(OP_RESCALE, .vs2(REG_TEMP)));
+    alu(OP_EXP2, REG_TEMP, REG_TEMP, REG_TEMP);
+    alu(OP_VMUL, REG_SUM, REG_SUM, REG_TEMP);
+
+    // Probabilities and their row sums
+    if (packed_scores) begin
+      set_vl(8 * nb);
+      alu(OP_EXP2B, REG_PROBS, REG_SCORES, REG_NEG_MAX, groups, LOG2E_RSQRT);
+      alu(OP_RSUMB, REG_TEMP, REG_PROBS, .n((groups + 1) / 2));
+      set_vl(8);
+    end else begin
       for (int g = 0; g < groups; g++) begin
-        if (g == full) emit(cfg_vl(tail * 8));
-        emit(encode(
-             OP_EXP2,
-             .vd(REG_SCORES + g),
-             .vs1(REG_SCORES + g),
-             .vs2(REG_NEG_MAX),
-             .fields(36'(scale))
-             ));
-        if (g == full) emit(cfg_vl(step_vl));
+        set_vl(8 * ((nb - g * tokens_per_step < tokens_per_step) ? nb - g * tokens_per_step
+                                                                 : tokens_per_step));
+        alu(OP_EXP2B, REG_SCORES + g, REG_SCORES + g, REG_NEG_MAX, 1, LOG2E_RSQRT);
       end
-      if (groups == 1) begin
-        emit(encode(OP_RSUM, .vd(REG_ROWSUM), .vs1(REG_SCORES)));
-      end else begin
-        emit(encode(OP_VADD, .vd(REG_TEMP), .vs1(REG_SCORES), .vs2(REG_SCORES + 1)));
-        if (groups == 3) emit(encode(OP_VADD, .vd(REG_TEMP), .vs1(REG_TEMP), .vs2(REG_SCORES + 2)));
-        if (groups == 4) begin
-          emit(encode(OP_VADD, .vd(REG_ROWSUM), .vs1(REG_SCORES + 2), .vs2(REG_SCORES + 3)));
-          emit(encode(OP_VADD, .vd(REG_TEMP), .vs1(REG_TEMP), .vs2(REG_ROWSUM)));
-        end
-        emit(encode(OP_RSUM, .vd(REG_ROWSUM), .vs1(REG_TEMP)));
-      end
-      emit(encode(OP_VADD, .vd(REG_SUM), .vs1(REG_SUM), .vs2(REG_ROWSUM)));
+      reduce_each(OP_RSUMB, OP_VADD, groups, nb);
+    end
+    alu(OP_VADD, REG_SUM, REG_SUM, REG_TEMP);
+  endfunction
 
-      // Output, then K of the next block into the groups just read
-      for (int g = 0; g < groups; g++)
-      emit(encode(OP_CVTFB, .vd(REG_SCORES + g), .vs1(REG_SCORES + g)));
-      for (int g = 0; g < groups; g++)
-      emit(encode(
-           OP_PV,
-           .vs1(4 * g),
-           .n(4),
-           .vs2(REG_SCORES + g),
-           .vs3(scales),
-           .fields(36'(g * tokens_per_step))
-           ));
-      if (t0 + block < ntokens) gather_block(t0 + block, 0);
-      max_reg = new_max;
+  // Each KV group is read by one QK or PV, and the gather of the item prefetch places
+  // ahead follows that instruction into the ring.
+  function void build_loop();
+    int scales[2] = '{REG_K_SCALES, REG_V_SCALES};
+    int rows_per_reg = REG_BYTES / 16;  // BF16 probabilities of eight heads
+    bit packed_scores = 8 * tokens_per_step == REG_BYTES / 4;
+    if (prefetch < 1 || prefetch > RING_GROUPS)
+      $fatal(1, "prefetch distance %0d outside 1 to %0d", prefetch, RING_GROUPS);
+    plan_items();
+    alu_beats.delete();
+    current_vl = 8;
+    gather_scales(0, 0);
+    gather_scales(0, 1);
+    for (int i = 0; i < prefetch; i++) gather_item(i);
+
+    for (int i = 0; i < items.size();) begin
+      int b = items[i].block;
+      int nb = block_tokens_of(b);
+      int groups = (nb + tokens_per_step - 1) / tokens_per_step;
+      alu_beats.push_back(0);
+
+      for (int g = 0; g < groups; g++, i++) begin
+        emit(encode(
+             OP_QK,
+             .vd(REG_SCORES + g),
+             .vs1(item_base(i)),
+             .n(4),
+             .vs3(scales[0]),
+             .fields(36'(g * tokens_per_step))
+             ));
+        gather_item(i + prefetch);
+      end
+      gather_scales(b + 1, 0);
+
+      softmax(groups, nb, packed_scores);
+
+      for (int g = 0; g < groups; g++, i++) begin
+        int token = packed_scores ? g * tokens_per_step : 0;
+        emit(encode(
+             OP_PV,
+             .vs1(item_base(i)),
+             .n(4),
+             .vs2(packed_scores ? REG_PROBS + token / rows_per_reg : REG_SCORES + g),
+             .vs3(scales[1]),
+             .fields((36'(token % rows_per_reg) << 8) | 36'(g * tokens_per_step))
+             ));
+        gather_item(i + prefetch);
+      end
+      gather_scales(b + 1, 1);
     end
   endfunction
 
@@ -360,7 +424,7 @@ class elk_attn;
     int bf16_tokens = 4 * REG_BYTES / 256;
     int rows_per_reg = REG_BYTES / 16;  // probability rows of eight heads
     emit(cfg_vl(8));
-    emit(encode(OP_RECIP, .vd(REG_ROWSUM), .vs1(REG_SUM)));
+    emit(encode(OP_RECIP, .vd(REG_TEMP), .vs1(REG_SUM)));
     for (int h = 0; h < QHEADS; h++) begin
       if (row_regs <= 4) begin
         emit(encode(OP_ACCRD, .vd(0), .n(row_regs), .fields(36'(h * row_regs))));
@@ -381,11 +445,12 @@ class elk_attn;
     end
     emit(encode(OP_FENCE));
 
+    // The scale register only fills an unused operand of the BF16 PV.
     emit(enc_cfg_vl(64, KV_BF16));
     emit(encode(OP_ACCCLR));
     emit(enc_load(16, mask_regs, mask_addr));
-    emit(encode(OP_VMULR, .vd(16), .vs1(16), .vs2(REG_ROWSUM), .n(mask_regs)));
-    emit(encode(OP_CVTFB, .vd(20), .vs1(16), .n(mask_regs)));
+    emit(encode(OP_VMULR, .vd(16), .vs1(16), .vs2(REG_TEMP), .n(mask_regs)));
+    emit(encode(OP_CVTFB, .vd(REG_SCORES), .vs1(16), .n(mask_regs)));
     for (int k = 0; k < QHEADS / bf16_tokens; k++) begin
       int first = k * bf16_tokens;
       emit(enc_load(0, 4, stage_addr + first * 256));
@@ -393,8 +458,8 @@ class elk_attn;
            OP_PV,
            .vs1(0),
            .n(4),
-           .vs2(20 + first / rows_per_reg),
-           .vs3(REG_ZERO),
+           .vs2(REG_SCORES + first / rows_per_reg),
+           .vs3(REG_K_SCALES),
            .fields(36'(first % rows_per_reg) << 8)
            ));
     end
@@ -415,8 +480,8 @@ class elk_attn;
     build_readout();
   endfunction
 
-  // Inputs as the kernel sees them and the output read back, for the NumPy check.
-  function bit dump(string path, elk_mem mem);
+  // Inputs as the kernel sees them and the output read back from out, for the NumPy check.
+  function bit dump(string path, elk_mem mem, elk_mem out);
     int fd = $fopen(path, "w");
     if (fd == 0) return 0;
     $fdisplay(fd, "attn %0d %0d %0d", c, fmt, ntokens);
@@ -437,7 +502,7 @@ class elk_attn;
     for (int e = 0; e < HEAD_DIM * QHEADS; e++) begin
       bit [31:0] value;
       for (int b = 0; b < 4; b++)
-      value[8*b+:8] = mem.read_byte(out_base + (out_wptr + 4 * e + b) % out_size);
+      value[8*b+:8] = out.read_byte(out_base + (out_wptr + 4 * e + b) % out_size);
       $fdisplay(fd, "o %08h", value);
     end
     $fclose(fd);

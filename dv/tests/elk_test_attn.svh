@@ -1,4 +1,5 @@
 class elk_test_attn extends elk_test;
+  localparam int ALU_BEAT_BUDGET = 64;
   int formats[$];
   int tokens;
   bit report_counters;
@@ -26,12 +27,34 @@ class elk_test_attn extends elk_test;
     foreach (kernels[c]) env.issue_all(c, kernels[c].words);
   endfunction
 
+  // The design's output, and the model's beside it so that NumPy checks the model on its own.
   function void dump();
     foreach (kernels[c]) begin
       string path = $sformatf("%s/%s_ctx%0d.txt", env.outdir, name, c);
-      if (!kernels[c].dump(path, env.mem)) env.fail($sformatf("cannot write %s", path));
+      string model_path = $sformatf("%s/%s_ctx%0d_model.txt", env.outdir, name, c);
+      if (!kernels[c].dump(path, env.mem, env.mem)) env.fail($sformatf("cannot write %s", path));
+      if (!kernels[c].dump(model_path, env.mem, env.model.mem))
+        env.fail($sformatf("cannot write %s", model_path));
       $display("attention dump: %s (format %0d, %0d tokens, %0d words)", path, kernels[c].fmt,
                kernels[c].ntokens, kernels[c].words.size());
+    end
+  endfunction
+
+  // ALU beats per softmax block of the program, held to the budget for INT8 and FP8 on the
+  // large build, where the score registers are full.
+  function void check_alu_budget();
+    foreach (kernels[c]) begin
+      int worst = 0;
+      real total = 0;
+      foreach (kernels[c].alu_beats[b]) begin
+        total += kernels[c].alu_beats[b];
+        if (kernels[c].alu_beats[b] > worst) worst = kernels[c].alu_beats[b];
+      end
+      $display("info: ctx %0d program ALU beats per block %0.1f on average, %0d at most",
+               c, total / kernels[c].alu_beats.size(), worst);
+      if (NUM_CTX == 4 && kernels[c].fmt != KV_BF16 && worst > ALU_BEAT_BUDGET)
+        env.fail($sformatf("ctx %0d program takes %0d ALU beats in a block, budget %0d", c, worst,
+                           ALU_BEAT_BUDGET));
     end
   endfunction
 
@@ -91,20 +114,51 @@ class elk_test_attn extends elk_test;
     $display(
         "info: conditions %0d contexts, %0d tokens each, formats %p, read latency %0d to %0d cycles",
         formats.size(), tokens, formats, env.axi.read_latency_min, env.axi.read_latency_max);
+    if (!(name inside {"attn_perf", "attn_perf250"})) return;
+    report_streams();
 
-    // The target run is held to the requirements' figures.
-    if (name == "attn_perf") begin
-      if (cycles == 0 || real'(beats) / real'(cycles) < 0.90)
-        env.fail($sformatf("read-beat busy fraction %0.3f below the target 0.90",
-                           (cycles == 0) ? 0.0 : real'(beats) / real'(cycles)));
-      if (macs == 0 || real'(reads) / real'(macs) > 0.125)
-        env.fail($sformatf("register reads per MAC %0.4f above the target 0.125",
-                           (macs == 0) ? 0.0 : real'(reads) / real'(macs)));
-    end
+    // The target run is held to the requirements' figures. The run at a fixed latency of 250
+    // cycles reports its busy fraction and is held to the register-read target and to zero
+    // bank conflicts only.
+    if (cycles == 0 || (name == "attn_perf" && real'(beats) / real'(cycles) < 0.90))
+      env.fail($sformatf("read-beat busy fraction %0.3f below the target 0.90",
+                         (cycles == 0) ? 0.0 : real'(beats) / real'(cycles)));
+    if (macs == 0 || real'(reads) / real'(macs) > 0.125)
+      env.fail($sformatf("register reads per MAC %0.4f above the target 0.125",
+                         (macs == 0) ? 0.0 : real'(reads) / real'(macs)));
+  endtask
+
+  // Counters that explain a missed target, over the same window as the busy fraction but
+  // up to the read. Only the bank conflicts of the KV stream have a required value.
+  task report_streams();
+    string names[9] = '{"CNT_TAGS_USED", "CNT_MAC_BUSY", "CNT_ALU_BUSY", "CNT_MAC_WAIT",
+                        "CNT_ALU_WAIT", "CNT_STALL_ROB", "CNT_STALL_PREG", "CNT_STALL_IQ",
+                        "CNT_KV_CONFLICT"};
+    bit [15:0] addrs[9] = '{APB_CNT_TAGS_USED, APB_CNT_MAC_BUSY, APB_CNT_ALU_BUSY,
+                            APB_CNT_MAC_WAIT, APB_CNT_ALU_WAIT, APB_CNT_STALL_ROB,
+                            APB_CNT_STALL_PREG, APB_CNT_STALL_IQ, APB_CNT_KV_CONFLICT};
+    longint unsigned values[9];
+    longint unsigned cycles;
+    int blocks = 0;
+    env.apb.read64(APB_CNT_CYCLES, cycles);
+    foreach (addrs[i]) env.apb.read64(addrs[i], values[i]);
+    foreach (kernels[c]) blocks += kernels[c].alu_beats.size();
+    $display("info: %0d cycles from the clear to the read", cycles);
+    foreach (names[i])
+      $display("info: %-16s %0d (%0.3f a cycle)", names[i], values[i],
+               (cycles == 0) ? 0.0 : real'(values[i]) / real'(cycles));
+    $display("info: average tags in use %0.1f of %0d", (cycles == 0) ? 0.0 : real'(values[0]) /
+             real'(cycles), NUM_TAGS);
+    $display("info: ALU busy cycles per softmax block and context %0.1f (budget %0d), %0d blocks",
+             (blocks == 0) ? 0.0 : real'(values[2]) / real'(blocks), ALU_BEAT_BUDGET, blocks);
+    if (values[8] != 0)
+      env.fail($sformatf("CNT_KV_CONFLICT %0d, the KV read must never lose a cycle to a bank",
+                         values[8]));
   endtask
 
   task run();
     build();
+    check_alu_budget();
     env.start_model();
     issue();
     if (report_counters) start_window();
