@@ -54,8 +54,8 @@ unit-%:
 
 top-%:
 	@mkdir -p $(TEST_DIR)/$@
-	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/tb/tb_$(word 1,$(subst -, ,$*)).f --top tb_elk \
-	  --seed $(SEED) +test=$(word 2,$(subst -, ,$*)) +outdir=$(TEST_DIR)/$@
+	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM_STATE,$(SEED),elk_vpu) \
+	  -f dv/tb/tb_$(word 1,$(subst -, ,$*)).f --top tb_elk --seed $(SEED) +test=$(word 2,$(subst -, ,$*)) +outdir=$(TEST_DIR)/$@
 
 py-formats: top-large-formats
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_formats.py $(TEST_DIR)/top-large-formats

@@ -6,6 +6,7 @@ class elk_env;
   elk_axi_slave axi;
   elk_apb_driver apb;
   elk_cmd_driver cmd;
+  elk_reg_monitor regmon;
   string outdir = ".";
   int errors;
   int idle_timeout = 200000;
@@ -16,6 +17,8 @@ class elk_env;
     axi = new(vif, mem);
     apb = new(vif);
     cmd = new(vif);
+    regmon = new();
+    elk_reg_monitor::current = regmon;
     void'($value$plusargs("outdir=%s", outdir));
     cmd.gap_pct = $urandom_range(20);
     if ($urandom_range(1)) begin
@@ -35,6 +38,7 @@ class elk_env;
     fork
       axi.run();
       cmd.run();
+      regmon.run(vif);
     join_none
   endtask
 
@@ -43,6 +47,7 @@ class elk_env;
   function void start_model();
     if (model == null) begin
       model = new(mem.copy());
+      regmon.results = new();
       void'($value$plusargs("model_verbose=%d", model.verbose));
     end else begin
       model.mem = mem.copy();
@@ -62,8 +67,11 @@ class elk_env;
 
   // Runs a word through the model and queues it for the design.
   function int issue(int c, bit [63:0] word);
+    int cause;
     cmd.push(c, word);
-    return model.execute(c, word);
+    cause = model.execute(c, word);
+    if (cause == TRAP_NONE) regmon.results.record(model, c, word);
+    return cause;
   endfunction
 
   function void issue_all(int c, bit [63:0] words[$]);
@@ -207,7 +215,9 @@ class elk_env;
   endtask
 
   function void report(string test);
-    int total = errors + apb.errors;
+    int total;
+    regmon.finish();
+    total = errors + apb.errors + regmon.errors;
     if (total == 0) $display("PASS %s", test);
     else $display("FAIL %s (%0d errors)", test, total);
   endfunction

@@ -499,3 +499,52 @@ class elk_model;
   endfunction
 
 endclass
+
+// RESULTS FOR THE COMMIT MONITOR
+// Registers vd onwards as one instruction left them, kept until the instruction commits.
+class elk_result_rec;
+  int vd;
+  bit [7:0] bytes[];
+
+  function bit [GROUP_W-1:0] group(int r, int g);
+    bit [GROUP_W-1:0] value;
+    for (int b = 0; b < GROUP_BYTES; b++)
+    value[8*b+:8] = bytes[(r*GROUPS_PER_REG+g)*GROUP_BYTES+b];
+    return value;
+  endfunction
+endclass
+
+class elk_model_results;
+  elk_result_rec results[longint unsigned];
+
+  static function longint unsigned key(int c, int unsigned inum);
+    return (longint'(c) << 32) | inum;
+  endfunction
+
+  static function bit writes_vd(bit [63:0] word);
+    return word[63:58] inside {OP_GATHER, OP_SGATHER, OP_LOAD, OP_QK, OP_ACCRD} ||
+        word[63:58] >= 6'h20;
+  endfunction
+
+  // A number that runs again after a trap takes the newer result.
+  function void record(elk_model model, int c, bit [63:0] word);
+    elk_result_rec rec;
+    int regs;
+    if (!writes_vd(word)) return;
+    rec = new();
+    rec.vd = word[57:53];
+    regs = (NUM_AREGS - rec.vd < MAX_GROUP_REGS) ? NUM_AREGS - rec.vd : MAX_GROUP_REGS;
+    rec.bytes = new[MAX_GROUP_REGS * REG_BYTES];
+    for (int r = 0; r < regs; r++)
+    for (int b = 0; b < REG_BYTES; b++) rec.bytes[r*REG_BYTES+b] = model.ctx[c].vreg[rec.vd+r][b];
+    results[key(c, model.ctx[c].inum - 1)] = rec;
+  endfunction
+
+  function elk_result_rec take(int c, int unsigned inum);
+    elk_result_rec rec;
+    if (!results.exists(key(c, inum))) return null;
+    rec = results[key(c, inum)];
+    results.delete(key(c, inum));
+    return rec;
+  endfunction
+endclass

@@ -16,10 +16,12 @@ package elk_tb_pkg;
   `include "elk_tb_num.svh"
   `include "elk_tb_mem.svh"
   `include "elk_tb_model.svh"
+  `include "elk_tb_regmon.svh"
   `include "elk_tb_axi.svh"
   `include "elk_tb_drivers.svh"
   `include "elk_tb_prog.svh"
   `include "elk_tb_env.svh"
+  `include "elk_tb_rand.svh"
 
   `include "elk_test_base.svh"
   `include "elk_test_formats.svh"
@@ -33,6 +35,7 @@ package elk_tb_pkg;
   `include "elk_test_qchannel.svh"
   `include "elk_test_qos_top.svh"
   `include "elk_test_counters.svh"
+  `include "elk_test_rand.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -91,6 +94,10 @@ package elk_tb_pkg;
       end
       "counters": begin
         elk_test_counters test = new(env);
+        return test;
+      end
+      "rand1", "rand2", "rand3": begin
+        elk_test_rand test = new(env, name, name.substr(4, 4).atoi());
         return test;
       end
       default: return null;

@@ -70,6 +70,11 @@ module tb_elk;
       .ret_req_o      (tb_if.ret_req)
   );
 
+  // MONITOR TAPS
+  bind elk_vrf elk_tb_vrf_tap vrf_tap (.*);
+  bind elk_commit elk_tb_commit_tap commit_tap (.*);
+  bind elk_gather elk_tb_gather_tap gather_tap (.*);
+
   // CLOCK
   // Time units are left to the simulator, since the packages of the design set none.
   initial clk = 1'b0;
@@ -133,9 +138,11 @@ module tb_elk;
       (tb_if.rid), clk, rst_n)
 
   // No ready and no valid while rst_ni is low.
+  // The first edge of the run is not checked. From a random start state the internal reset can
+  // start asserted with no falling edge, and its flops then clear only at that edge.
   int port_errors;
   always @(posedge clk) begin
-    if (!tb_if.rst_n && ({tb_if.cmd_ready, tb_if.pready, tb_if.rready, tb_if.bready, tb_if.arvalid,
+    if (!tb_if.rst_n && cycles != 0 && ({tb_if.cmd_ready, tb_if.pready, tb_if.rready, tb_if.bready, tb_if.arvalid,
                           tb_if.awvalid, tb_if.wvalid, tb_if.irq, tb_if.qactive, tb_if.qdeny,
                           tb_if.ret_req} !== '0 || tb_if.qacceptn !== 1'b1)) begin
       port_errors <= port_errors + 1;
@@ -173,7 +180,9 @@ module tb_elk;
 
   initial begin
     elk_test test;
-    tb_if.rst_n = 1'b0;
+    // Reset is released high for an instant, so that it has a falling edge under every simulator.
+    tb_if.rst_n = 1'b1;
+    #1 tb_if.rst_n = 1'b0;
     tb_if.qreqn = 1'b1;
     cycles = 0;
     stalled = 0;

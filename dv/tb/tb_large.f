@@ -3,4 +3,5 @@
 +incdir+dv/tests
 dv/tb/elk_tb_if.sv
 dv/tb/elk_tb_pkg.sv
+dv/tb/elk_tb_taps.sv
 dv/tb/tb_elk.sv

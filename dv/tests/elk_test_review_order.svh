@@ -139,7 +139,8 @@ virtual class elk_test_directed extends elk_test;
     words.push_back(encode(OP_CFG_QOS, .fields(36'(qos))));
   endfunction
 
-  // Context setup: sequence, class, dump ring and v8 to v11 loaded from random bytes.
+  // Context setup: sequence, class, dump ring and every register loaded from random bytes,
+  // because register contents are undefined after reset.
   task prepare(elk_attn kernel, int qos);
     bit [63:0] words[$];
     longint unsigned data = kernel.region + 'ha0_0000;
@@ -147,7 +148,7 @@ virtual class elk_test_directed extends elk_test;
     env.start_model();
     seq_setup(kernel, qos, words);
     dump_ring(kernel.c, words);
-    words.push_back(enc_load(8, 4, data));
+    for (int r = 0; r < NUM_AREGS; r += 4) words.push_back(enc_load(r, 4, data));
     words.push_back(encode(OP_FENCE));
     env.issue_all(kernel.c, words);
   endtask

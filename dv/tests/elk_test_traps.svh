@@ -63,6 +63,9 @@ class elk_test_traps extends elk_test;
     kernel.build_setup();
     words = kernel.words;
     dump_ring(0, words);
+    // Registers are undefined after reset, and the scatters below read v8 to v15
+    words.push_back(enc_load(8, 4, kernel.q_addr));
+    words.push_back(enc_load(12, 4, kernel.q_addr));
     words.push_back(gather(4, 0, step));
     expose(words, 4, 4, KV_INT8, 8);
     words.push_back(gather(0, 32 - step / 2, step));
