@@ -9,7 +9,7 @@ MIN_BRANCH=${MIN_BRANCH:-90}
 
 out=$BUILD_DIR/coverage
 waivers=dv/coverage_waivers.txt
-top_tests="formats smoke attn_bf16_1ctx attn_4ctx reset traps corner"
+top_tests="formats smoke attn_bf16_1ctx attn_4ctx reset traps corner rand1 rand2 rand3"
 
 fail() {
   echo "coverage: FAIL: $*" >&2
@@ -27,10 +27,11 @@ rm -rf "$out"/*.dat "$out"/run "$out"/annotate
 mkdir -p "$out/run"
 
 # Lint and style warnings are the lint target's business, so they do not stop the build.
-# Each model runs on one thread, because the runs themselves go in parallel.
+# Each model runs on one thread, because the runs themselves go in parallel. Every run starts
+# from random register and memory contents, drawn from the seed.
 vflags=(--binary --timing --coverage-line --coverage-user --assert -O3 -Wno-fatal -Wno-lint
-  -Wno-style)
-runflags=(+verilator+error+limit+1000000 +verilator+seed+"$SEED")
+  -Wno-style --x-initial unique --x-assign unique)
+runflags=(+verilator+error+limit+1000000 +verilator+seed+"$SEED" +verilator+rand+reset+2)
 
 # Keeps at most JOBS background jobs.
 throttle() {

@@ -36,6 +36,7 @@ package elk_tb_pkg;
   `include "elk_test_qos_top.svh"
   `include "elk_test_counters.svh"
   `include "elk_test_rand.svh"
+  `include "elk_test_plan_cases.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -98,6 +99,22 @@ package elk_tb_pkg;
       end
       "rand1", "rand2", "rand3": begin
         elk_test_rand test = new(env, name, name.substr(4, 4).atoi());
+        return test;
+      end
+      "scatter_during_walk": begin
+        elk_test_scatter_during_walk test = new(env);
+        return test;
+      end
+      "flush_frees_registers": begin
+        elk_test_flush_frees_registers test = new(env);
+        return test;
+      end
+      "commit_and_flush_same_cycle": begin
+        elk_test_commit_flush test = new(env);
+        return test;
+      end
+      "qos_table": begin
+        elk_test_qos_table test = new(env);
         return test;
       end
       default: return null;

@@ -40,6 +40,7 @@ class elk_reg_monitor;
   longint unsigned groups_checked;
   longint unsigned drain_writes;
   longint unsigned gathers_checked;
+  longint unsigned commit_flush_cycles;  // a gather commits in its context's flush cycle
 
   // SHADOW OF THE REGISTER FILE
   bit [GROUP_W-1:0] shadow[NUM_PREGS][GROUPS_PER_REG];
@@ -126,6 +127,9 @@ class elk_reg_monitor;
       return;
     end
     foreach (writes_now[i]) apply_write(writes_now[i]);
+    foreach (commits_now[i])
+    if (is_drained(commits_now[i].op) && commits_now[i].ctx inside {flushes_now})
+      commit_flush_cycles++;
     foreach (commits_now[i]) check_commit(commits_now[i]);
     foreach (flushes_now[i]) apply_flush(flushes_now[i]);
     foreach (bus_traps_now[i]) excuse(bus_traps_now[i]);
