@@ -23,7 +23,7 @@ UNIT_TESTS := $(foreach f,$(UNIT_LISTS),unit-$(word 3,$(subst /, ,$(f)))-$(patsu
 # top-<build>-<test>; attn_perf is the read-bandwidth target run, which is set for the large build.
 TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_order review_flush qchannel \
   qos_top counters rand1 rand2 rand3 scatter_during_walk flush_frees_registers commit_and_flush_same_cycle \
-  qos_table
+  qos_table rand_pressure
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf
 
 # NUMERIC CHECKS AGAINST NUMPY, on what the top-level tests wrote

@@ -7,6 +7,8 @@ Failing tests and missed targets
 --------------------------------
 
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.49 against the 0.90 target (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). Probing shows the read path mostly idle: tags average 23 of 64 in use and class queues are nearly empty. The vector ALU limits the kernel. It runs about one instruction every 11 cycles because a consumer is released to the in-order ALU as soon as its producer issues and then blocks everything behind it, and the kernel needs about 120 ALU beats per 32-token block against the architecture's budget of 48. The ALU results also hold physical registers until they commit, so decode waits for a free register in 70% of cycles and each context keeps about 6 registers of gathers in flight instead of 17. A kernel that refills the KV groups earlier reached 0.60, and larger register and queue pools 0.63.
+- ``commit_and_flush_same_cycle`` fails on both builds (``make test``, seed 1). Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle, so the test-plan case is not reached and its data check is not exercised. The record named the 5th to 22nd word of the program, so commits were running when each flush came.
+- ``cmt_grant_same_cycle`` of the test plan is not written.
 - Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
 - ``make pnr`` fails on the small build: every net is routed, but 229 router DRC violations remain in the channels between macros, and the final extraction refused the layout, so no sign-off slack or GDS exists. The small build is 1.18 million cells, far past the 40,000 cells at which the layout may be cut down, and a reduced-size layout has not been set up.
 - Not run: the equivalence check of a routed netlist, the top-level test on the synthesized netlist, and the start-from-X reset check of the netlist.
@@ -30,7 +32,7 @@ Weaknesses and open points
 - The formal proof of the scheduler covers weights that are powers of two and three of the eight classes, in credit-aware WFQ mode only. The table mode is covered in simulation only. The read-tag proof covers the tag table and pending counts at four tags and eight registers.
 - Mutant m06 is waived (equivalent by argument, not yet proved). Mutant m25 is equivalent.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
-- The testbench's start from a random initial state fails at the first clock under Verilator because an asynchronous reset that starts low has no falling edge, so coverage is taken from zero initial state.
+- From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge. The testbench skips that one edge in its reset check.
 - ``CAPS`` values below a register group's size let a context that holds nothing still rename one instruction, so that it cannot stop for good.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - The architecture's register budget leaves out ALU temporaries, which hold registers until they commit, and its ALU budget is about 2.5 times too small for the kernel in the specification.

@@ -100,28 +100,39 @@ Tests from the design review
 Corner cases
 ------------
 
-Each corner case of the requirements is a cover point, and the random tests must hit all of them.
+Each corner case of the requirements is a cover property of the top-level testbench, bound to the unit whose ports show it (dv/tb/elk_tb_taps.sv), and the random tests must hit all of them.
 
 .. list-table::
    :header-rows: 1
-   :widths: 35 65
+   :widths: 28 22 50
 
-   * - Cover point
+   * - Corner case
+     - Cover property
      - Hit when
    * - Block-table entry invalid halfway through a gather
-     - a gather whose first block translates and whose later block is invalid, with a burst of the first block already queued when the fault is found
+     - ``cover_bt_fault_mid_gather``
+     - the gather unit completes a gather with a block-table fault after it queued a burst of that gather
    * - Ring wrap inside one burst
-     - a scatter whose bytes run past the ring end, so its data is split into a write at the end and a write at the base
+     - ``cover_ring_wrap_in_burst``
+     - a scatter commits whose write pointer plus ``vl * 2^es`` runs past the ring size, so its data is split into a write at the end and a write at the base
    * - Tail page of one token
-     - a gather of the last token of a sequence whose length leaves one token on its last page
+     - ``cover_tail_page_one_token``
+     - a ``GATHER`` commits whose last token is the last of a sequence whose length leaves one token on its last page
    * - Context flushed with every tag outstanding
-     - a flush while all read tags are in flight and at least one belongs to a committed gather of that context
+     - ``cover_flush_every_tag``
+     - a flush reaches the gather unit while every read tag is granted and not returned, and at least one of them belongs to a committed gather of the flushed context
    * - Class whose credits return after thousands of cycles
-     - a class holds queued bursts with no credit for at least 2,000 cycles and is then granted
+     - ``cover_credits_return_late``
+     - a class is granted after holding queued bursts for at least 2,000 cycles with no grant. A flush restarts the count, because it removes queued bursts unseen
 
 The models' same-cycle cases are also cover points in the gather unit: a grant in its gather's commit cycle, a commit and a flush of one context in one cycle, a burst closing a line to combining, a wait ending by B on a line whose entry is then reused, and R beats of two tags interleaved.
+
+Random programs
+---------------
+
+``rand1``, ``rand2`` and ``rand3`` run random programs on every context at once, as the verification notes describe, with planned traps and ``RESUME``, mid-run APB writes, blocked classes, table mode and AXI errors. ``rand_pressure`` steers the same generator at a full reorder buffer, stores that commit between gathers of two read generations, and ALU results that meet gather drains and MAC writes at the register file. The commit and drain monitors check every register these programs write.
 
 Status
 ------
 
-None of the tests above is written yet. The protocol models run with ``make model``.
+Of the cases above, ``scatter_during_walk``, ``flush_frees_registers`` and ``commit_and_flush_same_cycle`` are written as top-level tests, and the table mode of the scheduler has its own top-level test, ``qos_table``. ``commit_and_flush_same_cycle`` does not reach its case and is a known issue. Most other rows are exercised inside ``review_order``, ``review_flush`` and ``corner``, as the verification notes list. ``cmt_grant_same_cycle`` is not written yet. The protocol models run with ``make model``.

@@ -54,6 +54,49 @@ Concurrent assertions in ``tb_elk`` check that AR, AW and W payloads hold still 
 
 The watchdog stops the run with ``$fatal`` after 30,000 cycles without a handshake on the command port or any AXI channel (``+stall_limit=N``), or after 4,000,000 cycles in all (``+cycle_limit=N``).
 
+Monitors on unit ports
+----------------------
+
+Two monitors check registers while a program runs, so that a wrong value is caught at the instruction that wrote it and not only when a test scatters it. They read unit ports through modules bound to ``elk_vrf``, ``elk_commit`` and ``elk_gather`` (dv/tb/elk_tb_taps.sv), which is the one place that names the ports they tap:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Unit
+     - Ports
+     - Used for
+   * - ``elk_vrf``
+     - ``gw_valid_i``/``gw_i``, ``mw_valid_i``/``mw_i``/``mw_ready_o``, ``aw_valid_i``/``aw_i``/``aw_ready_o``
+     - a shadow of every physical register group, updated by each accepted write. A ``gw`` write is a drain write
+   * - ``elk_commit``
+     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``
+     - the owner of each destination register, commits, flushes and bus errors
+   * - ``elk_gather``
+     - ``grant_valid_i``/``grant_i``
+     - the address, register and groups of each granted burst, to find the groups a bus error leaves undefined
+
+The model keeps, for each instruction that writes ``vd``, the registers it left, keyed by context and instruction number (a number that runs again after a trap takes the newer result). The monitors process a cycle's events at the falling edge, in the order writes, commits, flushes, bus errors and new dispatches.
+
+- Commit monitor. When an instruction other than a gather or load commits, every group of each register of its ``dst`` group, at the physical register ``cmt_o`` names, must hold the model's value. A group that was never written fails.
+- Drain monitor. A dispatched gather, scatter gather or load becomes the owner of its destination registers. Every drain write must land on a register owned by a gather that has not been squashed, and counts against its group. When a gather's register is renamed again, or at the end of the test, each group of a committed gather must have been written exactly once, with the model's data. A flush squashes every uncommitted gather of its context, and a later drain write to one of its registers fails. A bus error excuses the groups of the burst it names, because their bytes are undefined.
+
+The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for.
+
+Random programs
+---------------
+
+``elk_rand_prog`` draws a legal random program for each context at once. A context gets a random KV format, a sequence of 33 to 200 tokens (sometimes ending on a one-token page) over a permuted block table, random page geometry and class, and four rings of random base, size and write pointer, with ring 3 laid over a KV page now and then so that its stores meet later gathers. Every register is loaded before anything reads it, since register contents are undefined after reset, and the query image is loaded and the accumulators cleared. Each word goes to the model as it is drawn, so the generator reads the state it runs on, for example to pick an element size that fits the ring's write pointer.
+
+The body mixes gathers and scatter gathers over random tokens, loads, scatters, every ALU operation with random groups and ``vl``, ``QK``, ``PV``, ``RESCALE``, ``ACCRD`` and ``ACCCLR``, fences and configuration changes. Dependencies arise from the random register choice. A phase may plan one trap per context at a random point: an illegal word, a gather whose first block translates and whose next block is invalid, a bounds error, or a misaligned ring. After a phase the test checks memory, trap records and counters, makes the faulting entry valid again and writes ``XLATE_INV``, sends ``RESUME``, and realigns the ring pointers.
+
+While a phase runs, a second thread writes ``XLATE_INV`` for live sequences, lowers ``CAPS`` fields, changes weights and credits, blocks a class for 2,200 to 4,000 cycles, and runs a spell in table mode with every class listed, reading back each scheduler register it writes. The last phase ends with an error response on one context's last store or on the read of its last gather. The AXI slave's latency range and the backpressure on AR, AW, W, R and B are drawn per run. The tests ``rand1``, ``rand2`` and ``rand3`` run eight phases of 120 words a context, each on its own seed derived from the simulator's seed.
+
+Start state
+-----------
+
+Every top-level test starts from a random state of ``elk_vpu``, drawn from the seed: the simulator's option is in the tools include, and the coverage runs use Verilator's random reset (``--x-initial unique``, ``+verilator+rand+reset+2``). ``rst_ni`` is driven high at time zero and low an instant later, so it has a falling edge in every simulator. The check that outputs stay low in reset skips the first edge of the run, because the internal reset can itself start low without an edge and its flops then clear only at that edge.
+
 Reference model
 ---------------
 
@@ -162,6 +205,16 @@ Each test runs on fixed seeds, the large build first and then the small one.
      - Streams of gathers from every context in its own class. Reports the beat share of each class under weights 1, 4, 16 and 64 as information. A class blocked for 3,000 cycles gets no AR meanwhile, and afterwards takes at most half of the next 64 bursts (three quarters on the small build, with two classes). A class with ``QOS_QUOTA`` 3 never holds more than 3 tags on the bus and one with ``QOS_CREDIT`` 8 never more than 8 beats
    * - ``counters``
      - Every counter reads zero after a clear while idle, and ``CNT_CYCLES`` matches the edges since the clear within the APB access time. After attention on every context and after a trap with a cancelled walk and resume, ``CNT_RBEATS``, ``CNT_RBUSY``, ``CNT_WALKS`` and ``CNT_CLASS[k]`` match the slave and ``CNT_MACS`` and ``CNT_COMMITS[c]`` the model, counted from the clear
+   * - ``rand1``, ``rand2``, ``rand3``
+     - Random programs on every context at once, with planned traps and ``RESUME``, APB writes of ``XLATE_INV``, ``CAPS`` and the scheduler registers in mid-run, a class blocked for thousands of cycles, table mode, and an AXI error at the end, under random latency and backpressure on every channel
+   * - ``scatter_during_walk``
+     - Four rounds of a gather that misses in the translator, with a walk of 1,200 cycles or more, then a scatter to the gathered token and a second gather of it. The first gather returns the old bytes and the second the new ones
+   * - ``flush_frees_registers``
+     - A read error, held back 1,500 cycles behind a ``FENCE``, flushes context 0 while six younger gathers wait in a blocked class. After ``RESUME`` a program that keeps more than the register cap in flight behind a held gather runs twice
+   * - ``commit_and_flush_same_cycle``
+     - A read error on the first of 49 gathers, with its latency stepped from 30 to 283 cycles over 24 attempts, until a gather commits in its context's flush cycle. The record must name an instruction of the program, and the drain monitor checks every committed gather's data
+   * - ``qos_table``
+     - Every context streams gathers in its own class under table mode, with context 0's class in neither table. That class gets no AR until the mode returns to 0, and every listed class is granted
 
 Status
 ------

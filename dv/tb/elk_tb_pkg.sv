@@ -37,6 +37,7 @@ package elk_tb_pkg;
   `include "elk_test_counters.svh"
   `include "elk_test_rand.svh"
   `include "elk_test_plan_cases.svh"
+  `include "elk_test_rand_pressure.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -111,6 +112,10 @@ package elk_tb_pkg;
       end
       "commit_and_flush_same_cycle": begin
         elk_test_commit_flush test = new(env);
+        return test;
+      end
+      "rand_pressure": begin
+        elk_test_rand_pressure test = new(env);
         return test;
       end
       "qos_table": begin

@@ -53,6 +53,7 @@ class elk_rand_prog;
     next_seq_id += 8'd17;
     ntokens = $urandom_range(200, 33);
     if ($urandom_range(3) == 0) ntokens = 16 * $urandom_range(8, 2) + 1;  // one-token tail page
+    usable = ntokens;
     page_shift = $urandom_range(16, 15);
     k_off = $urandom_range(1);
     v_off = 1 - k_off;

@@ -141,8 +141,10 @@ module tb_elk;
   // The first edge of the run is not checked. From a random start state the internal reset can
   // start asserted with no falling edge, and its flops then clear only at that edge.
   int port_errors;
+  bit past_first_edge;
   always @(posedge clk) begin
-    if (!tb_if.rst_n && cycles != 0 && ({tb_if.cmd_ready, tb_if.pready, tb_if.rready, tb_if.bready, tb_if.arvalid,
+    past_first_edge <= 1'b1;
+    if (!tb_if.rst_n && past_first_edge && ({tb_if.cmd_ready, tb_if.pready, tb_if.rready, tb_if.bready, tb_if.arvalid,
                           tb_if.awvalid, tb_if.wvalid, tb_if.irq, tb_if.qactive, tb_if.qdeny,
                           tb_if.ret_req} !== '0 || tb_if.qacceptn !== 1'b1)) begin
       port_errors <= port_errors + 1;
