@@ -23,7 +23,8 @@ UNIT_TESTS := $(foreach f,$(UNIT_LISTS),unit-$(word 3,$(subst /, ,$(f)))-$(patsu
 # top-<build>-<test>; attn_perf is the read-bandwidth target run, which is set for the large build,
 # and attn_perf250 the same run at a fixed read latency of 250 cycles.
 TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_order review_flush qchannel \
-  qos_top counters power_wake power_regs
+  qos_top counters power_wake power_regs rand1 rand2 rand3 scatter_during_walk flush_frees_registers \
+  commit_and_flush_same_cycle qos_table rand_pressure
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf \
   top-large-attn_perf250
 
@@ -56,8 +57,8 @@ unit-%:
 
 top-%:
 	@mkdir -p $(TEST_DIR)/$@
-	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/tb/tb_$(word 1,$(subst -, ,$*)).f --top tb_elk \
-	  --seed $(SEED) +test=$(word 2,$(subst -, ,$*)) +outdir=$(TEST_DIR)/$@
+	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) $(call SIM_RANDOM_STATE,$(SEED),elk_vpu) \
+	  -f dv/tb/tb_$(word 1,$(subst -, ,$*)).f --top tb_elk --seed $(SEED) +test=$(word 2,$(subst -, ,$*)) +outdir=$(TEST_DIR)/$@
 
 py-formats: top-large-formats
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_formats.py $(TEST_DIR)/top-large-formats

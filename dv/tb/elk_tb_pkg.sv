@@ -16,10 +16,12 @@ package elk_tb_pkg;
   `include "elk_tb_num.svh"
   `include "elk_tb_mem.svh"
   `include "elk_tb_model.svh"
+  `include "elk_tb_regmon.svh"
   `include "elk_tb_axi.svh"
   `include "elk_tb_drivers.svh"
   `include "elk_tb_prog.svh"
   `include "elk_tb_env.svh"
+  `include "elk_tb_rand.svh"
 
   `include "elk_test_base.svh"
   `include "elk_test_formats.svh"
@@ -35,6 +37,9 @@ package elk_tb_pkg;
   `include "elk_test_counters.svh"
   `include "elk_test_power_wake.svh"
   `include "elk_test_power_regs.svh"
+  `include "elk_test_rand.svh"
+  `include "elk_test_plan_cases.svh"
+  `include "elk_test_rand_pressure.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -105,6 +110,30 @@ package elk_tb_pkg;
       end
       "power_regs": begin
         elk_test_power_regs test = new(env);
+        return test;
+      end
+      "rand1", "rand2", "rand3": begin
+        elk_test_rand test = new(env, name, name.substr(4, 4).atoi());
+        return test;
+      end
+      "scatter_during_walk": begin
+        elk_test_scatter_during_walk test = new(env);
+        return test;
+      end
+      "flush_frees_registers": begin
+        elk_test_flush_frees_registers test = new(env);
+        return test;
+      end
+      "commit_and_flush_same_cycle": begin
+        elk_test_commit_flush test = new(env);
+        return test;
+      end
+      "rand_pressure": begin
+        elk_test_rand_pressure test = new(env);
+        return test;
+      end
+      "qos_table": begin
+        elk_test_qos_table test = new(env);
         return test;
       end
       default: return null;
