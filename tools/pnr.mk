@@ -2,11 +2,15 @@
 FLOW_HOME     ?= $(error FLOW_HOME must name the flow folder of OpenROAD-flow-scripts)
 SYNTH_SCRIPT  := tools/synth.tcl
 SYNTH_THREADS ?= 2
-PNR_CORES     ?= 4
+PNR_CORES     ?= 6
 
 # SYNTHESIS
 # usage: $(SYNTH_RUN) FILE_LIST OUT_DIR TOP THREADS
 SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT)
+
+# Cells by unit and the failing endpoints of one run
+# usage: $(SYNTH_SUMMARY) OUT_DIR
+SYNTH_SUMMARY = tclsh tools/synth_summary.tcl
 
 # LAYOUT
 # The stock OpenROAD flow, with the router's binary in place of openroad. The flow takes our netlist

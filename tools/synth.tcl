@@ -77,6 +77,6 @@ report_results > $out_dir/results.txt
 report_cell_usage > $out_dir/cells.txt
 report_memories > $out_dir/memories.txt
 report_estimate -path_count 4 > $out_dir/estimate.txt
-report_checks -path_delay max -group_path_count 20 > $out_dir/setup.txt
+report_checks -path_delay max -group_path_count 2000 > $out_dir/setup.txt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out_dir/drv.txt
 write_netlist $out_dir/$top.v

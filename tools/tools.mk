@@ -10,5 +10,6 @@ SYNTH      := gatesyn
 ROUTER     := laypnr
 EQUIV      := eqcheck
 
-# Synthesis and layout of whole builds
+# Synthesis and layout of whole builds, and sign-off of their netlists
 include tools/pnr.mk
+include tools/signoff.mk
