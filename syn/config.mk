@@ -17,10 +17,9 @@ ELK_MACROS = fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x256
 export ADDITIONAL_LEFS = $(foreach m,$(ELK_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(ELK_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*
-export MACRO_PLACE_HALO = 2 2
 
 # CORNERS
-# Setup is signed off at the slow corner and hold at both.
+# Setup and hold are signed off at both corners.
 export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
@@ -31,6 +30,11 @@ export CORE_UTILIZATION  ?= 45
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
+
+# Every pin of the register file macros sits on M4 along one short edge, some 200 pins in 34 um.
+# A 2 um halo left too few tracks to fan them out, and the router's violations sat in those
+# channels. The halo also keeps standard cells out of the channel (MACRO_BLOCKAGE_HALO).
+export MACRO_PLACE_HALO ?= 10 10
 
 # Timing of the reset recovery starts at clock tree synthesis, once the reset net is buffered.
 export PRE_CTS_TCL = $(ELK_ROOT)/syn/time_resets.tcl
