@@ -33,7 +33,8 @@ FV_TESTS := fv-qos fv-gather
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
 
-.PHONY: lint test elab formal mutants coverage model synth pnr clean
+.PHONY: lint test elab formal mutants coverage model synth synth-small pnr pnr-report clean \
+  signoff signoff-equiv signoff-smoke signoff-reset
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -92,17 +93,56 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # FULL-SIZE SYNTHESIS
-# The MAC and vector ALU lanes are built once for all their copies, to fit in memory.
+# The MAC and vector ALU lanes are built once for all their copies, to fit in memory. The units are
+# kept whole, so that cells and failing paths can be counted by unit. synth-small does the same for
+# the small build, for its cell counts.
+SYNTH_UNITS := elk_frontend elk_rename elk_commit elk_issue elk_xlate elk_gather elk_qos elk_scatter \
+  elk_vrf elk_mac elk_valu elk_power elk_mac_lane elk_valu_lane
+
 synth:
-	$(SYNTH_RUN) rtl/elk_vpu_large.f $(BUILD_DIR)/synth/large elk_vpu 4 "elk_mac_lane elk_valu_lane"
-	@cat $(BUILD_DIR)/synth/large/results.txt
+	$(SYNTH_RUN) rtl/elk_vpu_large.f $(BUILD_DIR)/synth/large elk_vpu 4 "$(SYNTH_UNITS)"
+	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/large
+
+synth-small:
+	$(SYNTH_RUN) rtl/elk_vpu_small.f $(BUILD_DIR)/synth/small elk_vpu 4 "$(SYNTH_UNITS)"
+	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/small
 
 # LAYOUT OF THE SMALL BUILD
-pnr:
+# The flat netlist is made again only when a source or the constraints change. pnr-report reads
+# the reports of the last layout again.
+SMALL_SOURCES := rtl/elk_vpu_small.f $(shell grep -v '^+' rtl/elk_vpu_small.f) $(wildcard rtl/*.svh) \
+  syn/elk_vpu.sdc $(SYNTH_SCRIPT)
+
+$(SYNTH_NETLIST): $(SMALL_SOURCES)
 	$(SYNTH_RUN) rtl/elk_vpu_small.f $(PNR_DIR)/synth elk_vpu $(SYNTH_THREADS)
+
+pnr: $(SYNTH_NETLIST)
 	rm -rf $(PNR_WORK)
 	$(PNR_FLOW) finish
 	$(PNR_REPORT)
+
+pnr-report:
+	$(PNR_REPORT)
+
+# NETLIST SIGN-OFF OF THE SMALL BUILD (outside CI)
+# signoff-equiv proves the routed netlist of make pnr equal to the RTL. The synthesized netlist
+# runs the smoke test, and from unknown state it must leave reset with every control output known.
+NETLIST_PACKAGES := +incdir+rtl $(shell grep -E '_pkg\.sv$$' rtl/elk_vpu_small.f)
+SMALL_TESTBENCH  := $(shell grep -v '^-f' dv/tb/tb_small.f)
+
+signoff: signoff-equiv signoff-smoke signoff-reset
+
+signoff-equiv:
+	$(EQUIV_RUN) rtl/elk_vpu_small.f $(ROUTED_NETLIST) $(PNR_DIR)/synth/stages $(SIGNOFF_DIR)/equiv
+
+signoff-smoke: $(SYNTH_NETLIST)
+	@mkdir -p $(SIGNOFF_DIR)/smoke
+	$(GATESIM_RUN) smoke $(SYNTH_NETLIST) $(GATESIM_FLAGS) $(NETLIST_PACKAGES) $(SMALL_TESTBENCH) \
+	  --top tb_elk --seed $(SEED) +test=smoke +outdir=$(SIGNOFF_DIR)/smoke
+
+signoff-reset: $(SYNTH_NETLIST)
+	$(GATESIM_RUN) reset_x $(SYNTH_NETLIST) $(GATESIM_FLAGS) $(NETLIST_PACKAGES) syn/gatesim/tb_reset_x.sv \
+	  --top tb_reset_x
 
 # PROTOCOL MODELS (outside CI)
 include dv/model/model.mk
