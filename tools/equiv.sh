@@ -1,0 +1,70 @@
+#!/usr/bin/env bash
+# usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP]
+# Proves NETLIST equal to the RTL of FILE_LIST with eqcheck. Only its exit 0 passes.
+set -euo pipefail
+file_list=$1
+netlist=$2
+stages=$3
+out_dir=$4
+top=${5:-elk_vpu}
+platform=$FLOW_HOME/platforms/asap7
+
+for input in "$file_list" "$netlist" "$stages"; do
+  if [ ! -e "$input" ]; then
+    echo "FAIL: $input is missing" >&2
+    exit 1
+  fi
+done
+
+# INPUTS
+# eqcheck refuses inputs in its working folder and paths through symbolic links, so the inputs
+# are copied one folder below a real working folder.
+rm -rf "$out_dir"
+mkdir -p "$out_dir/in/lib"
+out_dir=$(realpath "$out_dir")
+cp "$netlist" "$out_dir/in/net.v"
+cp -r "$stages" "$out_dir/in/stages"
+for lib in "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz; do
+  gunzip -c "$lib" > "$out_dir/in/lib/$(basename "$lib" .gz)"
+done
+cp "$platform"/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib "$out_dir/in/lib/"
+for macro in fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x256; do
+  cp "$platform/lib/NLDM/$macro.lib" "$out_dir/in/lib/"
+done
+
+# REFERENCE
+# The RTL is read as synthesis reads it, with the macros and the clock gate cell as boxes.
+lib_options=()
+for lib in "$out_dir"/in/lib/*.lib; do
+  lib_options+=(--lib "$lib")
+done
+gatesyn ref --top "$top" -o "$out_dir/in/ref.v" --findings "$out_dir/findings.txt" \
+  "${lib_options[@]}" -D ELK_ASAP7_MACROS -D ELK_ASAP7_CELLS -f "$file_list"
+
+# JOB
+libs=$(cd "$out_dir" && ls in/lib/*.lib | sed "s/.*/'&'/" | paste -sd, -)
+cat > "$out_dir/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$libs]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+budget_wall_s: 5400
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+JOB
+
+cd "$out_dir"
+status=0
+eqcheck --config job.yaml || status=$?
+if [ "$status" -ne 0 ]; then
+  echo "FAIL: eqcheck exit $status (0 equal, 1 not equal, 2 no answer, 3 to 5 refused or not run)" >&2
+  exit 1
+fi
+echo "PASS: $(basename "$netlist") is equal to its RTL"
