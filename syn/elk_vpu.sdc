@@ -24,6 +24,11 @@ set_input_delay -min $in_min -clock clk $inputs
 set_output_delay -max $io_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
+# PORT-TO-PORT PATHS
+# Only the command valid and PSEL may reach an output without a register, and only qactive_o.
+# These paths take both budgets above and keep 20% of the period for the block. The layout
+# report fails on any other port-to-port path.
+
 # ASYNCHRONOUS INPUTS
 # The reset and the Q-channel request enter two-flop synchronizers, and a block-level reset is
 # buffered only after placement, so no path from them is timed against the clock.
