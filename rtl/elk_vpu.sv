@@ -464,6 +464,7 @@ module elk_vpu
     .clk_i              (clk_i),
     .rst_ni             (rst_n),
     .req_valid_i        (xl_req_valid),
+    .req_last_block_i   ('1),
     .req_i              (xl_req),
     .req_ready_o        (xl_req_ready),
     .rsp_valid_o        (xl_rsp_valid),

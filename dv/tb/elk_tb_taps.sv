@@ -11,12 +11,9 @@ module elk_tb_vrf_tap
     input logic        rst_ni,
     input logic        gw_valid_i,
     input elk_vrf_wr_t gw_i,
-    input logic        mw_valid_i,
-    input elk_vrf_wr_t mw_i,
-    input logic        mw_ready_o,
-    input logic        aw_valid_i,
-    input elk_vrf_wr_t aw_i,
-    input logic        aw_ready_o
+    input elk_vrf_ewr_t mw_i,
+    input elk_vrf_ewr_t aw_i,
+    input logic [NUM_VRF_WRITERS-1:0] wr_done_valid_o
 );
   import elk_tb_pkg::elk_reg_monitor;
 
@@ -26,10 +23,12 @@ module elk_tb_vrf_tap
         elk_reg_monitor::current.tap_reset();
       end else begin
         if (gw_valid_i) elk_reg_monitor::current.tap_write(0, gw_i.preg, gw_i.group, gw_i.data);
-        if (mw_valid_i && mw_ready_o)
-          elk_reg_monitor::current.tap_write(1, mw_i.preg, mw_i.group, mw_i.data);
-        if (aw_valid_i && aw_ready_o)
-          elk_reg_monitor::current.tap_write(2, aw_i.preg, aw_i.group, aw_i.data);
+        // A MAC or ALU write of a stale epoch is taken and dropped, so only the writes the
+        // register file reports as done reach the shadow.
+        if (wr_done_valid_o[1])
+          elk_reg_monitor::current.tap_write(1, mw_i.wr.preg, mw_i.wr.group, mw_i.wr.data);
+        if (wr_done_valid_o[2])
+          elk_reg_monitor::current.tap_write(2, aw_i.wr.preg, aw_i.wr.group, aw_i.wr.data);
       end
     end
   end

@@ -185,9 +185,13 @@ module elk_decoder
         vs2_one   = 1'b1;
         limit_bad = alu_vl_bad;
       end
-      OP_VADDI, OP_VMULI, OP_VMAXI, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB,
-      OP_CVTBF: begin
+      OP_VADDI, OP_VMULI, OP_VMAXI, OP_RECIP, OP_CEIL, OP_VMOV, OP_CVTFB, OP_CVTBF: begin
         vd_grp    = 1'b1;
+        vs1_grp   = 1'b1;
+        limit_bad = alu_vl_bad;
+      end
+      OP_RMAX, OP_RSUM: begin
+        vd_one    = 1'b1;
         vs1_grp   = 1'b1;
         limit_bad = alu_vl_bad;
       end
