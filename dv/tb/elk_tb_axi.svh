@@ -33,6 +33,9 @@ class elk_axi_slave;
   elk_axi_region slow_regions[$];
   elk_axi_region read_errors[$];
   elk_axi_region write_errors[$];
+  int burst_latency[longint unsigned];  // one-shot latency of the next burst at an address
+  bit r_hold;  // no data beat starts while set, walks still return
+  bit r_oldest_first;  // R takes the burst that became ready first, whole
 
   // STATE
   elk_axi_burst reads[$];
@@ -132,7 +135,16 @@ class elk_axi_slave;
     return 0;
   endfunction
 
+  function void set_burst_latency(longint unsigned addr, int latency);
+    burst_latency[addr] = latency;
+  endfunction
+
   function int read_latency(longint unsigned addr);
+    if (burst_latency.exists(addr)) begin
+      int latency = burst_latency[addr];
+      burst_latency.delete(addr);
+      return latency;
+    end
     foreach (slow_regions[i])
     if (addr >= slow_regions[i].low && addr < slow_regions[i].high) return slow_regions[i].value;
     return $urandom_range(read_latency_max, read_latency_min);
@@ -238,9 +250,13 @@ class elk_axi_slave;
       foreach (reads[i]) begin
         if (seen.exists(reads[i].id)) continue;
         seen[reads[i].id] = 1;
-        if (reads[i].ready_cycle <= cycle) ready.push_back(reads[i]);
+        if (reads[i].ready_cycle <= cycle && !(r_hold && reads[i].id < NUM_TAGS))
+          ready.push_back(reads[i]);
       end
-      if (ready.size() != 0 && $urandom_range(99) >= r_gap_pct) begin
+      if (ready.size() != 0 && r_oldest_first) begin
+        r_current = ready[0];
+        foreach (ready[i]) if (ready[i].ready_cycle < r_current.ready_cycle) r_current = ready[i];
+      end else if (ready.size() != 0 && $urandom_range(99) >= r_gap_pct) begin
         r_current = ready[$urandom_range(ready.size()-1)];
       end
     end
