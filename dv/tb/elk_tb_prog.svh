@@ -99,8 +99,9 @@ class elk_attn;
   } kv_item_t;
   kv_item_t items[$];
   int prefetch = RING_GROUPS;
-  int alu_beats[$];  // per block, one beat for each GB / 4 elements of an ALU source
   int current_vl;
+  int loop_first;  // words of the block loop
+  int loop_end;
 
   function new(int c, int fmt, int ntokens);
     this.c = c;
@@ -303,9 +304,7 @@ class elk_attn;
   endfunction
 
   function void alu(elk_op_e op, int vd, int vs1, int vs2 = 0, int n = 1, f32_t imm = 0);
-    int per_beat = GROUP_BYTES / 4;
     emit(encode(op, .vd(vd), .vs1(vs1), .vs2(vs2), .n(n), .fields(36'(imm))));
-    alu_beats[$] += (current_vl + per_beat - 1) / per_beat;
   endfunction
 
   // Reduces each score register on its own tokens into temporaries and combines them
@@ -373,7 +372,6 @@ class elk_attn;
     if (prefetch < 1 || prefetch > RING_GROUPS)
       $fatal(1, "prefetch distance %0d outside 1 to %0d", prefetch, RING_GROUPS);
     plan_items();
-    alu_beats.delete();
     current_vl = 8;
     gather_scales(0, 0);
     gather_scales(0, 1);
@@ -383,7 +381,6 @@ class elk_attn;
       int b = items[i].block;
       int nb = block_tokens_of(b);
       int groups = (nb + tokens_per_step - 1) / tokens_per_step;
-      alu_beats.push_back(0);
 
       for (int g = 0; g < groups; g++, i++) begin
         emit(encode(
@@ -476,7 +473,9 @@ class elk_attn;
     tokens_per_step = 4 * REG_BYTES / token_bytes();
     words.delete();
     build_setup();
+    loop_first = words.size();
     build_loop();
+    loop_end = words.size();
     build_readout();
   endfunction
 

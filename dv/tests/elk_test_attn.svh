@@ -40,18 +40,49 @@ class elk_test_attn extends elk_test;
     end
   endfunction
 
-  // ALU beats per softmax block of the program, held to the budget for INT8 and FP8 on the
-  // large build, where the score registers are full.
+  // ALU lane beats of each block, counted from the loop's own words. A block starts at a QK
+  // that follows a PV, and an ALU instruction takes one beat for every GB / 4 elements of vl.
+  function void block_alu_beats(elk_attn kernel, ref int beats[$]);
+    int vl = 0;
+    bit after_pv = 1;
+    beats.delete();
+    for (int i = 0; i < kernel.loop_end; i++) begin
+      bit [63:0] word = kernel.words[i];
+      if (i < kernel.loop_first) begin
+        if (word[63:58] == OP_CFG_VL) vl = word[15:0];
+        continue;
+      end
+      case (word[63:58])
+        OP_CFG_VL: vl = word[15:0];
+        OP_QK: begin
+          if (after_pv) beats.push_back(0);
+          after_pv = 0;
+        end
+        OP_PV: after_pv = 1;
+        default:
+        if (word[63:58] >= OP_VADD && beats.size() != 0)
+          beats[$] += (vl + GROUP_BYTES / 4 - 1) / (GROUP_BYTES / 4);
+      endcase
+    end
+  endfunction
+
+  // Held to the budget for INT8 and FP8 on the large build, where a block is 32 tokens.
   function void check_alu_budget();
     foreach (kernels[c]) begin
+      int beats[$];
       int worst = 0;
       real total = 0;
-      foreach (kernels[c].alu_beats[b]) begin
-        total += kernels[c].alu_beats[b];
-        if (kernels[c].alu_beats[b] > worst) worst = kernels[c].alu_beats[b];
+      block_alu_beats(kernels[c], beats);
+      foreach (beats[b]) begin
+        total += beats[b];
+        if (beats[b] > worst) worst = beats[b];
       end
-      $display("info: ctx %0d program ALU beats per block %0.1f on average, %0d at most",
-               c, total / kernels[c].alu_beats.size(), worst);
+      if (beats.size() == 0) begin
+        env.fail($sformatf("ctx %0d program has no softmax block", c));
+        continue;
+      end
+      $display("info: ctx %0d program ALU beats per block %0.1f on average, %0d at most", c,
+               total / beats.size(), worst);
       if (NUM_CTX == 4 && kernels[c].fmt != KV_BF16 && worst > ALU_BEAT_BUDGET)
         env.fail($sformatf("ctx %0d program takes %0d ALU beats in a block, budget %0d", c, worst,
                            ALU_BEAT_BUDGET));
@@ -142,10 +173,14 @@ class elk_test_attn extends elk_test;
     int blocks = 0;
     env.apb.read64(APB_CNT_CYCLES, cycles);
     foreach (addrs[i]) env.apb.read64(addrs[i], values[i]);
-    foreach (kernels[c]) blocks += kernels[c].alu_beats.size();
+    foreach (kernels[c]) begin
+      int beats[$];
+      block_alu_beats(kernels[c], beats);
+      blocks += beats.size();
+    end
     $display("info: %0d cycles from the clear to the read", cycles);
     foreach (names[i])
-      $display("info: %-16s %0d (%0.3f a cycle)", names[i], values[i],
+      $display("info: %s %0d (%0.3f a cycle)", names[i], values[i],
                (cycles == 0) ? 0.0 : real'(values[i]) / real'(cycles));
     $display("info: average tags in use %0.1f of %0d", (cycles == 0) ? 0.0 : real'(values[0]) /
              real'(cycles), NUM_TAGS);
