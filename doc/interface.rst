@@ -1098,51 +1098,100 @@ The Q-channel follows the AMBA Low Power Interface. Its timing is counted from t
 Attention kernel
 ----------------
 
-The throughput target assumes that software is written as follows, for the large build and INT8 KV.
+The throughput target assumes that software is written as below, for the large build and INT8 KV. Each context runs one KV head in softmax blocks of 32 tokens. K and V arrive in groups of four registers (eight tokens), so a block reads eight groups, K0 to K3 and then V0 to V3.
 
-- Each context keeps 17 registers of gathers in flight, for example four four-register KV groups and one scale register. A gather is issued into a group as soon as the instruction that reads the group's previous contents has been issued, since renaming removes the write-after-read hazard.
-- Softmax runs in blocks of 32 tokens.
-- The running maximum ``m`` of each head is kept as a whole number in the log2 domain, so every ``RESCALE`` is by a power of two and is exact.
-- Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2``, so no separate multiply pass is needed.
+- The running maximum ``m`` of each head is kept as a whole number in the log2 domain, so every ``RESCALE`` is by a power of two and is exact. The kernel holds ``-m`` rather than ``m``, which saves the copy needed to form ``d = m - m'``.
+- Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2`` and ``EXP2B``, so no separate multiply pass over the scores is needed.
+- ``EXP2B`` writes the probabilities in BF16 directly, and ``RMAX`` and ``RSUMB`` reduce all four score or two probability registers in one instruction each.
 
-One 32-token block of one context, tokens ``t0`` to ``t0 + 31``, with ``vl = 64``:
+Register plan
+~~~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 45 15
+   :widths: 20 80
+
+   * - Registers
+     - Contents
+   * - v0 to v19
+     - KV ring of five four-register groups. The ``i``-th KV group of the program goes to slot ``i mod 5``, which starts at ``v[4 * (i mod 5)]``.
+   * - v20 to v23
+     - Scores ``s0`` to ``s3``, one ``QK`` each, 64 FP32 elements (8 tokens x 8 heads)
+   * - v24, v25
+     - BF16 probabilities of the block, written by one ``EXP2B``
+   * - v26
+     - Temporary ``t``: the block maximum, then ``d``, then ``2^d``, then the block's row sums
+   * - v27
+     - ``-m``, elements 0 to 7
+   * - v28
+     - Running sum ``l``, elements 0 to 7
+   * - v29, v30
+     - K and V scales of the block (``SGATHER``)
+   * - v31
+     - Partial reductions, used only where a score register is not full (BF16 and the small build)
+
+The softmax state and temporaries thus take 12 registers, and 20 are left for KV, against the 17 that the register budget needs for each context.
+
+Gathers and prefetch distance
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ring is filled five groups ahead. Before the first block the kernel gathers the first five groups and the scales of block 0. After that, the gather of group ``i + 5`` is placed directly after the ``QK`` or ``PV`` that reads group ``i``, into the same slot. Renaming gives the gather new physical registers while the reader keeps the old ones, so this is the earliest point at which the slot can be refilled without a hazard, and any later point gives away lead time. The ``SGATHER`` of the next block's K scales follows the block's last ``QK``, and that of its V scales the last ``PV``, for the same reason.
+
+Five groups are 80 beats of the context's own data. With four contexts sharing 90% of the read port, that is about 356 cycles of lead, against about 296 cycles for which a register is held at a read latency of 250 cycles.
+
+Block program
+~~~~~~~~~~~~~
+
+One 32-token block, tokens ``t0`` to ``t0 + 31``, in program order. ``vl`` is 256 for the instructions over whole score or probability groups and 8 for the per-head steps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 10 10
 
    * - Step
      - Instructions
-     - Count
+     - ``vl``
+     - Lane beats
    * - Scores
-     - ``QK`` of each eight-token K group into score registers ``s0`` to ``s3``, K scales at ``so = 0, 8, 16, 24``
-     - 4
-   * - Refill
-     - ``GATHER`` of V into the four groups just read, ``SGATHER`` of the V scales
-     - 5
+     - ``QK`` of each K group into ``s0`` to ``s3`` with K scales at ``so = 0, 8, 16, 24``, each followed by the gather five groups ahead
+     - any
+     - 0
+   * - Next K scales
+     - ``SGATHER`` into v29
+     - any
+     - 0
    * - Block maximum
-     - ``VMAX`` of the four score registers pairwise, ``RMAX``
-     - 4
+     - ``RMAX`` of ``s0`` to ``s3`` (``n = 4``) into ``t``
+     - 256
+     - 16
    * - New running maximum
-     - ``VMULI`` by ``c``, ``CEIL``, ``VMAX`` with ``m`` giving ``m'``, ``VMULI`` by -1 giving ``-m'``
-     - 4
-   * - Rescale
-     - ``VADD`` giving ``d = m - m'``, ``RESCALE`` by ``d``, ``EXP2`` with ``vs1 = d``, immediate 0 and row ``d`` giving ``2^d``, ``VMUL`` of the running sum ``l`` by it
-     - 4
-   * - Probabilities
-     - ``EXP2`` of each score register with immediate ``c`` and row ``-m'``
-     - 4
-   * - Row sum
-     - three ``VADD``, ``RSUM``, ``VADD`` into ``l``
-     - 5
-   * - Output
-     - ``CVTFB`` of each probability register, ``PV`` of each V group with ``po = 0`` and V scales at ``so = 0, 8, 16, 24``
+     - ``VMULI`` by ``c``, ``CEIL``, ``VADD`` of ``-m``, ``VMAXI`` with 0, ``VMULI`` by -1 giving ``d``, ``VADD`` of ``d`` into ``-m`` giving ``-m'``
      - 8
-   * - Refill
-     - ``GATHER`` of K of the next block into the four groups, ``SGATHER`` of its K scales
-     - 5
+     - 6
+   * - Rescale
+     - ``RESCALE`` by ``d``, ``EXP2`` of ``d`` with immediate 0 and row ``d`` giving ``2^d``, ``VMUL`` of ``l`` by it
+     - 8
+     - 2
+   * - Probabilities
+     - ``EXP2B`` of ``s0`` to ``s3`` (``n = 4``) with immediate ``c`` and row ``-m'`` into v24 and v25
+     - 256
+     - 16
+   * - Row sum
+     - ``RSUMB`` of v24 and v25 (``n = 2``) into ``t``, ``VADD`` of ``t`` into ``l``
+     - 256, 8
+     - 17
+   * - Output
+     - ``PV`` of each V group with the probabilities of its tokens (v24 and then v25, each with ``po`` 0 and 8) and V scales at ``so = 0, 8, 16, 24``, each followed by the gather five groups ahead
+     - any
+     - 0
+   * - Next V scales
+     - ``SGATHER`` into v30
+     - any
+     - 0
 
-Before the first block, ``m`` holds -126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).
+An ALU instruction takes one lane beat for every ``GB / 4`` elements of ``vl`` (16 in the large build), whatever the element size of its source. Groups that it writes wholly past ``vl`` take no lane beat. A block may take at most 64 lane beats per context, and the one above takes 57.
+
+Before the first block ``-m`` holds 126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).
 
 Departures from the architecture
 --------------------------------
