@@ -23,7 +23,8 @@ UNIT_TESTS := $(foreach f,$(UNIT_LISTS),unit-$(word 3,$(subst /, ,$(f)))-$(patsu
 # top-<build>-<test>; attn_perf is the read-bandwidth target run, which is set for the large build,
 # and attn_perf250 the same run at a fixed read latency of 250 cycles.
 TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_order review_flush qchannel \
-  qos_top counters
+  qos_top counters streams_first_group streams_no_wait streams_blocked_class streams_flush_qk \
+  streams_flush_drain
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf \
   top-large-attn_perf250
 

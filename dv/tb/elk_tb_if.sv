@@ -86,3 +86,16 @@ interface elk_tb_if
 endinterface
 /* verilator lint_on UNUSEDSIGNAL */
 /* verilator lint_on UNDRIVEN */
+
+// MAC KV read and gather drain of the register file, probed inside the top.
+interface elk_tb_vrf_if
+  import elk_pkg::*;
+(
+    input logic clk
+);
+  logic          kv_valid;
+  logic          kv_gnt;
+  elk_vrf_addr_t kv_addr;
+  logic          drain_valid;
+  elk_vrf_wr_t   drain;
+endinterface

@@ -33,6 +33,7 @@ package elk_tb_pkg;
   `include "elk_test_qchannel.svh"
   `include "elk_test_qos_top.svh"
   `include "elk_test_counters.svh"
+  `include "elk_test_streams.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -95,6 +96,11 @@ package elk_tb_pkg;
       end
       "counters": begin
         elk_test_counters test = new(env);
+        return test;
+      end
+      "streams_first_group", "streams_no_wait", "streams_blocked_class", "streams_flush_qk",
+          "streams_flush_drain": begin
+        elk_test_streams test = new(env, name);
         return test;
       end
       default: return null;

@@ -70,6 +70,14 @@ module tb_elk;
       .ret_req_o      (tb_if.ret_req)
   );
 
+  // REGISTER-FILE PROBE
+  elk_tb_vrf_if vrf_if (.clk(clk));
+  assign vrf_if.kv_valid    = dut.u_vrf.mkv_valid_i;
+  assign vrf_if.kv_gnt      = dut.u_vrf.mkv_gnt_o;
+  assign vrf_if.kv_addr     = dut.u_vrf.mkv_addr_i;
+  assign vrf_if.drain_valid = dut.u_vrf.gw_valid_i;
+  assign vrf_if.drain       = dut.u_vrf.gw_i;
+
   // CLOCK
   // Time units are left to the simulator, since the packages of the design set none.
   initial clk = 1'b0;
@@ -183,6 +191,7 @@ module tb_elk;
     env = new(tb_if);
     void'($value$plusargs("lat_min=%d", env.axi.read_latency_min));
     void'($value$plusargs("lat_max=%d", env.axi.read_latency_max));
+    elk_test_streams::vrf = vrf_if;
     test = make_test(test_name, env);
     if (test == null) begin
       $display("FAIL %s (no such test)", test_name);
