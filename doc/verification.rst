@@ -30,6 +30,8 @@ The testbench top is ``tb_elk`` (dv/tb/tb_elk.sv). It instantiates ``elk_vpu``, 
      - Holds the parts above and the end-of-program checks
    * - ``elk_test_*``
      - One class per test, in dv/tests/
+   * - ``elk_tb_vrf_if``
+     - Probe of the register file's MAC KV read port and gather drain write inside the top, used only by the ``streams_*`` tests to time chaining. It is the one view the testbench takes past the ports, and it depends on the register file's port names
 
 A test writes its memory image, takes a copy for the model, and then hands each word of a context's program to the model and to the driver. The model runs the program at once in program order, so the expected state is known before the design starts. The test then waits until every word has been sent, ``CTX_STATUS`` shows each context trapped or with an empty queue and nothing uncommitted, ``qactive_o`` is low and the AXI slave holds no transaction. The wait for ``qactive_o`` matters after a trap, because the bytes of a committed store can reach memory late and only an idle block has an empty store buffer.
 
@@ -162,6 +164,18 @@ Each test runs on fixed seeds, the large build first and then the small one.
      - Streams of gathers from every context in its own class. Reports the beat share of each class under weights 1, 4, 16 and 64 as information. A class blocked for 3,000 cycles gets no AR meanwhile, and afterwards takes at most half of the next 64 bursts (three quarters on the small build, with two classes). A class with ``QOS_QUOTA`` 3 never holds more than 3 tags on the bus and one with ``QOS_CREDIT`` 8 never more than 8 beats
    * - ``counters``
      - Every counter reads zero after a clear while idle, and ``CNT_CYCLES`` matches the edges since the clear within the APB access time. After attention on every context and after a trap with a cancelled walk and resume, ``CNT_RBEATS``, ``CNT_RBUSY``, ``CNT_WALKS`` and ``CNT_CLASS[k]`` match the slave and ``CNT_MACS`` and ``CNT_COMMITS[c]`` the model, counted from the clear
+   * - ``attn_perf250``
+     - ``attn_perf`` at a fixed read latency of 250 cycles. Reports the busy fraction and the stream counters, and fails on register reads per MAC above 1/8 or any ``CNT_KV_CONFLICT``
+   * - ``streams_first_group``
+     - A ``QK`` starts within 8 cycles of its first group's drain write and before its last, seen by the register-file probe
+   * - ``streams_no_wait``
+     - A context whose ``QK`` and ALU work have their data finishes while another context's ``QK`` waits on memory
+   * - ``streams_blocked_class``
+     - Gathers of other classes return while one class, blocked by quota and then by credit, holds a full queue of two contexts' gathers
+   * - ``streams_flush_qk``
+     - Review row R17, a flush in the middle of a ``QK`` while another context takes the freed registers at once
+   * - ``streams_flush_drain``
+     - Review row R18, a flush by an error beat with the squashed gather's beats arriving behind it in one run
 
 Status
 ------
