@@ -162,13 +162,14 @@ class elk_test_attn extends elk_test;
   // Counters that explain a missed target, over the same window as the busy fraction but
   // up to the read. Only the bank conflicts of the KV stream have a required value.
   task report_streams();
-    string names[9] = '{"CNT_TAGS_USED", "CNT_MAC_BUSY", "CNT_ALU_BUSY", "CNT_MAC_WAIT",
-                        "CNT_ALU_WAIT", "CNT_STALL_ROB", "CNT_STALL_PREG", "CNT_STALL_IQ",
-                        "CNT_KV_CONFLICT"};
-    bit [15:0] addrs[9] = '{APB_CNT_TAGS_USED, APB_CNT_MAC_BUSY, APB_CNT_ALU_BUSY,
-                            APB_CNT_MAC_WAIT, APB_CNT_ALU_WAIT, APB_CNT_STALL_ROB,
-                            APB_CNT_STALL_PREG, APB_CNT_STALL_IQ, APB_CNT_KV_CONFLICT};
-    longint unsigned values[9];
+    string names[11] = '{"CNT_TAGS_USED", "CNT_MAC_BUSY", "CNT_ALU_BUSY", "CNT_MAC_WAIT",
+                         "CNT_ALU_WAIT", "CNT_STALL_ROB", "CNT_STALL_PREG", "CNT_STALL_IQ",
+                         "CNT_KV_CONFLICT", "CNT_WALKS", "CNT_XL_STALL"};
+    bit [15:0] addrs[11] = '{APB_CNT_TAGS_USED, APB_CNT_MAC_BUSY, APB_CNT_ALU_BUSY,
+                             APB_CNT_MAC_WAIT, APB_CNT_ALU_WAIT, APB_CNT_STALL_ROB,
+                             APB_CNT_STALL_PREG, APB_CNT_STALL_IQ, APB_CNT_KV_CONFLICT,
+                             APB_CNT_WALKS, APB_CNT_XL_STALL};
+    longint unsigned values[11];
     longint unsigned cycles;
     int blocks = 0;
     env.apb.read64(APB_CNT_CYCLES, cycles);
