@@ -170,10 +170,16 @@ class elk_test_attn extends elk_test;
                              APB_CNT_STALL_PREG, APB_CNT_STALL_IQ, APB_CNT_KV_CONFLICT,
                              APB_CNT_WALKS, APB_CNT_XL_STALL};
     longint unsigned values[11];
+    bit readable[11];
     longint unsigned cycles;
     int blocks = 0;
     env.apb.read64(APB_CNT_CYCLES, cycles);
-    foreach (addrs[i]) env.apb.read64(addrs[i], values[i]);
+    foreach (addrs[i]) begin
+      int errors = env.apb.errors;
+      env.apb.read64(addrs[i], values[i]);
+      readable[i] = env.apb.errors == errors;
+      if (!readable[i]) env.fail($sformatf("%s cannot be read", names[i]));
+    end
     foreach (kernels[c]) begin
       int beats[$];
       block_alu_beats(kernels[c], beats);
@@ -181,13 +187,14 @@ class elk_test_attn extends elk_test;
     end
     $display("info: %0d cycles from the clear to the read", cycles);
     foreach (names[i])
-      $display("info: %s %0d (%0.3f a cycle)", names[i], values[i],
-               (cycles == 0) ? 0.0 : real'(values[i]) / real'(cycles));
+      if (readable[i])
+        $display("info: %s %0d (%0.3f a cycle)", names[i], values[i],
+                 (cycles == 0) ? 0.0 : real'(values[i]) / real'(cycles));
     $display("info: average tags in use %0.1f of %0d", (cycles == 0) ? 0.0 : real'(values[0]) /
              real'(cycles), NUM_TAGS);
     $display("info: ALU busy cycles per softmax block and context %0.1f (budget %0d), %0d blocks",
              (blocks == 0) ? 0.0 : real'(values[2]) / real'(blocks), ALU_BEAT_BUDGET, blocks);
-    if (values[8] != 0)
+    if (readable[8] && values[8] != 0)
       env.fail($sformatf("CNT_KV_CONFLICT %0d, the KV read must never lose a cycle to a bank",
                          values[8]));
   endtask
