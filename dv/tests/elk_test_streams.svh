@@ -13,6 +13,7 @@ class elk_test_streams extends elk_test_directed;
   longint unsigned probe_cycle;
   elk_vrf_access drains[$];
   elk_vrf_access kv_reads[$];
+  int mid_qk_rounds;  // rounds whose trap fell between the QK's first and last group read
 
   function new(elk_env env, string name);
     super.new(env, name);
@@ -354,6 +355,7 @@ class elk_test_streams extends elk_test_directed;
     for (int i = kv_mark; i < kv_reads.size(); i++) if (kv_reads[i].cycle < flush_cycle) reads_before++;
     $display("flush_qk round %0d: trap seen at cycle %0d with %0d of %0d QK group reads done",
              round, flush_cycle, reads_before, 16);
+    if (reads_before > 0 && reads_before < 16) mid_qk_rounds++;
     env.resume(0);
     finish();
     expect_no_trap();
@@ -374,6 +376,8 @@ class elk_test_streams extends elk_test_directed;
     longint unsigned error_addr;
     longint unsigned squashed_last;
     longint unsigned release_cycle;
+    longint unsigned error_done = 0;
+    int squashed_early = 0;
     bit [63:0] words[$];
     bit seen;
     int waited = 0;
@@ -444,10 +448,17 @@ class elk_test_streams extends elk_test_directed;
     $display("flush_drain: R released at cycle %0d, trap seen at cycle %0d", release_cycle,
              log.cycle);
     foreach (log.reads[i])
-      if (log.reads[i].addr == error_addr || (log.reads[i].addr >= k_burst(kernels[0], 16 * 6, 0) &&
-                                              log.reads[i].addr <= squashed_last))
-        $display("flush_drain: burst 0x%0h, last beat at cycle %0d", log.reads[i].addr,
-                 log.reads[i].done_cycle);
+      if (log.reads[i].addr == error_addr) error_done = log.reads[i].done_cycle;
+    foreach (log.reads[i])
+      if (log.reads[i].addr >= k_burst(kernels[0], 16 * 6, 0) && log.reads[i].addr <= squashed_last)
+      begin
+        $display("flush_drain: squashed burst 0x%0h, last beat at cycle %0d, error burst at %0d",
+                 log.reads[i].addr, log.reads[i].done_cycle, error_done);
+        if (log.reads[i].done_cycle > error_done && log.reads[i].done_cycle < log.cycle)
+          squashed_early++;
+      end
+    if (squashed_early == 0)
+      env.fail("flush_drain: no beat of the squashed gather arrived between the error and the trap");
     env.resume(0);
     words.delete();
     for (int g = 0; g < committed; g++) expose(words, 16 + 4 * g, 4, KV_INT8, REG_BYTES / 4);
@@ -469,7 +480,10 @@ class elk_test_streams extends elk_test_directed;
         blocked_class(0);
         blocked_class(1);
       end
-      "streams_flush_qk": for (int round = 0; round < 8; round++) flush_qk(round);
+      "streams_flush_qk": begin
+        for (int round = 0; round < 8; round++) flush_qk(round);
+        if (mid_qk_rounds == 0) env.fail("flush_qk: no trap fell while the QK streamed");
+      end
       "streams_flush_drain": flush_drain();
       default: env.fail($sformatf("no scenario %s", scenario));
     endcase
