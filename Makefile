@@ -24,7 +24,8 @@ UNIT_TESTS := $(foreach f,$(UNIT_LISTS),unit-$(word 3,$(subst /, ,$(f)))-$(patsu
 # and attn_perf250 the same run at a fixed read latency of 250 cycles.
 TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_order review_flush qchannel \
   qos_top counters power_wake power_regs rand1 rand2 rand3 scatter_during_walk flush_frees_registers \
-  commit_and_flush_same_cycle qos_table rand_pressure
+  commit_and_flush_same_cycle qos_table rand_pressure streams_first_group streams_no_wait streams_blocked_class streams_flush_qk \
+  streams_flush_drain
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf \
   top-large-attn_perf250
 

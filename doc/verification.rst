@@ -30,6 +30,8 @@ The testbench top is ``tb_elk`` (dv/tb/tb_elk.sv). It instantiates ``elk_vpu``, 
      - Holds the parts above and the end-of-program checks
    * - ``elk_test_*``
      - One class per test, in dv/tests/
+   * - ``elk_tb_vrf_if``
+     - Probe of the register file's MAC KV read port and gather drain write inside the top, used only by the ``streams_*`` tests to time chaining. It is the one view the testbench takes past the ports, and it depends on the register file's port names
 
 A test writes its memory image, takes a copy for the model, and then hands each word of a context's program to the model and to the driver. The model runs the program at once in program order, so the expected state is known before the design starts. The test then waits until every word has been sent, ``CTX_STATUS`` shows each context trapped or with an empty queue and nothing uncommitted, ``qactive_o`` is low and the AXI slave holds no transaction. The wait for ``qactive_o`` matters after a trap, because the bytes of a committed store can reach memory late and only an idle block has an empty store buffer.
 
@@ -215,6 +217,18 @@ Each test runs on fixed seeds, the large build first and then the small one.
      - A read error on the first of 49 gathers, with its latency stepped from 30 to 283 cycles over 24 attempts, until a gather commits in its context's flush cycle. The record must name an instruction of the program, and the drain monitor checks every committed gather's data
    * - ``qos_table``
      - Every context streams gathers in its own class under table mode, with context 0's class in neither table. That class gets no AR until the mode returns to 0, and every listed class is granted
+   * - ``attn_perf250``
+     - ``attn_perf`` at a fixed read latency of 250 cycles. Reports the busy fraction and the stream counters, and fails on register reads per MAC above 1/8 or any ``CNT_KV_CONFLICT``
+   * - ``streams_first_group``
+     - A ``QK`` starts within 8 cycles of its first group's drain write and before its last, seen by the register-file probe
+   * - ``streams_no_wait``
+     - A context whose ``QK`` and ALU work have their data finishes while another context's ``QK`` waits on memory
+   * - ``streams_blocked_class``
+     - Gathers of other classes return while one class, blocked by quota and then by credit, holds a full queue of two contexts' gathers
+   * - ``streams_flush_qk``
+     - Review row R17, a flush in the middle of a ``QK`` while another context takes the freed registers at once
+   * - ``streams_flush_drain``
+     - Review row R18, a flush by an error beat with the squashed gather's beats arriving behind it in one run
 
 Status
 ------

@@ -40,6 +40,7 @@ package elk_tb_pkg;
   `include "elk_test_rand.svh"
   `include "elk_test_plan_cases.svh"
   `include "elk_test_rand_pressure.svh"
+  `include "elk_test_streams.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -134,6 +135,11 @@ package elk_tb_pkg;
       end
       "qos_table": begin
         elk_test_qos_table test = new(env);
+        return test;
+      end
+      "streams_first_group", "streams_no_wait", "streams_blocked_class", "streams_flush_qk",
+          "streams_flush_drain": begin
+        elk_test_streams test = new(env, name);
         return test;
       end
       default: return null;
