@@ -47,7 +47,7 @@ The invariants proved with them cover the queue pointers, the stale flags, the s
 
 The restrictions of the proof are these:
 
-- Weights are written as powers of two from 1 to 128, so every stride, and so every tag, is a multiple of 2^9. Weight 0 is not written in the proof. The testbench covers every weight from 0 to 255.
+- The proof is run twice. In the first run bursts go to classes 0 to 2 and weights are written as powers of two from 1 to 128, so every stride, and so every tag, is a multiple of 2^9. In the second run (``elk_qos_weights.sby``) bursts go to classes 0 and 1 only, and any weight from 0 to 255 is written, which covers every stride of the table and the classes of weight 0. With any weight and three classes the induction did not finish in 30 minutes.
 - A weight is written only in a cycle in which its class is not eligible. A weight change of an eligible class moves its finish tag, which the specification allows and the proof does not cover.
 - ``QOS_MODE`` stays 0 and the two-level tables are not written.
 - Walks may take AR at any time, but the AR channel itself is not checked here.
@@ -110,6 +110,8 @@ The commands below run from the repository root, because the proof scripts name 
      - Result and time
    * - ``sby -f dv/formal/elk_qos.sby -d build/formal/qos``
      - PASS, 10 minutes
+   * - ``sby -f dv/formal/elk_qos_weights.sby -d build/formal/qos_weights``
+     - PASS, 11 minutes
    * - ``sby -f dv/formal/elk_qos_table.sby -d build/formal/qos_table``
      - PASS to depth 14, 4 minutes
    * - ``sby -f dv/formal/elk_gather.sby -d build/formal/gather``
