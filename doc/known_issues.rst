@@ -26,7 +26,7 @@ Weaknesses and open points
 - The translator's next-line fetch can read the 64 bytes after the end of a block table.
 - A flush withdraws a register-file request of the MAC array that was not yet granted, so valid falls without ready on that port.
 - A RESCALE factor that is NaN is taken as a shift of 0.
-- The formal proof of the scheduler covers weights that are powers of two from 1 to 128 and three of the eight classes in credit-aware WFQ mode. Its table mode is checked to a depth of 14 cycles only. The read-tag proof covers the tag table and pending counts at four tags and eight registers.
+- The formal proof of the scheduler's credit-aware WFQ mode covers three of the eight classes with weights that are powers of two from 1 to 128, and two classes with every weight. Its table mode is checked to a depth of 14 cycles only. The scheduler's proofs take about 25 minutes of ``make formal``. The read-tag proof covers the tag table and pending counts at four tags and eight registers.
 - Mutant m06 is waived (equivalent by argument, not yet proved). Mutant m25 is equivalent.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - The testbench's start from a random initial state fails at the first clock under Verilator because an asynchronous reset that starts low has no falling edge, so coverage is taken from zero initial state.
