@@ -70,6 +70,7 @@ fv-%:
 # FORMAL PROOFS
 formal:
 	sby -f dv/formal/elk_qos.sby -d $(BUILD_DIR)/formal/qos
+	sby -f dv/formal/elk_qos_weights.sby -d $(BUILD_DIR)/formal/qos_weights
 	sby -f dv/formal/elk_qos_table.sby -d $(BUILD_DIR)/formal/qos_table
 	sby -f dv/formal/elk_gather.sby -d $(BUILD_DIR)/formal/gather
 
