@@ -454,7 +454,7 @@ module elk_mac_ctrl
     end
   end
 
-  // LINE CREDITS
+  // QUEUE CREDITS
   logic rd_take;
   logic lc_take;
 
