@@ -395,9 +395,21 @@ module tb_mac;
   assign wr_done_valid[1] = wr_valid && wr_ready && !stale_write();
   assign wr_done[1] = '{preg: wr.wr.preg, group: wr.wr.group};
 
+  // Written bits set or cleared by the test are applied at the next falling edge, away from the
+  // rising edge at which the MAC array samples them.
+  typedef struct {
+    int preg;
+    int group;
+    bit value;
+  } bit_op_t;
+
+  bit_op_t bit_q[$];
+
   // Drain model: one due group a cycle, chosen at random among the due ones.
   always @(negedge clk) begin
     int due[$];
+    foreach (bit_q[i]) written[bit_q[i].preg][bit_q[i].group] = bit_q[i].value;
+    bit_q.delete();
     wr_done_valid[0] <= 1'b0;
     drain_busy = 1'b0;
     due.delete();
@@ -664,7 +676,7 @@ module tb_mac;
     reg_busy[found]++;
     reg_ctx[found] = ctx;
     preg = found;
-    if (dst) written[found] <= '0;
+    if (dst) for (int g = 0; g < 4; g++) bit_q.push_back('{found, g, 1'b0});
   endtask
 
   task automatic take_rob(output int rob);
@@ -703,7 +715,7 @@ module tb_mac;
         for (int b = 0; b < GB; b++) data[b*8+:8] = bytes[r*RB+g*GB+b];
         if (mode == LATE_NONE || r < late_first_reg) begin
           rf[regs[r]][g] = data;
-          written[regs[r]][g] <= 1'b1;
+          bit_q.push_back('{regs[r], g, 1'b1});
         end else begin
           late_write_t lw;
           lw.preg  = regs[r];
@@ -711,7 +723,7 @@ module tb_mac;
           lw.data  = data;
           if (mode == LATE_SPACED) lw.due = cycle + late_lo + (r * 4 + g) * late_hi;
           else lw.due = cycle + $urandom_range(late_hi, late_lo);
-          written[regs[r]][g] <= 1'b0;
+          bit_q.push_back('{regs[r], g, 1'b0});
           late_q.push_back(lw);
         end
       end
@@ -1490,7 +1502,8 @@ module tb_mac;
     rst_n <= 1'b0;
     mi_valid <= 1'b0;
     late_q.delete();
-    written <= '1;
+    bit_q.delete();
+    written = '1;
     foreach (credits[c]) credits[c] = MAC_SLOT_DEPTH;
     by_rob.delete();
     owner.delete();
