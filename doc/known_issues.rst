@@ -7,7 +7,7 @@ Failing tests and missed targets
 --------------------------------
 
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.49 against the 0.90 target (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). Probing shows the read path mostly idle: tags average 23 of 64 in use and class queues are nearly empty. The vector ALU limits the kernel. It runs about one instruction every 11 cycles because a consumer is released to the in-order ALU as soon as its producer issues and then blocks everything behind it, and the kernel needs about 120 ALU beats per 32-token block against the architecture's budget of 48. The ALU results also hold physical registers until they commit, so decode waits for a free register in 70% of cycles and each context keeps about 6 registers of gathers in flight instead of 17. A kernel that refills the KV groups earlier reached 0.60, and larger register and queue pools 0.63.
-- Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
+- Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout. The MAC array's flush no longer reaches its write port, whose data leave a register, and in unit synthesis of the small build its flush paths have 146 ps of slack (-63 ps before). The worst MAC path of that run is the fan-out of the probability register into the lanes' PV multipliers, at -580 ps before repair, where the previous design's worst path was -386 ps in the same flow.
 - ``make pnr`` fails on the small build: every net is routed, but 229 router DRC violations remain in the channels between macros, and the final extraction refused the layout, so no sign-off slack or GDS exists. The small build is 1.18 million cells, far past the 40,000 cells at which the layout may be cut down, and a reduced-size layout has not been set up.
 - Not run: the equivalence check of a routed netlist, the top-level test on the synthesized netlist, and the start-from-X reset check of the netlist.
 - Five cover points are missed in ``make coverage``: a full reorder buffer, an APB read of the scheduler registers, the scatter's strict-order mode, ALU output backpressure and all four register-file banks written in one cycle. The test plan's corner cases (an entry found invalid halfway through a gather, a one-token tail page, a flush with every tag outstanding, credits returning after thousands of cycles) are exercised by tests but have no cover property of their own.
@@ -16,7 +16,7 @@ Weaknesses and open points
 --------------------------
 
 - The scheduler's grant depends combinationally on ``m_axi_arready_i``, because the AR register may be refilled in the cycle it empties.
-- The ALU takes its instructions in order, so an instruction that waits for a chained operand holds up other contexts' ALU work behind it. The MAC array has the same head-of-line effect in its single instruction queue.
+- The ALU takes its instructions in order, so an instruction that waits for a chained operand holds up other contexts' ALU work behind it.
 - The gather unit translates one gather at a time (3 or 4 cycles a gather), and the scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
 - Token addresses are assumed to be element-group aligned (``head << head_shift`` a multiple of the group size). The decoder does not check it.
@@ -25,8 +25,7 @@ Weaknesses and open points
 - A ``CAPS`` reorder-buffer or issue-queue cap below 4 stops the context for good, and the specification sets no lower limit.
 - The translator's next-line fetch can read the 64 bytes after the end of a block table.
 - A weight of 0 still gives a class about a sixteenth of a weight-1 share, and a high-priority limit of 0 lets one burst through.
-- A flush withdraws a register-file request of the MAC array that was not yet granted, so valid falls without ready on that port.
-- A RESCALE factor that is NaN is taken as a shift of 0.
+- The MAC array holds a refused KV request and stops its pick, but no test exercises that path, because the register file always grants the KV read and an assertion fails on a refusal.
 - The formal proof of the scheduler covers weights that are powers of two and three of the eight classes, in credit-aware WFQ mode only. The table mode is covered in simulation only. The read-tag proof covers the tag table and pending counts at four tags and eight registers.
 - Mutant m06 is waived (equivalent by argument, not yet proved). Mutant m25 is equivalent.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
