@@ -12,6 +12,7 @@ Failing tests and missed targets
 - ``commit_and_flush_same_cycle`` fails on both builds (``make test``, seed 1). Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle, so the test-plan case is not reached and its data check is not exercised. The record named the 5th to 22nd word of the program, so commits were running when each flush came.
 - ``cmt_grant_same_cycle`` of the test plan is not written.
 - Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
+- Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout. The MAC array's flush no longer reaches its write port, whose data leave a register, and in unit synthesis of the small build its flush paths have 146 ps of slack (-63 ps before). The worst MAC path of that run is the fan-out of the probability register into the lanes' PV multipliers, at -580 ps before repair, where the previous design's worst path was -386 ps in the same flow.
 - ``make pnr`` fails on the small build: every net is routed, but 229 router DRC violations remain in the channels between macros, and the final extraction refused the layout, so no sign-off slack or GDS exists. The small build is 1.18 million cells, far past the 40,000 cells at which the layout may be cut down, and a reduced-size layout has not been set up.
 - ``top-large-power_wake`` and ``top-small-power_wake`` fail. The register file is read during the wake-up time after retention and after a Q-channel exit, and the test sees unknown data. The power controller drives ``issue_hold_o`` for ``RET_WAKE`` cycles, but the issue unit and the scheduler do not take it yet.
 - Not run: the equivalence check of a routed netlist, the top-level test on the synthesized netlist, and the start-from-X reset check of the netlist.
@@ -25,6 +26,8 @@ Weaknesses and open points
 - The scheduler's grant depends combinationally on ``m_axi_arready_i``, because the AR register may be refilled in the cycle it empties.
 - The MAC array takes its instructions from a single in-order queue, so an instruction that waits for a chained operand holds up other contexts behind it.
 - The ALU's unit synthesis figure predates its stream slots and has not been rerun.
+- The scheduler's grant depends combinationally on ``m_axi_arready_i``, because the AR register may be refilled in the cycle it empties.
+- The ALU takes its instructions in order, so an instruction that waits for a chained operand holds up other contexts' ALU work behind it.
 - The gather unit translates one gather at a time (3 or 4 cycles a gather), and the scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
 - An imprecise bus error that flushes a context in the middle of a ``PV`` or ``RESCALE`` leaves its accumulators partly updated. The specification tells software to rebuild them (Traps and restart), and the block keeps no copy to restore.
@@ -38,6 +41,8 @@ Weaknesses and open points
 - A flush withdraws a register-file request of the MAC array that was not yet granted, so valid falls without ready on that port.
 - A RESCALE factor that is NaN is taken as a shift of 0.
 - The formal proof of the scheduler's credit-aware WFQ mode covers three of the eight classes with weights that are powers of two from 1 to 128, and two classes with every weight. Its table mode is checked to a depth of 14 cycles only. The scheduler's proofs take about 25 minutes of ``make formal``. The read-tag proof covers the tag table and pending counts at four tags and eight registers.
+- The MAC array holds a refused KV request and stops its pick, but no test exercises that path, because the register file always grants the KV read and an assertion fails on a refusal.
+- The formal proof of the scheduler covers weights that are powers of two and three of the eight classes, in credit-aware WFQ mode only. The table mode is covered in simulation only. The read-tag proof covers the tag table and pending counts at four tags and eight registers.
 - Mutant m06 is waived (equivalent by argument, not yet proved). Mutant m25 is equivalent.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - The testbench's start from a random initial state fails at the first clock under Verilator because an asynchronous reset that starts low has no falling edge, so coverage is taken from zero initial state.
