@@ -365,16 +365,24 @@ module elk_gather_tags
   end
 
   // EVENTS AND CREDITS
+  // The fabric credit of a beat goes back a cycle after the beat, to keep the tag lookup of the
+  // R beat away from the scheduler's credit adders.
+  logic              beat_ret_q;
+  logic [CLASS_W-1:0] beat_ret_class_q;
   logic              err_q;
   logic [ CTX_W-1:0] err_ctx_q;
   logic [ADDR_W-1:0] err_info_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      beat_ret_q       <= 1'b0;
+      beat_ret_class_q <= '0;
       err_q          <= 1'b0;
       err_ctx_q      <= '0;
       err_info_q     <= '0;
     end else begin
+      beat_ret_q       <= beat_in;
+      beat_ret_class_q <= cls_q[rtag];
       err_q          <= beat_in && beat_err && !discard_now[rtag];
       err_ctx_q      <= ctx_q[rtag];
       err_info_q     <= addr_q[rtag];
@@ -384,8 +392,8 @@ module elk_gather_tags
   assign rd_err_valid_o   = err_q;
   assign rd_err_ctx_o     = err_ctx_q;
   assign rd_err_info_o    = err_info_q;
-  assign beat_ret_valid_o = beat_in;
-  assign beat_ret_class_o = cls_q[rtag];
+  assign beat_ret_valid_o = beat_ret_q;
+  assign beat_ret_class_o = beat_ret_class_q;
 
   assign idle_o           = (busy_q == '0) && !sa_valid_q && !sb_valid_q && !sc_valid_q;
 

@@ -207,11 +207,14 @@ module elk_issue
 
   // CLASS ROOM
   // Every gather or load past the check counts as MAX_GATHER_BURSTS bursts of its class until
-  // the gather unit reports its last burst queued. One leaves the count early if a flush drops
-  // it from the port register.
+  // the gather unit reports it ended. The pick is registered before it enters the count, to
+  // keep the pick out of the count's adder, and the check adds the registered pick itself.
+  // One leaves the count early if a flush drops it from the port register.
   logic [NUM_CLASSES-1:0][PAST_W-1:0] past_q;
   logic [NUM_CLASSES-1:0]             class_ok;
   logic                               read_in;
+  logic                               read_in_q;
+  logic [CLASS_W-1:0]                 read_class_q;
   logic                               read_drop;
 
   assign read_in   = load_iss_valid && is_read(load_iss.dec.op);
@@ -219,11 +222,15 @@ module elk_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_q <= '0;
+      past_q       <= '0;
+      read_in_q    <= 1'b0;
+      read_class_q <= '0;
     end else begin
+      read_in_q    <= read_in;
+      read_class_q <= load_iss.dec.cfg.qos_class;
       for (int k = 0; k < NUM_CLASSES; k++) begin
         past_q[k] <= past_q[k] +
-                     PAST_W'(read_in && (load_iss.dec.cfg.qos_class == CLASS_W'(k))) -
+                     PAST_W'(read_in_q && (read_class_q == CLASS_W'(k))) -
                      PAST_W'(read_drop && (gi_o.dec.cfg.qos_class == CLASS_W'(k))) -
                      PAST_W'(gq_done_valid_i && (gq_done_class_i == CLASS_W'(k)));
       end
@@ -233,7 +240,8 @@ module elk_issue
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
       class_ok[k] = ROOM_NEED_W'(class_free_i[k]) >=
-                    ROOM_NEED_W'(MAX_GATHER_BURSTS) * (ROOM_NEED_W'(past_q[k]) + ROOM_NEED_W'(1));
+                    ROOM_NEED_W'(MAX_GATHER_BURSTS) * (ROOM_NEED_W'(past_q[k]) +
+                    ROOM_NEED_W'(read_in_q && (read_class_q == CLASS_W'(k))) + ROOM_NEED_W'(1));
     end
   end
 

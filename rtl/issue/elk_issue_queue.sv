@@ -71,6 +71,7 @@ module elk_issue_queue
   logic     [  NUM_PORTS-1:0][ IQ_DEPTH-1:0] port_req;
   logic     [  NUM_PORTS-1:0][ IQ_DEPTH-1:0] port_sel;
   logic     [  NUM_PORTS-1:0][    IDX_W-1:0] port_idx;
+  elk_uop_t [  NUM_PORTS-1:0]                port_uop;
   logic     [  NUM_PORTS-1:0]                port_load;
   logic     [  NUM_PORTS-1:0]                slot_valid_q;
   elk_uop_t [  NUM_PORTS-1:0]                slot_q;
@@ -192,11 +193,12 @@ module elk_issue_queue
       for (int i = 0; i < IQ_DEPTH; i++) begin
         port_sel[p][i] = port_req[p][i] && ((port_req[p] & older_than[i]) == '0);
       end
+      // The selection is one-hot, so index and uop are OR-reduced rather than priority-encoded.
       port_idx[p] = '0;
+      port_uop[p] = '0;
       for (int i = 0; i < IQ_DEPTH; i++) begin
-        if (port_sel[p][i]) begin
-          port_idx[p] = IDX_W'(i);
-        end
+        port_idx[p] |= {IDX_W{port_sel[p][i]}} & IDX_W'(i);
+        port_uop[p] |= {$bits(elk_uop_t){port_sel[p][i]}} & uop_q[i];
       end
     end
   end
@@ -212,7 +214,7 @@ module elk_issue_queue
       port_load[p] = !hold_i && (port_sel[p] != '0) &&
                      (!slot_valid_q[p] || slot_kill[p] || out_ready_i[p]);
       iss_valid_o[p] = port_load[p];
-      iss_o[p] = uop_q[port_idx[p]];
+      iss_o[p] = port_uop[p];
     end
   end
 
@@ -237,7 +239,7 @@ module elk_issue_queue
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_load[p]) begin
-        slot_q[p] <= uop_q[port_idx[p]];
+        slot_q[p] <= port_uop[p];
       end
     end
   end
