@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added the last two rows. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, and a review of the execution-stream redesign the rows from R17 on. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -101,3 +101,21 @@ The plan was reviewed against the requirements before design work started, by wo
      - A burst closes the lines it waits for to combining when it is generated, before its gather completes. Later stores to those addresses take a new line, ordered behind the burst.
      - * message model, switches ``FIX_CLOSE_ON_WAIT``, ``FIX_WAIT_CLEAR_ON_ACK`` and ``FIX_OLDER_ONLY``
        * ``review_order`` (R16 case and ``line_reuse_wait``)
+   * - R17
+     - A flush of a context whose ``QK`` waited in its MAC slot either left the ``QK`` there for good, or removed it while its last score group was still in the reduction pipeline. The scores' register was freed at once and renamed by another context, and the stale write then landed in it and set its written bit.
+     - high
+     - A flush empties the context's MAC and ALU slots and partial sums. Every MAC and ALU write carries the flush epoch of its context, and the register file takes and drops a write whose epoch is stale or whose context is flushed in that cycle.
+     - * register-file unit test (stale and flushed MAC and ALU writes dropped, no written bit set)
+       * commit unit test (epoch counts every flush)
+       * top-level flush of a context in the middle of a ``QK`` with another context renaming, not yet written
+   * - R18
+     - Beats of a squashed gather that had arrived but not drained were neither queued nor in flight, so the register's burst count fell to zero, the register was renamed, and the beats then drained into it.
+     - high
+     - The count falls only when the tag is freed, after the drain has written or dropped the burst's last beat, and the drain checks the tag's discard mark as it reads each beat.
+     - gather unit test, flushes aimed at beats that wait behind a drain slowed by zero writes, with the register required pending while a burst owes beats and no write of a squashed gather
+   * - R21
+     - Group 0 of every register sat in bank 0, so the one-group softmax steps of interleaved slots collided in every cycle and could take cycles from the MAC KV stream.
+     - medium
+     - Group g of register p is in bank (g + p) mod 4, the MAC KV read is first among readers, and the ALU pick skips a slot whose read would meet the KV read's bank.
+     - * register-file unit test (group 0 of four registers and the four groups of one register each granted in one cycle, fixed priority, KV never refused)
+       * ``attn_perf`` reports the cycles the KV read lost to bank conflicts, which must be zero

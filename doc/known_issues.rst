@@ -21,7 +21,6 @@ Weaknesses and open points
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
 - Token addresses are assumed to be element-group aligned (``head << head_shift`` a multiple of the group size). The decoder does not check it.
 - An imprecise bus error that flushes a context in the middle of a ``PV`` or ``RESCALE`` leaves its accumulators partly updated.
-- The load queue checks a class's room for one gather (8 bursts) when a gather enters its issue register, but several gathers can sit between that check and the class queue. A blocked class whose queue fills can then stall the bursts of other classes in the gather's burst pool. This was found by reading and has not been seen in simulation.
 - A ``CAPS`` reorder-buffer or issue-queue cap below 4 stops the context for good, and the specification sets no lower limit.
 - The translator's next-line fetch can read the 64 bytes after the end of a block table.
 - A weight of 0 still gives a class about a sixteenth of a weight-1 share, and a high-priority limit of 0 lets one burst through.

@@ -23,7 +23,7 @@ An instruction passes the units in this order.
      - reorder-buffer entry, dispatch register, completion, in-order commit per context, traps and flushes
    * - Issue
      - ``elk_issue``
-     - load, store and arithmetic queues, scoreboard, one output register per execution port
+     - load, store and arithmetic queues, stream credits, class room, one output register per execution port
    * - Gather
      - ``elk_gather``
      - translation, bursts, ordering probe, read tags, read reorder buffer, drain into the register file
@@ -85,9 +85,15 @@ The channels between the units are these.
    * - ``rob_room``, ``preg_room``, ``load_room``, ``store_room``, ``arith_room``, ``store_data_room``
      - commit, rename, issue and scatter, front end
      - room in each shared pool, per context
-   * - ``class_room``
-     - scheduler, issue
-     - room in each class queue
+   * - ``class_free``, ``gq_done``
+     - scheduler and gather, issue
+     - free entries of each class queue, and reads that have ended
+   * - ``mi_credit``, ``ai_credit``
+     - MAC array and ALU, issue
+     - a slot entry of the context freed
+   * - ``hold``
+     - power controller, issue and scheduler
+     - nothing issued or granted while a bank wakes from retention
    * - ``xl_req``, ``xl_rsp``, ``walk_done``
      - gather, translator
      - lookups and walk completions
@@ -100,12 +106,15 @@ The channels between the units are these.
    * - ``ord_g2s``, ``ord_s2g``
      - gather and scatter
      - ordering probe, read activity by store generation, busy lines, current generation
-   * - ``gdat``
-     - gather, issue
-     - a gathered register has all its beats in the read reorder buffer
    * - ``vrf_clr``
      - issue, register file
      - written bits to clear for newly dispatched destinations
+   * - ``written``, ``wr_done``, ``reg_written``
+     - register file, MAC array, ALU and issue
+     - written bits, this cycle's kept writes, and registers with all four groups written
+   * - ``epoch``
+     - commit, MAC array, ALU and register file
+     - flush epoch of each context
    * - ``preg_pending``
      - gather, rename
      - registers that queued or in-flight bursts still target
@@ -396,34 +405,34 @@ When events meet, commit follows these rules:
 
 A bus error is imprecise by nature. A lane-state instruction that ``safe_inum`` had already let start is discarded by the flush like any other uncommitted instruction, but its effect on the lane state is not undone.
 
-Issue queues and scoreboard
----------------------------
+Issue queues
+------------
 
-Issue (``elk_issue``) holds uops in three queues until their operands and ordering rules let them go, and keeps the register scoreboard. The load, store and arithmetic queues are instances of one module, ``elk_issue_queue``, each with ``IQ_DEPTH`` (16) entries in flops. A queue takes at most one dispatched uop a cycle into its lowest free entry, and its parameters select the ports and rules.
+Issue (``elk_issue``) holds uops in three queues until their ordering rules let them go. The load, store and arithmetic queues are instances of one module, ``elk_issue_queue``, each with ``IQ_DEPTH`` (16) entries in flops. A queue takes at most one dispatched uop a cycle into its lowest free entry, and its parameters select the ports and rules.
 
 .. list-table::
    :header-rows: 1
 
    * - Queue
      - Ports
-     - Sources checked
+     - Waits for
      - Ordering and other rules
    * - load
      - ``gi``
-     - none
-     - ``GATHER`` and ``LOAD`` wait for older stores to commit and need ``class_room`` of ``cfg.qos_class``
+     - older stores to commit, class room
+     - none, oldest ready first
    * - store
      - ``si``
-     - ``src_a``, one register
+     - ``reg_written`` of ``src_a``
      - every entry of a context in program order (``SCATTER`` and ``FENCE``)
    * - arithmetic
      - ``ai`` (``is_mac`` 0), ``mi`` (``is_mac`` 1)
-     - ``src_a`` and ``src_b`` groups, ``src_c``
-     - MAC entries of a context in program order, and ``QLOAD``, ``PV``, ``RESCALE`` and ``ACCCLR`` wait for ``safe_inum``
+     - a stream credit of the context
+     - a context's MAC entries in program order and its ALU entries in program order, and ``QLOAD``, ``PV``, ``RESCALE`` and ``ACCCLR`` wait for ``safe_inum``
 
-Each port has an output register. In every cycle in which that register is empty or being taken, the oldest ready entry for the port moves into it and leaves the queue. This is the issue point. The scoreboard is updated there, and the uop offered to the unit never changes while it waits for ready, as the handshake rules require. A flush drops the queue entries of the context and a uop of the context in an output register, whose valid falls in the flush cycle itself. ``iq_empty`` is high when all queues and output registers are empty.
+MAC and ALU instructions do not wait for their sources. They go to the stream slots of the MAC array and the ALU, which read the written bits of the register file group by group (see Register file).
 
-Class room is sampled when a ``GATHER`` or ``LOAD`` moves into the ``gi`` register, not when the gather unit takes it. The room margin of the class queues must therefore cover a gather waiting in that register as well as one being cut into bursts.
+Each port has an output register. In every cycle in which that register is empty or being taken, the oldest ready entry for the port moves into it and leaves the queue. This is the issue point. The uop offered to the unit never changes while it waits for ready. The selection is one-hot, and the index and the uop are OR-reduced from it. A flush drops the queue entries of the context and a uop of the context in an output register, whose valid falls in the flush cycle itself. ``iq_empty`` is high when all queues and output registers are empty.
 
 Room is reported per context and queue as for the reorder buffer. A context has room when it holds at least ``ROOM_MARGIN`` entries fewer than ``cap_iq`` and the queue has ``ROOM_MARGIN`` entries free. ``dsp_ready`` refuses only when the target queue is full.
 
@@ -432,22 +441,41 @@ Age matrix
 
 Each queue keeps a 16 by 16 matrix of bits, where bit [j][i] means entry j is older than entry i. On insertion into entry k, row k is cleared and column k is set for each valid entry. For each port, entry i is selected when it requests the port and no requesting entry is older. Age is dispatch order, which is program order within a context and gives the oldest-first choice across contexts.
 
-The ordering rules use the same matrix. An entry under a program-order rule (all store-queue entries, and the MAC entries of the arithmetic queue) requests only when no older valid entry of its context under the same rule remains in the queue, whether or not that entry is ready. An entry that has moved into the output register has left the queue, and the register delivers in order.
+The ordering rules use the same matrix. An entry of an ordered queue requests only when no older valid entry of the same context and the same port remains in the queue, whether or not that entry is ready. An entry that has moved into the output register has left the queue, and the register delivers in order.
+
+Stream credits
+~~~~~~~~~~~~~~
+
+The ``mi`` and ``ai`` ports have no ready. Issue keeps a credit count per context and port, ``MAC_SLOT_DEPTH`` (4) and ``ALU_SLOT_DEPTH`` (4) at reset, and an entry requests its port only while its context has a credit.
+
+- A credit is spent when the uop moves into the output register, and the register is emptied in the next cycle, so ``mi_valid_o`` and ``ai_valid_o`` are one-cycle pulses.
+- Each pulse of ``mi_credit_i[c]`` or ``ai_credit_i[c]`` returns one credit. A return when the count is full is an assertion failure.
+- A flush of context c sets both of c's counts to full in the flush cycle. The units empty c's slots in the same cycle and send no credit for c then, and issue sends no uop of c, because the flush kills c's entries and output registers.
+
+Class room
+~~~~~~~~~~
+
+A ``GATHER`` or ``LOAD`` moves into the ``gi`` register only if its class queue in the scheduler can take ``MAX_GATHER_BURSTS`` (8) bursts for it and for each read of its class that is already past this check and not yet reported ended. The count of reads past the check, ``past_q``, is kept per class.
+
+- The pick is registered before it enters ``past_q``, and the check adds that registered pick, so the pick logic stays out of the count's adder and a class never passes the check twice on one count.
+- ``gq_done`` from the gather unit takes one read off its class. The gather unit reports every read it took exactly once, whether its last burst was queued, it trapped or a flush dropped it.
+- A read that a flush removes from the ``gi`` register never reached the gather unit, and issue takes it off the count itself.
+- The check compares ``class_free`` with ``8 * (past + 1)``. With class queues of 16 entries at most two reads of one class are past the check. Counting each read at eight bursts is an upper bound, and bursts already queued are counted twice, which errs on the safe side.
+
+Hold
+~~~~
+
+While ``hold_i`` is high (after retention, from the power controller) nothing is picked and every output valid is low. A uop already in an output register stays there and is offered when the hold ends. This is the one case in which ``gi_valid_o`` or ``si_valid_o`` falls without ready.
 
 Store rule
 ~~~~~~~~~~
 
-Numbers in the queues are compared in eight bits. A uop in a queue is in the reorder buffer, and its number therefore lies within 64 of ``cmt_inum`` of its context, as does ``safe_inum``. The store rule records, per context, the number of the youngest ``SCATTER`` dispatched. A ``GATHER`` or ``LOAD`` dispatched while that store is uncommitted (checked at dispatch with full 32-bit numbers) keeps its low eight bits and a wait bit. The bit clears once ``cmt_inum`` passes the store. Since ``cmt_inum`` moves by at most one a cycle, the eight-bit difference cannot skip the crossing. A flush clears the context's store record, since all uncommitted stores of the context are squashed. Without that, a gather after a restart would wait for a number that only younger instructions can reach.
+Numbers in the queues are compared in eight bits. A uop in a queue is in the reorder buffer, and its number therefore lies within 64 of ``cmt_inum`` of its context, as does ``safe_inum``. The store rule records, per context, the number of the youngest ``SCATTER`` or ``FENCE`` dispatched. A ``GATHER`` or ``LOAD`` dispatched while that store is uncommitted (checked at dispatch with full 32-bit numbers) keeps its low eight bits and a wait bit. The bit clears once ``cmt_inum`` passes the store. Since ``cmt_inum`` moves by at most one a cycle, the eight-bit difference cannot skip the crossing. A flush clears the context's store record, since all uncommitted stores of the context are squashed. Without that, a gather after a restart would wait for a number that only younger instructions can reach.
 
-Scoreboard
-~~~~~~~~~~
+Register clears
+~~~~~~~~~~~~~~~
 
-The scoreboard has one ready bit per physical register, all set at reset. Registers mapped at reset are therefore ready, and free registers are never read before they are written. Chaining at element-group granularity is left to the written bits of the register file (see Register file), which hold each read until its group has been written.
-
-- Dispatch clears the bits of every ``pdst`` of the uop (``dst.n`` registers) and sends the same registers to the register file on ``vrf_clr`` one cycle later, which clears their written bits.
-- Moving an ALU or MAC producer into its output register sets its ``pdst`` bits in the next cycle. A consumer may then issue at once.
-- ``gdat_valid`` sets the bit of ``gdat_preg`` for gathered registers. ``SGATHER`` and ``LOAD`` destinations rely on the gather unit pulsing ``gdat`` as well.
-- A clear and a set of one register in the same cycle leave it clear. This cannot happen in correct operation, because a register is reallocated only after its previous producer has committed.
+Dispatch sends every ``pdst`` of the uop (``dst.n`` registers) to the register file on ``vrf_clr`` one cycle later, and the register file clears their written bits at the end of that cycle. A consumer of such a register can look up its written bits only after the clear is visible, because it is dispatched after its producer and then spends a cycle in its queue and one in the output register.
 
 .. list-table::
    :header-rows: 1
@@ -455,15 +483,15 @@ The scoreboard has one ready bit per physical register, all set at reset. Regist
    * - Cycle
      - Producer dispatched in cycle t, its consumer in t + 1
    * - t
-     - producer dispatched, scoreboard bits cleared
+     - producer dispatched
    * - t + 1
-     - ``vrf_clr`` reaches the register file, producer selected into its output register
+     - ``vrf_clr`` at the register file, consumer dispatched
    * - t + 2
-     - written bits clear, scoreboard bits set, consumer selected
+     - written bits and ``reg_written`` clear, consumer in its queue and selected
    * - t + 3
-     - consumer offered to its unit, earliest read of the register
+     - consumer on ``mi``, ``ai`` or ``si``, earliest lookup of the written bits by a stream slot
 
-The readiness of an entry reads its source bits from the scoreboard register directly, nine 160-to-1 selections per arithmetic entry and one per store entry. We chose this over tag broadcast because it has no race at dispatch and is of similar size at these depths.
+The assertions ``a_mac_clear_first`` and ``a_alu_clear_first`` check that no uop on ``mi`` or ``ai`` names a source register whose clear is still in the ``vrf_clr`` register. Registers mapped at reset read as written, since reset sets every written bit.
 
 Gather unit
 -----------
@@ -474,6 +502,7 @@ Intake and translation
 ~~~~~~~~~~~~~~~~~~~~~~
 
 - ``gi`` takes one uop a cycle whenever the translation stage is free or leaving. The stage holds one gather. ``gi_ready_o`` is low in reset and in the first cycle after it.
+- ``gi_ready_o`` does not depend on a flush, which kept it off the flush path. A gather flushed in the stage is released all the same, and the stage stays empty for that cycle. The generation stage below offers its job ready the same way.
 - A ``GATHER`` or ``SGATHER`` with ``t0 + nt`` above the sequence length is completed with ``TRAP_BOUNDS`` (information ``t0``) and is never translated.
 - The stage sends one ``xl_req`` a cycle for each logical block from ``t0 >> 4`` to ``(t0 + nt - 1) >> 4``. Responses are matched to requests in order, since the translator answers a fixed time after each request. A request once offered is held until it is taken.
 - The first response that is not a hit stops the requests. A fault then completes the gather with ``TRAP_BT_FAULT`` and the number of that block, which is the lowest faulting block because every lower block hit.
@@ -490,7 +519,7 @@ Burst generation
 
 - The stage walks the destination group one element group at a time from group 0. Token ``j`` of the range fills group bytes from ``j * token_bytes``. The frame shift and the K or V offset are added once per block when its translation returns, and the token address follows the formula in the specification, section Memory.
 - A burst ends at the end of the register, the end of the logical block, a 4 KiB boundary or the last token, whichever comes first. A burst therefore has one to four beats, and a register whose tokens straddle two pages takes two bursts. A ``LOAD`` burst ends at the register or a 4 KiB boundary.
-- Groups past the last token are written as zero through the drain's write port, one a cycle. ``SGATHER`` writes its four groups the same way, with BF16 element ``i`` set to the K or V scale of block ``(t0 + i) >> 4`` and elements from ``nt`` on zero.
+- Every group of every destination register is written, by a beat or as zero, because the written bits release the consumers. Groups past the last token are written as zero through the drain's write port, one a cycle. ``SGATHER`` writes its four groups the same way, with BF16 element ``i`` set to the K or V scale of block ``(t0 + i) >> 4`` and elements from ``nt`` on zero.
 - Every burst carries ctx, rob, the committed bit, the class (``cfg.qos_class``), address, beats, register and first group. The committed bit is always 0 here, since a gather commits only after all its bursts are taken.
 - Completion goes through a table of four entries. An entry completes when all bursts of the gather have been taken on ``bq`` and generation finished at least three cycles earlier. The delay lets the last zero or scale write leave the drain pipeline first, so a flush can never stop a write of a gather that has completed. A trapping gather completes at once.
 
@@ -511,22 +540,29 @@ A read tag is also a slot of four beats in the read reorder buffer (``elk_ram_1r
 
 - ``tag_free_id_o`` is the lowest free tag, taken from the registered busy bits. A tag granted in one cycle is no longer offered in the next. ``tag_avail_o`` is low in reset.
 - On ``grant_valid`` the tag table takes register, group, beats, ctx, rob, class, address and the committed bit (the burst's bit, or a commit of the same ctx and rob in that cycle). A grant in the cycle of a flush of its uncommitted context is marked discard at once.
-- Beat ``i`` of a tag is written to row ``4 * tag + i`` in the cycle it arrives. A beat of a discarded tag is counted and not written. ``beat_ret`` returns one fabric credit for each beat received, discarded or not.
+- Beat ``i`` of a tag is written to row ``4 * tag + i`` in the cycle it arrives. A beat of a discarded tag is counted and not written. ``beat_ret`` returns one fabric credit for each beat received, discarded or not, from a register one cycle after the beat.
 - An R beat with ``RRESP[1]`` set reports ``rd_err`` one cycle later with the tag's context and the burst address, unless the tag is discarded. Its data is drained like any other beat.
 - ``RREADY`` is a register that rises one cycle after reset ends and stays high.
 
-The drain picks, round-robin, a tag with a received beat that is not yet drained and not discarded. It reads the row in the next cycle and writes the register file two cycles after the read. The pick uses only registered state, to keep it off the critical path. A commit or flush therefore reaches the drain through the kill checks of the later stages. Zero and scale writes share the port and alternate with the drain when both wait. A write is dropped if its tag has been discarded by then, or if a flush of its uncommitted context comes in the cycle of the write.
+The drain picks, round-robin, a tag with a received beat that is not yet drained and not discarded. It reads the row in the next cycle and writes the register file two cycles after the read. The pick uses only registered state, to keep it off the critical path. A commit or flush therefore reaches the drain through the kill checks of the later stages. Zero and scale writes share the port and alternate with the drain when both wait. The drain checks the tag's discard mark in each stage as it reads the beat, so beats of a squashed gather that arrived before the flush and still wait in the buffer are dropped with the rest. A write is dropped if its tag has been discarded by then, or if a flush of its uncommitted context comes in the cycle of the write.
 
 A tag is freed when every beat has arrived and every beat has drained (or the tag is discarded), with no drain read of it in flight. At most one tag is freed a cycle, lowest first, with one ``slot_ret`` for its class. The tag's register write has left the unit by then.
 
 Register counts
 ~~~~~~~~~~~~~~~
 
-- Each physical register keeps its gather's ctx, rob, committed bit and store generation, and three counts of at most four: bursts queued in the scheduler, bursts on a tag, and bursts generated whose last beat has not arrived.
-- ``preg_pending_o[p]`` is high while the queued or tag count is nonzero.
-- ``gdat`` is pulsed once per register, one register a cycle, when generation has passed the register and all its generated bursts have all their beats in the buffer. A register with only zero groups, or an ``SGATHER`` register, is pulsed once its writes are scheduled, and the written bits of the register file hold readers until they land.
-- A flush makes the registers of uncommitted gathers of the context dead. Their queued count goes to zero, since the scheduler removes the same bursts, and they get no ``gdat``. Their tags drain as discards, and their pending bit falls when the last tag is freed.
+- Each physical register keeps its gather's ctx, rob, committed bit and store generation, and two counts of at most four: bursts queued in the scheduler and bursts on a tag.
+- ``preg_pending_o[p]`` is high while either count is nonzero. Rename frees a register only when its bit is low.
+- The tag count falls when the tag is freed, which is after the drain has written or dropped the burst's last beat. A squashed burst whose beats wait in the buffer behind the drain therefore keeps its register pending until they are dropped.
+- A flush makes the registers of uncommitted gathers of the context dead. Their queued count goes to zero, since the scheduler removes the same bursts. Their tags drain as discards, and their pending bit falls when the last tag is freed.
 - Commits of ``GATHER``, ``LOAD`` and ``SGATHER`` set the committed bit of the tags and registers with the same ctx and rob. A commit and a flush of one context in the same cycle keep the committing gather.
+
+Ended reads and counters
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every ``GATHER`` and ``LOAD`` taken on ``gi`` ends exactly once: when its last burst is taken on ``bq`` and its completion leaves the table, when it traps, or when a flush drops it in the translation stage, the parking buffer or the completion table. Several can end in one cycle, so each class keeps a count of ends not yet reported, and ``gq_done_valid_o`` reports one a cycle from a register, lowest class first. ``SGATHER`` reads nothing and is not counted.
+
+``cnt_tags_used_o`` is the number of busy tags, from a register.
 
 Block-table translator
 ----------------------
@@ -630,7 +666,7 @@ Fences
 Register file
 -------------
 
-Bank ``b`` of the register file (``elk_vrf``) holds group ``b`` of each physical register in an ``elk_ram_1r1w`` of ``NUM_PREGS`` words of ``GROUP_W`` bits. Streams walk the banks in order, and two streams that collide once are one bank apart afterwards. Each bank has a fixed-priority write arbiter and read arbiter. Each port asks for one bank a cycle, so a port gets at most one grant.
+The register file (``elk_vrf``) has four banks, each an ``elk_ram_1r1w`` of ``NUM_PREGS`` words of ``GROUP_W`` bits. Group g of physical register p is held in bank ``(g + p) mod 4`` (``vrf_bank``), at word p. A stream walks its groups on consecutive cycles and so walks the banks in turn, and the one-group steps of the softmax, which all use group 0, spread over the four banks. Each bank has a fixed-priority write arbiter and read arbiter, and each port asks for one bank a cycle.
 
 .. list-table::
    :header-rows: 1
@@ -639,28 +675,42 @@ Bank ``b`` of the register file (``elk_vrf``) holds group ``b`` of each physical
      - Write ports
      - Read ports
    * - 1
-     - ``vrf_gw``, gather drain (never refused)
-     - ``vrf_mkv``, MAC KV stream
+     - ``gw``, gather drain (never refused)
+     - ``mkv``, MAC KV stream
    * - 2
-     - ``vrf_mw``, MAC array
-     - ``vrf_max``, MAC auxiliary fetch
+     - ``mw``, MAC array
+     - ``aa``, ALU stream A
    * - 3
-     - ``vrf_aw``, ALU
-     - ``vrf_aa``, ALU stream A
+     - ``aw``, ALU
+     - ``ab``, ALU stream B
    * - 4
      -
-     - ``vrf_ab``, ALU stream B
+     - ``max``, MAC auxiliary fetch
    * - 5
      -
-     - ``vrf_sc``, scatter
+     - ``sc``, scatter
 
-- A read is eligible only when the written bit of its group is set. ``clr_*`` clears the four bits of up to four registers a cycle, any granted write sets its bit, and reset sets them all. A clear and a write in one cycle act in that order.
-- The RAM output is registered once more per reader, so ``rvalid`` follows the grant by exactly ``VRF_RD_LAT`` (2) cycles, in grant order per port.
-- A write in cycle ``t`` sets the written bit for ``t + 1``, when a read reaches the RAM a cycle after the write, so the RAM never has to return data written in the same cycle. A read and a write of one location in the same cycle would need a group written twice, which no producer does.
-- ``cnt_rd_o`` is the number of reads granted in the cycle, and is combinational.
-- No port is granted in reset or in the first cycle after it. The RAM contents are kept through reset.
+Reads are request and grant. A request that is not granted may be withdrawn or changed in the next cycle. The RAM output is registered once more per reader, so ``rvalid`` follows the grant by exactly ``VRF_RD_LAT`` (2) cycles. The MAC KV read is first in every bank, and the ALU never asks for the bank of the KV read of the same cycle, so the KV read is always granted. ``cnt_rd_o`` is the number of reads granted in the cycle.
 
-The worst paths run from a request input through the written-bit lookup and the arbiter to a ready output or a RAM enable, about 0.75 ns of arbitration behind the registers that drive the requests.
+The drain write is a plain valid, and the MAC and ALU writes are valid/ready channels.
+
+Written bits
+~~~~~~~~~~~~
+
+One bit per register and logical group tells whether the group has been written since the register got its producer.
+
+- ``clr`` clears the four bits of up to four registers a cycle, any kept write sets its bit, and reset sets them all. A clear and a write in one cycle act in that order, and an assertion checks that a kept write never meets a clear of its register.
+- ``written_o`` is the bit register, and ``reg_written_o`` is a register holding the AND of each register's four bits, in step with ``written_o``.
+- ``wr_done_valid_o`` and ``wr_done_o`` show the writes kept in this cycle, one per writer, for the stream slots' one-cycle bypass. A dropped write is not shown.
+
+The read path does not look at the written bits. Each reader looks them up itself before it asks, and the assertion ``a_grant_written`` checks that every granted read is of a written group. A write in cycle t sets its bit for t + 1, when a read reaches the RAM a cycle after the write, so the RAM never has to return data written in the same cycle.
+
+Flush epochs
+~~~~~~~~~~~~
+
+A MAC or ALU write (``elk_vrf_ewr_t``) carries its context and the flush epoch the instruction took when it entered its slot. The write is taken and dropped when its epoch differs from ``epoch_i`` of its context, or when ``flush_valid_i`` names its context in this cycle. Ready is given, nothing is written and no bit is set. Commit (``elk_commit``) increments ``epoch_o`` of a context in the cycle after each flush of it. The epoch is two bits wide, so a write would have to wait through four flushes of its context to slip through, far longer than the MAC and ALU pipelines.
+
+No port is granted in reset or in the first cycle after it. The RAM contents are kept through reset.
 
 MAC array
 ---------
@@ -972,8 +1022,6 @@ Departures from the architecture
      - Block-table translator
    * - The next-line fetch starts only when at least two walks are free, not one.
      - Block-table translator
-   * - The scoreboard keeps one ready bit per physical register. Element-group chaining is done by the written bits of the register file, and the consumer of an ALU or MAC result issues as soon as its producer issues.
-     - Issue queues and scoreboard, Scoreboard
    * - A combining line waits for the older reads of its whole context, made exact with store generations, rather than only for overlapping reads. The architecture left this choice open.
      - Scatter unit, Gather before a younger store
 
