@@ -4,47 +4,49 @@ interface qos_if (
 );
   import elk_pkg::*;
 
-  logic                            rst_n;
-  logic                            bq_valid;
-  elk_burst_t                      bq;
-  logic                            bq_ready;
-  logic                            walk_valid;
-  elk_walk_req_t                   walk;
-  logic                            walk_ready;
-  logic                            cmt_valid;
-  elk_cmt_t                        cmt;
-  logic                            flush_valid;
-  logic          [      CTX_W-1:0] flush_ctx;
-  logic                            tag_avail;
-  logic          [      TAG_W-1:0] tag_free_id;
-  logic                            grant_valid;
-  elk_grant_t                      grant;
-  logic                            slot_ret_valid;
-  logic          [    CLASS_W-1:0] slot_ret_class;
-  logic                            beat_ret_valid;
-  logic          [    CLASS_W-1:0] beat_ret_class;
-  logic                            arvalid;
-  logic                            arready;
-  logic          [   AXI_ID_W-1:0] arid;
-  logic          [     ADDR_W-1:0] araddr;
-  logic          [            7:0] arlen;
-  logic          [            2:0] arsize;
-  logic          [            1:0] arburst;
-  logic                            arlock;
-  logic          [            3:0] arcache;
-  logic          [            2:0] arprot;
-  logic          [            3:0] arqos;
-  elk_reg_req_t                    reg_req;
-  logic          [           31:0] reg_rdata;
-  logic          [NUM_CLASSES-1:0] class_room;
-  logic                            idle;
+  logic                                              rst_n;
+  logic                                              bq_valid;
+  elk_burst_t                                        bq;
+  logic                                              bq_ready;
+  logic                                              walk_valid;
+  elk_walk_req_t                                     walk;
+  logic                                              walk_ready;
+  logic                                              cmt_valid;
+  elk_cmt_t                                          cmt;
+  logic                                              flush_valid;
+  logic          [      CTX_W-1:0]                   flush_ctx;
+  logic                                              tag_avail;
+  logic          [      TAG_W-1:0]                   tag_free_id;
+  logic                                              grant_valid;
+  elk_grant_t                                        grant;
+  logic                                              slot_ret_valid;
+  logic          [    CLASS_W-1:0]                   slot_ret_class;
+  logic                                              beat_ret_valid;
+  logic          [    CLASS_W-1:0]                   beat_ret_class;
+  logic                                              arvalid;
+  logic                                              arready;
+  logic          [   AXI_ID_W-1:0]                   arid;
+  logic          [     ADDR_W-1:0]                   araddr;
+  logic          [            7:0]                   arlen;
+  logic          [            2:0]                   arsize;
+  logic          [            1:0]                   arburst;
+  logic                                              arlock;
+  logic          [            3:0]                   arcache;
+  logic          [            2:0]                   arprot;
+  logic          [            3:0]                   arqos;
+  elk_reg_req_t                                      reg_req;
+  logic          [           31:0]                   reg_rdata;
+  logic                                              hold;
+  logic          [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
+  logic                                              idle;
 endinterface
 
 module tb_qos;
   import elk_pkg::*;
 
-  localparam int unsigned QUEUE_DEPTH = 16;
-  localparam int unsigned ROOM = 8;
+  localparam int unsigned QUEUE_DEPTH = CLASS_Q_DEPTH;
+  localparam int unsigned ROOM = MAX_GATHER_BURSTS;
+  localparam int unsigned AR_DEPTH = 2;
   localparam int unsigned VTAG_BITS = 26;
   localparam longint unsigned VTAG_MASK = (64'd1 << VTAG_BITS) - 1;
   localparam int unsigned TABLE_ENTRIES = 64;
@@ -90,7 +92,8 @@ module tb_qos;
       .arqos_o         (qif.arqos),
       .reg_req_i       (qif.reg_req),
       .reg_rdata_o     (qif.reg_rdata),
-      .class_room_o    (qif.class_room),
+      .hold_i          (qif.hold),
+      .class_free_o    (qif.class_free),
       .idle_o          (qif.idle)
   );
 
@@ -115,34 +118,37 @@ module tb_qos;
 
   // ONE CYCLE AS SEEN AT THE CLOCK EDGE
   typedef struct {
-    logic                   bq_fire;
-    elk_burst_t             bq;
-    logic                   walk_fire;
-    elk_walk_req_t          walk;
-    logic                   walk_valid;
-    logic                   walk_ready;
-    logic                   cmt_valid;
-    elk_cmt_t               cmt;
-    logic                   flush_valid;
-    logic [CTX_W-1:0]       flush_ctx;
-    logic                   tag_avail;
-    logic [TAG_W-1:0]       tag_free_id;
-    logic                   grant_valid;
-    elk_grant_t             grant;
-    logic                   slot_ret_valid;
-    logic [CLASS_W-1:0]     slot_ret_class;
-    logic                   beat_ret_valid;
-    logic [CLASS_W-1:0]     beat_ret_class;
-    logic                   arvalid;
-    logic                   arready;
-    logic [AXI_ID_W-1:0]    arid;
-    logic [ADDR_W-1:0]      araddr;
-    logic [7:0]             arlen;
-    logic [3:0]             arqos;
-    elk_reg_req_t           reg_req;
-    logic [31:0]            reg_rdata;
-    logic [NUM_CLASSES-1:0] class_room;
-    logic                   idle;
+    logic bq_fire;
+    elk_burst_t bq;
+    logic walk_fire;
+    elk_walk_req_t walk;
+    logic walk_valid;
+    logic walk_ready;
+    logic cmt_valid;
+    elk_cmt_t cmt;
+    logic flush_valid;
+    logic [CTX_W-1:0] flush_ctx;
+    logic tag_avail;
+    logic [TAG_W-1:0] tag_free_id;
+    logic grant_valid;
+    elk_grant_t grant;
+    logic slot_ret_valid;
+    logic [CLASS_W-1:0] slot_ret_class;
+    logic beat_ret_valid;
+    logic [CLASS_W-1:0] beat_ret_class;
+    logic arvalid;
+    logic arready;
+    logic [AXI_ID_W-1:0] arid;
+    logic [ADDR_W-1:0] araddr;
+    logic [7:0] arlen;
+    logic [3:0] arqos;
+    elk_reg_req_t reg_req;
+    logic [31:0] reg_rdata;
+    logic hold;
+    logic [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] class_free;
+    logic idle;
+    int unsigned ar_count;  // AR buffer entries at the start of the cycle
+    bit first;  // first cycle out of reset
   } sample_t;
 
   // MODEL QUEUE ENTRY
@@ -164,24 +170,34 @@ module tb_qos;
   // slot and fabric credits, credit-aware WFQ with restamp from the virtual time, and the
   // two-level table checked at transaction level elsewhere.
   class qos_model;
-    int unsigned            weight     [NUM_CLASSES];
-    longint unsigned        stride     [NUM_CLASSES];
-    int unsigned            quota      [NUM_CLASSES];
-    int unsigned            credit     [NUM_CLASSES];
-    int unsigned            hp_limit;
-    bit                     mode;
-    int unsigned            tbl_class  [          2] [TABLE_ENTRIES];
-    int unsigned            tbl_weight [          2] [TABLE_ENTRIES];
-    model_entry_t           queue      [NUM_CLASSES] [            $];
-    int unsigned            used       [NUM_CLASSES];
-    int unsigned            flight     [NUM_CLASSES];
-    longint unsigned        start      [NUM_CLASSES];
-    bit                     stale      [NUM_CLASSES];
-    longint unsigned        vtime;
-    bit                     rd_pending;
-    logic            [31:0] rd_expect;
-    string                  msgs       [          $];
-    int unsigned            table_wait;
+    int unsigned weight[NUM_CLASSES];
+    longint unsigned stride[NUM_CLASSES];
+    int unsigned quota[NUM_CLASSES];
+    int unsigned credit[NUM_CLASSES];
+    int unsigned hp_limit;
+    bit mode;
+    int unsigned tbl_class[2][TABLE_ENTRIES];
+    int unsigned tbl_weight[2][TABLE_ENTRIES];
+    model_entry_t queue[NUM_CLASSES][$];
+    int unsigned used[NUM_CLASSES];
+    int unsigned flight[NUM_CLASSES];
+    longint unsigned start[NUM_CLASSES];
+    bit stale[NUM_CLASSES];
+    longint unsigned vtime;
+    longint unsigned vtime0;  // virtual time of the classes of weight 0
+    bit rd_pending;
+    logic [31:0] rd_expect;
+    string msgs[$];
+    int unsigned table_wait;
+    bit elig_prev[NUM_CLASSES];
+    // pick in flight and what it charged
+    bit pick_valid;
+    bit pick_unsure;  // the scheduler may have been busy with a table pick
+    int pick_class;
+    longint unsigned saved_start;
+    longint unsigned saved_vtime;
+    longint unsigned saved_vtime0;
+    bit mode_prev;
 
     function new();
       reset();
@@ -208,13 +224,23 @@ module tb_qos;
       hp_limit = 0;
       mode = 0;
       vtime = 0;
+      vtime0 = 0;
       rd_pending = 0;
       msgs.delete();
-      table_wait = 0;
+      table_wait  = 0;
+      pick_valid  = 0;
+      pick_unsure = 0;
+      pick_class  = 0;
+      mode_prev   = 0;
+      foreach (elig_prev[c]) elig_prev[c] = 0;
+    endfunction
+
+    function bit pick_pending();
+      return pick_valid && !pick_unsure;
     endfunction
 
     static function longint unsigned stride_of(int unsigned w);
-      return (w == 0) ? (64'd1 << 20) : (64'd65536 / w);
+      return (w == 0) ? 64'd65536 : (64'd65536 / w);
     endfunction
 
     function int unsigned count(int c);
@@ -230,18 +256,32 @@ module tb_qos;
       return s.flush_valid && e.burst.ctx == s.flush_ctx && !(e.committed || cmt_hits(s, e.burst));
     endfunction
 
-    function void eligible(sample_t s, output bit elig[NUM_CLASSES]);
+    // Eligibility is judged on the state at the start of the cycle, before this cycle's flush.
+    function bit credit_ok(int c);
+      return (used[c] < quota[c]) && (flight[c] + queue[c][0].burst.beats_m1 + 1 <= credit[c]);
+    endfunction
+
+    function void eligible(output bit elig[NUM_CLASSES]);
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        elig[c] = 0;
-        if (queue[c].size() != 0 && queue[c][0].live && !killed_now(s, queue[c][0])) begin
-          elig[c] = (used[c] < quota[c]) &&
-                    (flight[c] + queue[c][0].burst.beats_m1 + 1 <= credit[c]);
-        end
+        elig[c] = queue[c].size() != 0 && queue[c][0].live && credit_ok(c);
       end
     endfunction
 
+    // Classes of weight 0 contend only when no class with a weight is eligible.
+    function void contenders(bit elig[NUM_CLASSES], output bit contend[NUM_CLASSES]);
+      bit weighted = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) if (elig[c] && weight[c] != 0) weighted = 1;
+      for (int c = 0; c < NUM_CLASSES; c++) contend[c] = elig[c] && (weight[c] != 0 || !weighted);
+    endfunction
+
+    // The grant check of a pick against this cycle's inputs and counters.
+    function bit grant_passes(sample_t s, int c);
+      if (queue[c].size() == 0 || !queue[c][0].live || killed_now(s, queue[c][0])) return 0;
+      return credit_ok(c) && s.tag_avail && !s.hold && s.ar_count < AR_DEPTH && !s.walk_valid;
+    endfunction
+
     function longint unsigned finish(int c);
-      longint unsigned base = stale[c] ? vtime : start[c];
+      longint unsigned base = !stale[c] ? start[c] : (weight[c] != 0) ? vtime : vtime0;
       return (base + stride[c] * (queue[c][0].burst.beats_m1 + 1)) & VTAG_MASK;
     endfunction
 
@@ -326,33 +366,60 @@ module tb_qos;
 
     function void step(sample_t s);
       bit elig[NUM_CLASSES];
+      bit contend[NUM_CLASSES];
       int pick;
-      bit can_grant;
+      bit can_pick;
+      bit busy;
+      bit cancel;
       int gcls;
       bit drain[NUM_CLASSES];
-      longint unsigned gfinish;
+      longint unsigned pfinish;
       bit table_ready;
+      longint unsigned start_now[NUM_CLASSES];
+      bit stale_now[NUM_CLASSES];
+      longint unsigned vtime_now;
+      longint unsigned vtime0_now;
+      int retier;
 
-      eligible(s, elig);
-      can_grant = (!s.arvalid || s.arready) && !s.walk_valid && s.tag_avail;
+      eligible(elig);
+      contenders(elig, contend);
 
       // register read data
       if (rd_pending && s.reg_rdata !== rd_expect) begin
         msgs.push_back($sformatf("register read data %h, expected %h", s.reg_rdata, rd_expect));
       end
 
-      // grant decision
-      gcls = s.grant.burst.cls;
-      if (s.grant_valid) begin
-        if (!can_grant) msgs.push_back("grant without tag or free AR register");
-        if (!elig[gcls]) begin
-          msgs.push_back($sformatf("grant to ineligible class %0d", gcls));
-        end else if (s.grant.burst.addr !== queue[gcls][0].burst.addr ||
-                     s.grant.burst.ctx !== queue[gcls][0].burst.ctx ||
-                     s.grant.burst.rob !== queue[gcls][0].burst.rob ||
-                     s.grant.burst.beats_m1 !== queue[gcls][0].burst.beats_m1 ||
-                     s.grant.burst.preg !== queue[gcls][0].burst.preg ||
-                     s.grant.burst.group !== queue[gcls][0].burst.group) begin
+      // grant stage
+      gcls   = s.grant.burst.cls;
+      cancel = 0;
+      busy   = pick_valid;
+      if (pick_valid) begin
+        bit expect_grant = grant_passes(s, pick_class);
+        if (s.grant_valid && (!expect_grant || gcls != pick_class)) begin
+          msgs.push_back($sformatf(
+                         "grant to class %0d, expected %s of class %0d",
+                         gcls,
+                         expect_grant ? "grant" : "cancel",
+                         pick_class
+                         ));
+        end else if (!s.grant_valid && expect_grant && !pick_unsure) begin
+          msgs.push_back($sformatf("pick of class %0d not granted", pick_class));
+        end
+        cancel = !s.grant_valid;
+      end else if (s.grant_valid) begin
+        // A table pick, or one made while the model could not see the scheduler's state.
+        if (!(mode || mode_prev) || !elig_prev[gcls] || !grant_passes(s, gcls)) begin
+          msgs.push_back($sformatf("grant to class %0d without a pick", gcls));
+        end
+        busy = 1;
+      end
+      if (s.grant_valid && queue[gcls].size() != 0) begin
+        if (s.grant.burst.addr !== queue[gcls][0].burst.addr ||
+            s.grant.burst.ctx !== queue[gcls][0].burst.ctx ||
+            s.grant.burst.rob !== queue[gcls][0].burst.rob ||
+            s.grant.burst.beats_m1 !== queue[gcls][0].burst.beats_m1 ||
+            s.grant.burst.preg !== queue[gcls][0].burst.preg ||
+            s.grant.burst.group !== queue[gcls][0].burst.group) begin
           msgs.push_back($sformatf(
                          "class %0d granted addr %h, head is %h",
                          gcls,
@@ -365,40 +432,86 @@ module tb_qos;
           msgs.push_back($sformatf(
                          "class %0d burst %h committed bit wrong", gcls, s.grant.burst.addr));
         end
+      end else if (s.grant_valid) begin
+        msgs.push_back($sformatf("grant to class %0d with an empty queue", gcls));
       end
+
+      // WFQ tags as they stand after a cancelled pick gives its charge back
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        start_now[c] = start[c];
+        stale_now[c] = stale[c];
+      end
+      vtime_now  = vtime;
+      vtime0_now = vtime0;
+      if (cancel) begin
+        start_now[pick_class] = saved_start;
+        stale_now[pick_class] = 0;
+        vtime_now = saved_vtime;
+        vtime0_now = saved_vtime0;
+      end
+      // A weight written to or from 0 moves the class to the other virtual time.
+      retier = -1;
+      if (s.reg_req.valid && s.reg_req.write && s.reg_req.addr[11:5] == QOS_WEIGHT[11:5] &&
+          ((s.reg_req.wdata[7:0] == 0) != (weight[s.reg_req.addr[4:2]] == 0))) begin
+        retier = s.reg_req.addr[4:2];
+      end
+
+      // pick stage
+      can_pick = !s.first && !busy && !s.hold && s.tag_avail && s.ar_count < AR_DEPTH;
+      pick = -1;
       if (!mode) begin
-        pick = wfq_pick(elig);
-        if (can_grant && pick >= 0 && !(s.grant_valid && gcls == pick)) begin
-          msgs.push_back($sformatf(
-                         "WFQ expected class %0d, grant %0b class %0d", pick, s.grant_valid, gcls));
-        end
-        if (s.grant_valid && pick < 0) msgs.push_back("WFQ grant with no eligible class");
+        pick = can_pick ? wfq_pick(contend) : -1;
         table_wait = 0;
       end else begin
         // The table is work-conserving within a few cycles of search.
         table_ready = 0;
         for (int c = 0; c < NUM_CLASSES; c++) if (elig[c] && in_table(c)) table_ready = 1;
-        if (can_grant && table_ready && !s.grant_valid) table_wait++;
-        else table_wait = 0;
-        if (table_wait > 6) msgs.push_back("table mode idle with an eligible class");
+        if (!s.hold && s.tag_avail && s.ar_count < AR_DEPTH && !s.walk_valid && table_ready &&
+            !s.grant_valid) begin
+          table_wait++;
+        end else begin
+          table_wait = 0;
+        end
+        if (table_wait > 10) msgs.push_back("table mode idle with an eligible class");
       end
 
       // WFQ state
-      gfinish = s.grant_valid && elig[gcls] ? finish(gcls) : 0;
+      pfinish = (pick >= 0) ? finish(pick) : 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (mode) begin
           stale[c] = 1;
-        end else if (s.grant_valid && c == gcls) begin
-          start[c] = gfinish;
+        end else if (c == retier) begin
+          start[c] = start_now[c];
+          stale[c] = 1;
+        end else if (c == pick) begin
+          start[c] = pfinish;
           stale[c] = 0;
         end else if (!elig[c]) begin
+          start[c] = start_now[c];
           stale[c] = 1;
-        end else if (stale[c]) begin
-          start[c] = vtime;
+        end else if (stale_now[c]) begin
+          start[c] = (weight[c] != 0) ? vtime_now : vtime0_now;
+          stale[c] = 0;
+        end else begin
+          start[c] = start_now[c];
           stale[c] = 0;
         end
       end
-      if (!mode && s.grant_valid) vtime = gfinish;
+      if (pick >= 0) begin
+        saved_start = !stale_now[pick] ? start_now[pick] :
+                      (weight[pick] != 0) ? vtime_now : vtime0_now;
+        saved_vtime = vtime_now;
+        saved_vtime0 = vtime0_now;
+      end
+      vtime = (pick >= 0 && weight[pick] != 0) ? pfinish : vtime_now;
+      vtime0 = (pick >= 0 && weight[pick] == 0) ? pfinish : vtime0_now;
+      // Right after table mode the scheduler may still hold a table pick, and then it makes
+      // none in this cycle. The model picks anyway and drops its pick if no grant follows.
+      pick_unsure = (pick >= 0) && mode_prev && !mode && !busy;
+      pick_valid = (pick >= 0);
+      pick_class = pick;
+      mode_prev = mode;
+      for (int c = 0; c < NUM_CLASSES; c++) elig_prev[c] = elig[c];
 
       // credits
       if (s.grant_valid) begin
@@ -487,7 +600,7 @@ module tb_qos;
 
     function int next(int burst_bytes);
       int l;
-      bit allowed = (limit == 255) || (hp_sent == 0) || (hp_sent < longint'(limit) * 4096);
+      bit allowed = (limit == 255) || (hp_sent < longint'(limit) * 4096);
       l = (has_entry(1) && (allowed || !has_entry(0))) ? 1 : 0;
       if (!loaded[l] || remain[l] <= 0) begin
         for (int k = 1; k <= TABLE_ENTRIES; k++) begin
@@ -567,6 +680,8 @@ module tb_qos;
     longint unsigned block_until;
     bit use_room;
     bit alternate_ready;
+    bit arready_off;
+    bit hold_on;
 
     // tags and memory
     logic [TAG_W-1:0] tag_pool[$];
@@ -605,6 +720,9 @@ module tb_qos;
     longint unsigned removed;
     longint unsigned granted;
     longint unsigned grant_idle_run;
+    longint unsigned hold_grants;
+    int unsigned tags_held[NUM_CLASSES];
+    int unsigned beats_owed[NUM_CLASSES];
     sample_t prev;
     bit prev_valid;
     bit after_reset;
@@ -624,6 +742,8 @@ module tb_qos;
       block_class = -1;
       use_room = 1;
       alternate_ready = 0;
+      arready_off = 0;
+      hold_on = 0;
       gathers_on = 0;
       flush_pct = 0;
       cmt_pct = 0;
@@ -657,7 +777,12 @@ module tb_qos;
       removed = 0;
       granted = 0;
       grant_idle_run = 0;
-      prev_valid = 0;
+      hold_grants = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        tags_held[c]  = 0;
+        beats_owed[c] = 0;
+      end
+      prev_valid  = 0;
       after_reset = 1;
     endfunction
 
@@ -687,6 +812,7 @@ module tb_qos;
       vif.beat_ret_valid <= 1'b0;
       vif.beat_ret_class <= '0;
       vif.arready <= 1'b0;
+      vif.hold <= 1'b0;
       vif.reg_req <= '0;
     endfunction
 
@@ -750,8 +876,11 @@ module tb_qos;
       s.arqos = vif.arqos;
       s.reg_req = vif.reg_req;
       s.reg_rdata = vif.reg_rdata;
-      s.class_room = vif.class_room;
+      s.hold = vif.hold;
+      s.class_free = vif.class_free;
       s.idle = vif.idle;
+      s.ar_count = ar_expect.size();
+      s.first = after_reset;
       return s;
     endfunction
 
@@ -763,14 +892,13 @@ module tb_qos;
 
       // Nothing is accepted in the first cycle out of reset.
       if (after_reset) begin
-        if (s.bq_fire || s.walk_ready || s.grant_valid || s.class_room != '0) begin
+        if (s.bq_fire || s.walk_ready || s.grant_valid || s.class_free != '0) begin
           fail("transfer accepted in the first cycle after reset");
         end
-        s.class_room = '0;
         for (int c = 0; c < NUM_CLASSES; c++) begin
-          s.class_room[c] = (model.count(c) <= QUEUE_DEPTH - ROOM);
+          s.class_free[c] = CLASS_FREE_W'(QUEUE_DEPTH - model.count(c));
         end
-        s.walk_ready = !s.arvalid || s.arready;
+        s.walk_ready = (s.ar_count < AR_DEPTH);
         after_reset  = 0;
       end
 
@@ -778,12 +906,13 @@ module tb_qos;
       any_room_mismatch = 0;
       all_empty = 1;
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        if (s.class_room[c] !== (model.count(c) <= QUEUE_DEPTH - ROOM)) any_room_mismatch = 1;
+        if (s.class_free[c] !== CLASS_FREE_W'(QUEUE_DEPTH - model.count(c))) any_room_mismatch = 1;
         if (model.count(c) != 0) all_empty = 0;
       end
-      if (any_room_mismatch) fail("class_room differs from the queue occupancy");
-      if (s.idle !== (all_empty && !s.arvalid)) fail("idle_o wrong");
-      if (s.walk_ready !== (!s.arvalid || s.arready)) fail("walk_ready differs from AR room");
+      if (any_room_mismatch) fail("class_free differs from the queue occupancy");
+      if (s.idle !== (all_empty && s.ar_count == 0 && !model.pick_pending())) fail("idle_o wrong");
+      if (s.walk_ready !== (s.ar_count < AR_DEPTH)) fail("walk_ready differs from AR room");
+      if (s.arvalid !== (s.ar_count != 0)) fail("arvalid differs from the AR buffer");
       if (s.bq_fire && model.count(s.bq.cls) >= QUEUE_DEPTH) fail("enqueue into a full queue");
 
       // AR channel
@@ -827,6 +956,24 @@ module tb_qos;
         end else begin
           burst_state[key] = 1;
         end
+        if (tags_held[s.grant.burst.cls] + 1 > model.quota[s.grant.burst.cls]) begin
+          fail($sformatf(
+               "class %0d granted past its quota of %0d",
+               s.grant.burst.cls,
+               model.quota[s.grant.burst.cls]
+               ));
+        end
+        if (beats_owed[s.grant.burst.cls] + s.grant.burst.beats_m1 + 1 >
+            model.credit[s.grant.burst.cls]) begin
+          fail($sformatf(
+               "class %0d granted past its credit of %0d beats",
+               s.grant.burst.cls,
+               model.credit[s.grant.burst.cls]
+               ));
+        end
+        tags_held[s.grant.burst.cls]++;
+        beats_owed[s.grant.burst.cls] += s.grant.burst.beats_m1 + 1;
+        if (s.hold) hold_grants++;
         granted++;
         granted_beats[s.grant.burst.cls] += s.grant.burst.beats_m1 + 1;
         granted_count[s.grant.burst.cls]++;
@@ -846,9 +993,8 @@ module tb_qos;
         e.qos  = 4'hf;
         ar_expect.push_back(e);
       end
-      if (s.slot_ret_valid) begin
-        // the tag itself comes back with the slot return
-      end
+      if (s.slot_ret_valid && tags_held[s.slot_ret_class] != 0) tags_held[s.slot_ret_class]--;
+      if (s.beat_ret_valid && beats_owed[s.beat_ret_class] != 0) beats_owed[s.beat_ret_class]--;
 
       // removals seen by the model
       account_removals(s);
@@ -948,7 +1094,9 @@ module tb_qos;
       drive_memory();
       drive_gather_control();
       drive_walk();
-      if (alternate_ready) vif.arready <= (cycle % 2 == 0);
+      vif.hold <= hold_on;
+      if (arready_off) vif.arready <= 1'b0;
+      else if (alternate_ready) vif.arready <= (cycle % 2 == 0);
       else vif.arready <= ($urandom_range(0, 99) < arready_pct);
     endfunction
 
@@ -981,7 +1129,7 @@ module tb_qos;
         for (int k = 0; k < NUM_CLASSES; k++) begin
           int c = (start + k) % NUM_CLASSES;
           if (pending[c].size() == 0) continue;
-          if (use_room ? !vif.class_room[c] : model.count(c) >= QUEUE_DEPTH) continue;
+          if (use_room ? vif.class_free[c] < ROOM : model.count(c) >= QUEUE_DEPTH) continue;
           if (model.count(c) < best_count) begin
             best = c;
             best_count = model.count(c);
@@ -1010,7 +1158,7 @@ module tb_qos;
         fail("gather randomization failed");
         return;
       end
-      if (!vif.class_room[g.cls] && $urandom_range(0, 99) >= ignore_room_pct) return;
+      if (vif.class_free[g.cls] < ROOM && $urandom_range(0, 99) >= ignore_room_pct) return;
       g.rob = ROB_W'(rob);
       rob_busy[rob] = 1;
       gathers.push_back(g);
@@ -1445,6 +1593,179 @@ module tb_qos;
     $display("test 3b %s", (errors == before_errors) ? "passed" : "failed");
   endtask
 
+
+  // TEST 5: QUOTA OF ONE TAG AND CREDIT OF ONE BURST
+  // Short memory latency and random tag offers keep picks close behind grants of the same class,
+  // and the testbench's own counters catch a second grant past the limit.
+  task automatic test_tight_limits();
+    int before_errors = errors;
+
+    env.defaults();
+    env.latency_min = 2;
+    env.latency_max = 12;
+    env.drain_delay = 0;
+    env.tag_pct = 70;
+    env.arready_pct = 80;
+    env.walk_pct = 20;
+    env.reset_dut(3);
+    for (int c = 0; c < 4; c++) begin
+      env.write(QOS_QUOTA + REG_ADDR_W'(4 * c), 1);
+      env.write(QOS_CREDIT + REG_ADDR_W'(4 * c),
+                (c < 2) ? 16'(NUM_TAGS * BURST_BEATS) : 16'(BURST_BEATS));
+    end
+    env.write(QOS_QUOTA + REG_ADDR_W'(4 * 4), NUM_TAGS);
+    env.write(QOS_CREDIT + REG_ADDR_W'(4 * 4), BURST_BEATS);
+    for (int t = 0; t < 6000; t++) begin
+      for (int c = 0; c < 5; c++) begin
+        if (env.pending[c].size() < 8) begin
+          env.pending[c].push_back(env.new_burst(
+                                   c, $urandom_range(0, 1) ? BURST_BEATS - 1 : 0, '0, '0));
+        end
+      end
+      env.run_cycles(1);
+    end
+    for (int c = 0; c < 5; c++) begin
+      if (env.granted_count[c] < 100) begin
+        fail($sformatf("class %0d with a tight limit got only %0d grants", c, env.granted_count[c]
+             ));
+      end
+    end
+    $display("test 5: quota 1 or credit of one burst, grants %0d %0d %0d %0d %0d",
+             env.granted_count[0], env.granted_count[1], env.granted_count[2],
+             env.granted_count[3], env.granted_count[4]);
+    $display("test 5 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
+  // TEST 6: WEIGHT 0
+  // Classes 1 and 6 have weight 0 and class 3 weight 4. While class 3 is eligible the others get
+  // nothing. Once class 3 is held to one burst in flight they take the gaps, equally in beats.
+  task automatic test_zero_weight();
+    localparam int Weighted = 3;
+    longint unsigned base[NUM_CLASSES];
+    longint unsigned window = 8000;
+    real share_low[2];
+    int before_errors = errors;
+
+    env.defaults();
+    env.latency_min = (NUM_TAGS >= 64) ? 40 : 10;
+    env.latency_max = env.latency_min;
+    env.reset_dut(3);
+    env.write(QOS_WEIGHT + REG_ADDR_W'(4 * 1), 0);
+    env.write(QOS_WEIGHT + REG_ADDR_W'(4 * 6), 0);
+    env.write(QOS_WEIGHT + REG_ADDR_W'(4 * Weighted), 4);
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 1) env.write(QOS_CREDIT + REG_ADDR_W'(4 * Weighted), BURST_BEATS);
+      for (longint unsigned t = 0; t < 1000 + window; t++) begin
+        if (t == 1000) for (int c = 0; c < NUM_CLASSES; c++) base[c] = env.granted_beats[c];
+        foreach (base[c]) begin
+          if ((c == 1 || c == 6 || c == Weighted) && env.pending[c].size() < 16) begin
+            env.pending[c].push_back(env.new_burst(c, BURST_BEATS - 1, '0, '0));
+          end
+        end
+        env.run_cycles(1);
+      end
+      if (phase == 0) begin
+        if (env.granted_beats[1] != base[1] || env.granted_beats[6] != base[6]) begin
+          fail("a class of weight 0 was granted while a weighted class was eligible");
+        end
+        if (env.granted_beats[Weighted] - base[Weighted] < window * 9 / 10) begin
+          fail("the weighted class did not take the port");
+        end
+      end else begin
+        share_low[0] = real'(env.granted_beats[1] - base[1]) / real'(window);
+        share_low[1] = real'(env.granted_beats[6] - base[6]) / real'(window);
+        if (share_low[0] < 0.05 || share_low[0] - share_low[1] > 0.02 ||
+            share_low[1] - share_low[0] > 0.02) begin
+          fail($sformatf(
+               "weight-0 classes got %.4f and %.4f beats a cycle", share_low[0], share_low[1]));
+        end
+      end
+    end
+    $display(
+        "test 6: weight 0, classes 1 and 6 at %.4f and %.4f beats a cycle beside a limited class",
+        share_low[0], share_low[1]);
+    $display("test 6 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
+  // TEST 7: HIGH-PRIORITY LIMIT 0
+  // The high table lists class 2 and the low table class 5. With a limit of 0 class 2 is served
+  // only while class 5 has nothing eligible.
+  task automatic test_hp_limit_zero();
+    longint unsigned base2;
+    int before_errors = errors;
+
+    env.defaults();
+    env.latency_min = 20;
+    env.latency_max = 20;
+    env.reset_dut(3);
+    env.write(QOS_HIGH_TBL, {16'h0, 8'd8, 5'h0, 3'd2});
+    env.write(QOS_LOW_TBL, {16'h0, 8'd8, 5'h0, 3'd5});
+    env.write(QOS_HP_LIMIT, 0);
+    env.write(QOS_MODE, 1);
+    for (int t = 0; t < 3000; t++) begin
+      if (env.pending[2].size() < 8)
+        env.pending[2].push_back(env.new_burst(2, BURST_BEATS - 1, '0, '0));
+      if (t < 2000 && env.pending[5].size() < 8) begin
+        env.pending[5].push_back(env.new_burst(5, BURST_BEATS - 1, '0, '0));
+      end
+      if (t == 100) base2 = env.granted_count[2];
+      if (t == 1900 && env.granted_count[2] != base2) begin
+        fail($sformatf(
+             "high table granted %0d times at limit 0 beside an eligible low class",
+             env.granted_count[2] - base2
+             ));
+      end
+      env.run_cycles(1);
+    end
+    if (env.granted_count[2] - base2 < 100)
+      fail("high table not served once the low table was idle");
+    $display("test 7: limit 0, %0d low grants, %0d high grants after the low class stopped",
+             env.granted_count[5], env.granted_count[2] - base2);
+    $display("test 7 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
+  // TEST 8: ARREADY LOW WITH THE AR BUFFER FULL, THEN HOLD
+  task automatic test_ar_full_and_hold();
+    longint unsigned grants_before;
+    int before_errors = errors;
+
+    env.defaults();
+    env.latency_min = 20;
+    env.latency_max = 20;
+    env.walk_pct = 30;
+    env.reset_dut(3);
+    for (int t = 0; t < 2400; t++) begin
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (env.pending[c].size() < 4) env.pending[c].push_back(env.new_burst(c, 3, '0, '0));
+      end
+      if (t == 200) env.arready_off = 1;
+      if (t == 260) begin
+        grants_before = env.granted;
+        if (!qif.arvalid || env.ar_expect.size() != AR_DEPTH || qif.walk_ready) begin
+          fail("AR buffer not full, or a walk taken, after 60 cycles of ARREADY low");
+        end
+      end
+      if (t == 400) begin
+        if (env.granted != grants_before) fail("grant with the AR buffer full");
+        env.arready_off = 0;
+      end
+      if (t == 1000) env.hold_on = 1;
+      if (t == 1003) grants_before = env.granted;
+      if (t == 1500) begin
+        if (env.granted != grants_before || env.hold_grants != 0) fail("grant while held");
+        env.hold_on = 0;
+      end
+      if (t >= 1700 && t < 2200) env.hold_on = ($urandom_range(0, 3) == 0);
+      if (t == 2200) env.hold_on = 0;
+      env.run_cycles(1);
+    end
+    if (env.granted - grants_before < 200) fail("grants did not resume after the hold");
+    if (env.hold_grants != 0) fail("grant while held");
+    $display("test 8: ARREADY low with the AR buffer full, and hold, %0d grants in all",
+             env.granted);
+    $display("test 8 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
   // FIRST CYCLE AFTER RESET
   task automatic test_first_cycle();
     int before_errors = errors;
@@ -1479,6 +1800,10 @@ module tb_qos;
     test_memoryless();
     test_table_order(6);
     test_random(30000);
+    test_tight_limits();
+    test_zero_weight();
+    test_hp_limit_zero();
+    test_ar_full_and_hold();
 
     if (errors == 0) begin
       $display("PASS tb_qos");
