@@ -345,6 +345,7 @@ module elk_vpu
     .cap_preg_o         (cap_preg),
     .cap_store_o        (cap_store),
     .ret_idle_o         (ret_idle),
+    .ret_wake_o         (ret_wake),
     .cnt_rbeat_i        (beat_ret_valid),
     .cnt_rbeat_class_i  (beat_ret_class),
     .cnt_rbusy_i        (r_valid_q),
@@ -358,7 +359,6 @@ module elk_vpu
     .cnt_alu_busy_i     (cnt_alu_busy),
     .cnt_alu_wait_i     (cnt_alu_wait),
     .cnt_kv_conflict_i  (cnt_kv_conflict),
-    .ret_wake_o         (ret_wake),
     .cmdq_empty_o       (cmdq_empty)
   );
 
@@ -465,6 +465,7 @@ module elk_vpu
     .rst_ni             (rst_n),
     .req_valid_i        (xl_req_valid),
     .req_i              (xl_req),
+    .req_last_block_i   ('1),
     .req_ready_o        (xl_req_ready),
     .rsp_valid_o        (xl_rsp_valid),
     .rsp_o              (xl_rsp),
