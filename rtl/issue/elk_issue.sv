@@ -165,8 +165,10 @@ module elk_issue
 
   // STREAM CREDITS
   // One credit is spent when an instruction moves into the MAC or ALU port register, and one
-  // comes back for each slot entry the unit frees. A flush refills the context's credits.
+  // comes back for each slot entry the unit frees. A flush refills the context's credits. The
+  // pick is registered before it is taken off the count, and the check subtracts it meanwhile.
   logic [1:0][NUM_CTX-1:0][CREDIT_W-1:0] credit_q;
+  logic [1:0][NUM_CTX-1:0]               spend_q;
   logic [1:0][NUM_CTX-1:0]               credit_ret;
   logic [1:0][NUM_CTX-1:0]               credit_ok;
   logic [1:0][CREDIT_W-1:0]              credit_full;
@@ -178,6 +180,7 @@ module elk_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      spend_q <= '0;
       for (int p = 0; p < 2; p++) begin
         for (int c = 0; c < NUM_CTX; c++) begin
           credit_q[p][c] <= credit_full[p];
@@ -186,11 +189,12 @@ module elk_issue
     end else begin
       for (int p = 0; p < 2; p++) begin
         for (int c = 0; c < NUM_CTX; c++) begin
+          spend_q[p][c] <= arith_iss_valid[p] && (arith_iss[p].dec.ctx == CTX_W'(c));
           if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
             credit_q[p][c] <= credit_full[p];
           end else begin
             credit_q[p][c] <= credit_q[p][c] + CREDIT_W'(credit_ret[p][c]) -
-                              CREDIT_W'(arith_iss_valid[p] && (arith_iss[p].dec.ctx == CTX_W'(c)));
+                              CREDIT_W'(spend_q[p][c]);
           end
         end
       end
@@ -200,7 +204,7 @@ module elk_issue
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        credit_ok[p][c] = (credit_q[p][c] != '0);
+        credit_ok[p][c] = (credit_q[p][c] > CREDIT_W'(spend_q[p][c]));
       end
     end
   end
@@ -460,7 +464,8 @@ module elk_issue
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_credit_check
     for (genvar p = 0; p < 2; p++) begin : g_port
       `ELK_ASSERT(a_credit_range, credit_q[p][c] <= credit_full[p])
-      `ELK_ASSERT(a_credit_return, credit_ret[p][c] |-> credit_q[p][c] < credit_full[p])
+      `ELK_ASSERT(a_credit_return,
+                  credit_ret[p][c] |-> credit_q[p][c] - CREDIT_W'(spend_q[p][c]) < credit_full[p])
       `ELK_ASSERT(a_no_credit_in_flush,
                   flush_valid_i && (flush_ctx_i == CTX_W'(c)) |-> !credit_ret[p][c])
     end
