@@ -30,10 +30,12 @@ Weaknesses and open points
 - The ALU takes its instructions in order, so an instruction that waits for a chained operand holds up other contexts' ALU work behind it.
 - The gather unit translates one gather at a time (3 or 4 cycles a gather), and the scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
-- An imprecise bus error that flushes a context in the middle of a ``PV`` or ``RESCALE`` leaves its accumulators partly updated. The specification tells software to rebuild them (Traps and restart), and the block keeps no copy to restore.
-- The load queue checks a class's room for one gather (8 bursts) when a gather enters its issue register, but several gathers can sit between that check and the class queue. A blocked class whose queue fills can then stall the bursts of other classes in the gather's burst pool. This was found by reading and has not been seen in simulation.
+- Token addresses are assumed to be element-group aligned (``head << head_shift`` a multiple of the group size). The decoder does not check it.
+- An imprecise bus error that flushes a context in the middle of a ``PV`` or ``RESCALE`` leaves its accumulators partly updated.
 - A ``CAPS`` reorder-buffer or issue-queue cap below 4 stops the context for good, and the specification sets no lower limit.
 - The translator's next-line fetch can read the 64 bytes after the end of a block table.
+- An imprecise bus error that flushes a context in the middle of a ``PV`` or ``RESCALE`` leaves its accumulators partly updated. The specification tells software to rebuild them (Traps and restart), and the block keeps no copy to restore.
+- The load queue checks a class's room for one gather (8 bursts) when a gather enters its issue register, but several gathers can sit between that check and the class queue. A blocked class whose queue fills can then stall the bursts of other classes in the gather's burst pool. This was found by reading and has not been seen in simulation.
 - The translator's next-line fetch is bounded by the last entry of the sequence only when the gather unit drives ``req_last_block_i``. It does not yet, and the top level ties the input to all ones, so at the top level the fetch can still read the line after the end of a block table.
 - The decoder gives ``RMAX`` and ``RSUM`` a destination of ``n`` registers, as the ALU and the reference model of this design expect, not the one register of the specification. The change goes in with the ALU that writes one register.
 - The gather unit, the MAC array and the ALU do not drive ``CNT_TAGS_USED``, ``CNT_MAC_BUSY``, ``CNT_MAC_WAIT``, ``CNT_ALU_BUSY``, ``CNT_ALU_WAIT`` and ``CNT_KV_CONFLICT`` yet, and these read zero.

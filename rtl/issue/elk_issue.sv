@@ -165,8 +165,10 @@ module elk_issue
 
   // STREAM CREDITS
   // One credit is spent when an instruction moves into the MAC or ALU port register, and one
-  // comes back for each slot entry the unit frees. A flush refills the context's credits.
+  // comes back for each slot entry the unit frees. A flush refills the context's credits. The
+  // pick is registered before it is taken off the count, and the check subtracts it meanwhile.
   logic [1:0][NUM_CTX-1:0][CREDIT_W-1:0] credit_q;
+  logic [1:0][NUM_CTX-1:0]               spend_q;
   logic [1:0][NUM_CTX-1:0]               credit_ret;
   logic [1:0][NUM_CTX-1:0]               credit_ok;
   logic [1:0][CREDIT_W-1:0]              credit_full;
@@ -178,6 +180,7 @@ module elk_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      spend_q <= '0;
       for (int p = 0; p < 2; p++) begin
         for (int c = 0; c < NUM_CTX; c++) begin
           credit_q[p][c] <= credit_full[p];
@@ -186,11 +189,12 @@ module elk_issue
     end else begin
       for (int p = 0; p < 2; p++) begin
         for (int c = 0; c < NUM_CTX; c++) begin
+          spend_q[p][c] <= arith_iss_valid[p] && (arith_iss[p].dec.ctx == CTX_W'(c));
           if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
             credit_q[p][c] <= credit_full[p];
           end else begin
             credit_q[p][c] <= credit_q[p][c] + CREDIT_W'(credit_ret[p][c]) -
-                              CREDIT_W'(arith_iss_valid[p] && (arith_iss[p].dec.ctx == CTX_W'(c)));
+                              CREDIT_W'(spend_q[p][c]);
           end
         end
       end
@@ -200,18 +204,21 @@ module elk_issue
   always_comb begin
     for (int p = 0; p < 2; p++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
-        credit_ok[p][c] = (credit_q[p][c] != '0);
+        credit_ok[p][c] = (credit_q[p][c] > CREDIT_W'(spend_q[p][c]));
       end
     end
   end
 
   // CLASS ROOM
   // Every gather or load past the check counts as MAX_GATHER_BURSTS bursts of its class until
-  // the gather unit reports its last burst queued. One leaves the count early if a flush drops
-  // it from the port register.
+  // the gather unit reports it ended. The pick is registered before it enters the count, to
+  // keep the pick out of the count's adder, and the check adds the registered pick itself.
+  // One leaves the count early if a flush drops it from the port register.
   logic [NUM_CLASSES-1:0][PAST_W-1:0] past_q;
   logic [NUM_CLASSES-1:0]             class_ok;
   logic                               read_in;
+  logic                               read_in_q;
+  logic [CLASS_W-1:0]                 read_class_q;
   logic                               read_drop;
 
   assign read_in   = load_iss_valid && is_read(load_iss.dec.op);
@@ -219,11 +226,15 @@ module elk_issue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      past_q <= '0;
+      past_q       <= '0;
+      read_in_q    <= 1'b0;
+      read_class_q <= '0;
     end else begin
+      read_in_q    <= read_in;
+      read_class_q <= load_iss.dec.cfg.qos_class;
       for (int k = 0; k < NUM_CLASSES; k++) begin
         past_q[k] <= past_q[k] +
-                     PAST_W'(read_in && (load_iss.dec.cfg.qos_class == CLASS_W'(k))) -
+                     PAST_W'(read_in_q && (read_class_q == CLASS_W'(k))) -
                      PAST_W'(read_drop && (gi_o.dec.cfg.qos_class == CLASS_W'(k))) -
                      PAST_W'(gq_done_valid_i && (gq_done_class_i == CLASS_W'(k)));
       end
@@ -233,7 +244,8 @@ module elk_issue
   always_comb begin
     for (int k = 0; k < NUM_CLASSES; k++) begin
       class_ok[k] = ROOM_NEED_W'(class_free_i[k]) >=
-                    ROOM_NEED_W'(MAX_GATHER_BURSTS) * (ROOM_NEED_W'(past_q[k]) + ROOM_NEED_W'(1));
+                    ROOM_NEED_W'(MAX_GATHER_BURSTS) * (ROOM_NEED_W'(past_q[k]) +
+                    ROOM_NEED_W'(read_in_q && (read_class_q == CLASS_W'(k))) + ROOM_NEED_W'(1));
     end
   end
 
@@ -452,7 +464,8 @@ module elk_issue
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_credit_check
     for (genvar p = 0; p < 2; p++) begin : g_port
       `ELK_ASSERT(a_credit_range, credit_q[p][c] <= credit_full[p])
-      `ELK_ASSERT(a_credit_return, credit_ret[p][c] |-> credit_q[p][c] < credit_full[p])
+      `ELK_ASSERT(a_credit_return,
+                  credit_ret[p][c] |-> credit_q[p][c] - CREDIT_W'(spend_q[p][c]) < credit_full[p])
       `ELK_ASSERT(a_no_credit_in_flush,
                   flush_valid_i && (flush_ctx_i == CTX_W'(c)) |-> !credit_ret[p][c])
     end
