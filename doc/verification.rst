@@ -95,7 +95,7 @@ While a phase runs, a second thread writes ``XLATE_INV`` for live sequences, low
 Start state
 -----------
 
-Every top-level test starts from a random state of ``elk_vpu``, drawn from the seed: the simulator's option is in the tools include, and the coverage runs use Verilator's random reset (``--x-initial unique``, ``+verilator+rand+reset+2``). ``rst_ni`` is driven high at time zero and low an instant later, so it has a falling edge in every simulator. The check that outputs stay low in reset skips the first edge of the run, because the internal reset can itself start low without an edge and its flops then clear only at that edge.
+Every top-level test starts from a random state of ``elk_vpu``, drawn from the seed. The simulator's option for it is in the tools include, and the coverage runs use Verilator's random reset (``--x-initial unique``, ``+verilator+rand+reset+2``). ``rst_ni`` is driven high at time zero and low an instant later, so it has a falling edge in every simulator. The check that outputs stay low in reset skips the first edge of the run, because the internal reset can itself start low without an edge and its flops then clear only at that edge.
 
 Reference model
 ---------------

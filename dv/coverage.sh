@@ -9,7 +9,8 @@ MIN_BRANCH=${MIN_BRANCH:-90}
 
 out=$BUILD_DIR/coverage
 waivers=dv/coverage_waivers.txt
-top_tests="formats smoke attn_bf16_1ctx attn_4ctx reset traps corner rand1 rand2 rand3"
+top_tests="formats smoke attn_bf16_1ctx attn_4ctx reset traps corner rand1 rand2 rand3 rand_pressure
+  scatter_during_walk flush_frees_registers commit_and_flush_same_cycle qos_table"
 
 fail() {
   echo "coverage: FAIL: $*" >&2

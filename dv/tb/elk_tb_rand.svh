@@ -1,6 +1,5 @@
 // RANDOM PROGRAMS
-// Legal random instruction streams for one context, with planned traps. Each word goes to the
-// model as it is drawn, so a draw can read the architectural state it runs on.
+// Each word goes to the model as it is drawn, so a draw can read the state it runs on.
 class elk_rand_prog;
   typedef enum {
     TRAP_PLAN_NONE,

@@ -1,4 +1,3 @@
-// Register-file shadow, commit monitor and gather drain monitor.
 class elk_gather_rec;
   int ctx;
   int rob;

@@ -1,8 +1,5 @@
 `include "elk_assert.svh"
 
-// Monitor taps and corner-case cover properties, bound to unit ports.
-// Every port name the monitors read is in this file.
-
 // REGISTER FILE WRITE PORTS
 module elk_tb_vrf_tap
   import elk_pkg::*;
