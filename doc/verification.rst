@@ -264,8 +264,26 @@ The model and the NumPy checks were first brought up against a stand-in for the 
    * - ``counters``
      - pass
      - Only one or two reads were on the bus at the trap, because the younger gathers wait behind the one on the slow walk, so few beats of squashed gathers are counted here
+   * - ``rand1``, ``rand2``, ``rand3``
+     - pass
+     - Each run checks 600 to 1,300 committed instructions and 450 to 1,000 gathers through the monitors, with six to ten planned traps taken and resumed. Every seed on both builds passed from its random start state
+   * - ``rand_pressure``
+     - pass
+     - The reorder-buffer, strict-store, shared-port and mid-gather-fault cases ran to the model's results. Which of them reached its cover point is read from the coverage report
+   * - ``scatter_during_walk``
+     - pass
+     - Every round walked after the invalidate, the first gather returned the old token and the second the stored one
+   * - ``flush_frees_registers``
+     - pass
+     - The record named the ``FENCE``, and both full-cap programs ran to the end
+   * - ``commit_and_flush_same_cycle``
+     - fail
+     - No gather committed in its context's flush cycle in 24 attempts, although the record moved from the 5th to the 22nd word of the program as the latency grew. It is listed in the known issues
+   * - ``qos_table``
+     - pass
+     - The unlisted class sent no AR in 4,000 cycles of table mode, and every listed class was granted
 
-``make test`` runs every test above on seed 1 of both builds, and ``attn_perf`` on the large build. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
+``make test`` runs every test above on seed 1 of both builds, and ``attn_perf`` on the large build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
 
 Readings of the specification
 -----------------------------

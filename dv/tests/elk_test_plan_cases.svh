@@ -30,7 +30,7 @@ class elk_test_scatter_during_walk extends elk_test_directed;
       words.push_back(enc_cfg_rbase(2, slot_addr));
       words.push_back(enc_cfg_rsize(2, 128, 0));
       words.push_back(kernel.gather(4 * round, 0, slot, 1));
-      words.push_back(kernel.cfg_vl((REG_BYTES / 4) >> (round % 2)));
+      words.push_back(kernel.cfg_vl(((REG_BYTES / 4 < 32) ? REG_BYTES / 4 : 32) >> (round % 2)));
       words.push_back(enc_scatter(8 + round, 2, 2));
       words.push_back(kernel.gather(16 + 4 * round, 0, slot, 1));
       expose(words, 4 * round, 4, KV_INT8, 8);
