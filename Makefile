@@ -73,11 +73,13 @@ fv-%:
 	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/formal/tb_$*_fv.f --top tb_$*_fv --seed $(SEED)
 
 # FORMAL PROOFS
-formal:
-	sby -f dv/formal/elk_qos.sby -d $(BUILD_DIR)/formal/qos
-	sby -f dv/formal/elk_qos_weights.sby -d $(BUILD_DIR)/formal/qos_weights
-	sby -f dv/formal/elk_qos_table.sby -d $(BUILD_DIR)/formal/qos_table
-	sby -f dv/formal/elk_gather.sby -d $(BUILD_DIR)/formal/gather
+# The proofs are independent, so make -j runs them side by side.
+PROOFS := qos qos_weights qos_table gather
+
+formal: $(addprefix formal-,$(PROOFS))
+
+formal-%:
+	sby -f dv/formal/elk_$*.sby -d $(BUILD_DIR)/formal/$*
 
 # MUTANTS
 # Deliberate one-line test bugs, each applied to a copy of the design and run against its test.

@@ -13,6 +13,7 @@
 #define ELK_REG_RET_IDLE        0x0018u
 #define ELK_REG_CTX_STATUS      0x001cu
 #define ELK_REG_CAPS(c)         (0x0020u + 4u * (uint32_t)(c))
+#define ELK_REG_RET_WAKE        0x0030u
 #define ELK_REG_TRAP(c)         (0x0040u + 16u * (uint32_t)(c))
 #define ELK_REG_TRAP_CAUSE(c)   (ELK_REG_TRAP(c) + 0u)
 #define ELK_REG_TRAP_INUM(c)    (ELK_REG_TRAP(c) + 4u)
@@ -27,8 +28,17 @@
 #define ELK_CNT_VRF_RD          0x0120u
 #define ELK_CNT_WALKS           0x0128u
 #define ELK_CNT_XL_STALL        0x0130u
+#define ELK_CNT_TAGS_USED       0x0138u
 #define ELK_CNT_COMMITS(c)      (0x0140u + 8u * (uint32_t)(c))
+#define ELK_CNT_MAC_BUSY        0x0160u
+#define ELK_CNT_ALU_BUSY        0x0168u
+#define ELK_CNT_MAC_WAIT        0x0170u
+#define ELK_CNT_ALU_WAIT        0x0178u
 #define ELK_CNT_CLASS(k)        (0x0180u + 8u * (uint32_t)(k))
+#define ELK_CNT_STALL_ROB       0x01c0u
+#define ELK_CNT_STALL_PREG      0x01c8u
+#define ELK_CNT_STALL_IQ        0x01d0u
+#define ELK_CNT_KV_CONFLICT     0x01d8u
 
 #define ELK_QOS_BASE            0x0400u
 #define ELK_QOS_WEIGHT(k)       (ELK_QOS_BASE + 0x000u + 4u * (uint32_t)(k))
@@ -139,6 +149,8 @@ static inline uint64_t elk_bt_entry(uint32_t frame, uint16_t k_scale, uint16_t v
 #define ELK_OP_RSUM      0x31u
 #define ELK_OP_CVTFB     0x32u
 #define ELK_OP_CVTBF     0x33u
+#define ELK_OP_EXP2B     0x34u
+#define ELK_OP_RSUMB     0x35u
 
 #define ELK_FMT_BF16     0u
 #define ELK_FMT_FP8      1u
