@@ -335,7 +335,14 @@ static inline uint64_t elk_exp2(uint32_t vd, uint32_t vs1, uint32_t row, uint32_
     return elk_word(ELK_OP_EXP2, vd, vs1, row, 0, n) | (uint64_t)scale;
 }
 
-/* RECIP, CEIL, VMOV, RMAX, RSUM, CVTFB, CVTBF. */
+/* As elk_exp2, rounded to BF16 into ceil(n / 2) registers. */
+static inline uint64_t elk_exp2b(uint32_t vd, uint32_t vs1, uint32_t row, uint32_t n,
+                                 uint32_t scale)
+{
+    return elk_word(ELK_OP_EXP2B, vd, vs1, row, 0, n) | (uint64_t)scale;
+}
+
+/* RECIP, CEIL, VMOV, RMAX, RSUM, RSUMB, CVTFB, CVTBF. */
 static inline uint64_t elk_alu1(uint32_t op, uint32_t vd, uint32_t vs1, uint32_t n)
 {
     return elk_word(op, vd, vs1, 0, 0, n);
