@@ -8,10 +8,10 @@ Failing tests and missed targets
 
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.49 against the 0.90 target (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). Probing shows the read path mostly idle: tags average 23 of 64 in use and class queues are nearly empty. The vector ALU limits the kernel. It runs about one instruction every 11 cycles because a consumer is released to the in-order ALU as soon as its producer issues and then blocks everything behind it, and the kernel needs about 120 ALU beats per 32-token block against the architecture's budget of 48. The ALU results also hold physical registers until they commit, so decode waits for a free register in 70% of cycles and each context keeps about 6 registers of gathers in flight instead of 17. A kernel that refills the KV groups earlier reached 0.60, and larger register and queue pools 0.63.
 - ``unit-valu-large`` and ``unit-valu-small`` fail their stream check only (seed 1). Twelve independent full-length ``VADD`` instructions of one context must write their 192 groups within 213 cycles of the first send, and take 214 (large) and 218 (small). From the first write on they run at about 0.95 groups a cycle. The stream slots added a cycle of written-bit lookahead before the first pick, and a beat whose two sources both sit in the bank of the previous beat's stream B read waits a cycle, because the second source is read one cycle behind the first. Every other check of these tests passes, among them the kernel's 60 lane beats a block and context.
-- Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
-- Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the register file (address to read grant through the written bits, -200 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
+- Timing at 360 MHz is not met. ``make synth`` on the large build missed by 217 ps before the execution-stream redesign and has not been run since. Unit-level synthesis misses in the gather unit (``rid_i`` to the beat counts, -799 ps, a path that starts at the R port register at the top), the issue unit (``dsp_i`` through the store rule, -109 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
+- A top-level test whose program has an ``RSUM`` or ``RMAX`` over more than one register hangs (``top-large-smoke`` and ``top-small-smoke``, seed 1; the large one makes no handshake after cycle 5,078). The front end decodes their destination as a group of ``n`` registers, while the specification and the ALU write the one register ``vd``. Rename allocates ``n`` registers, issue clears their written bits, the ALU writes only the first, and a later ``SCATTER`` of one of the others waits for its written bits for ever.
+- The translator's bound for the next-line fetch (``req_last_block_i``) is tied high at the top, because the gather unit does not yet send the last block of the sequence.
 - ``make pnr`` fails on the small build: every net is routed, but 229 router DRC violations remain in the channels between macros, and the final extraction refused the layout, so no sign-off slack or GDS exists. The small build is 1.18 million cells, far past the 40,000 cells at which the layout may be cut down, and a reduced-size layout has not been set up.
-- ``top-large-power_wake`` and ``top-small-power_wake`` fail. The register file is read during the wake-up time after retention and after a Q-channel exit, and the test sees unknown data. The power controller drives ``issue_hold_o`` for ``RET_WAKE`` cycles, but the issue unit and the scheduler do not take it yet.
 - Not run: the equivalence check of a routed netlist, the top-level test on the synthesized netlist, and the start-from-X reset check of the netlist.
 - Five cover points are missed in ``make coverage``: a full reorder buffer, an APB read of the scheduler registers, the scatter's strict-order mode, ALU output backpressure and all four register-file banks written in one cycle. The test plan's corner cases (an entry found invalid halfway through a gather, a one-token tail page, a flush with every tag outstanding, credits returning after thousands of cycles) are exercised by tests but have no cover property of their own.
 

@@ -1161,7 +1161,9 @@ Departures from the architecture
 Timing
 ------
 
-Each unit was synthesized alone for the large build at the slow corner, at 2,778 ps with 40% of the period on each side of its ports. The slacks are the synthesis estimate before layout, which moves by up to about 250 ps between runs with small changes of the settings, so a figure that close to zero decides nothing. A path straight through a unit from an input to an output gets only a fifth of the period here, and most failures are such paths. The whole large build misses by 217 ps (``make synth``), on a path from ``m_axi_rid_i`` through the tag's class to a 64-bit counter.
+Each unit was synthesized alone for the large build at the slow corner, at 2,778 ps with 40% of the period on each side of its ports. The slacks are the synthesis estimate before layout, which moves by up to about 250 ps between runs with small changes of the settings, so a figure that close to zero decides nothing. A path straight through a unit from an input to an output gets only a fifth of the period here, and most failures are such paths. The whole large build missed by 217 ps (``make synth``, before the execution-stream redesign), on a path from ``m_axi_rid_i`` through the tag's class to a 64-bit counter. The top now registers R at the port and the gather unit returns beat credits from a register, so that path starts and ends at registers.
+
+The issue, gather and register-file rows were measured after the redesign, the others before it. The gather unit's worst paths start at its R inputs, which the top drives from the R port register, so at the top they have the whole cycle rather than 60% of it. The issue unit unchanged from before the redesign measured -186 ps in the same run, on its scoreboard.
 
 .. list-table::
    :header-rows: 1
@@ -1179,14 +1181,14 @@ Each unit was synthesized alone for the large build at the slow corner, at 2,778
      - +83
      - the safe-number tree to ``safe_inum``
    * - ``elk_issue``
-     - +11
-     - ``cmt_inum_i`` through the store rule into the load queue
+     - -109
+     - ``dsp_i`` through the store rule at dispatch to the wait bits of the load queue
    * - ``elk_xlate``
      - +18
      - ``req_i`` to the walk address
    * - ``elk_gather``
-     - -232
-     - flush context to ``gi_ready_o`` through the burst shaping of address generation
+     - -799
+     - ``rid_i`` through the tag decode to the beat counts; ``gi_ready_o`` now +67
    * - ``elk_qos``
      - +66
      - head pointer of a class queue through eligibility and the WFQ pick to the pick register. The commit match to ``grant_valid_o`` has +95 and the table search is off the worst 20 paths
@@ -1194,8 +1196,8 @@ Each unit was synthesized alone for the large build at the slow corner, at 2,778
      - -12
      - ``si_i`` through the entry count to ``si_ready_o``
    * - ``elk_vrf``
-     - -200
-     - read address through the written-bit lookup and the bank arbiters to the readies
+     - +83
+     - request address through the bank arbiters to the grants
    * - ``elk_mac``
      - -190
      - flush into the readout select of ``wr_o``
