@@ -11,6 +11,7 @@ Failing tests and missed targets
 - Timing at 360 MHz is not met. ``make synth`` on the large build missed by 217 ps before the execution-stream redesign and has not been run since. Unit-level synthesis misses in the gather unit (``rid_i`` to the beat counts, -799 ps, a path that starts at the R port register at the top), the issue unit (``dsp_i`` through the store rule, -109 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
 - A top-level test whose program has an ``RSUM`` or ``RMAX`` over more than one register hangs (``top-large-smoke`` and ``top-small-smoke``, seed 1; the large one makes no handshake after cycle 5,078). The front end decodes their destination as a group of ``n`` registers, while the specification and the ALU write the one register ``vd``. Rename allocates ``n`` registers, issue clears their written bits, the ALU writes only the first, and a later ``SCATTER`` of one of the others waits for its written bits for ever.
 - The translator's bound for the next-line fetch (``req_last_block_i``) is tied high at the top, because the gather unit does not yet send the last block of the sequence.
+- Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout. The MAC array's flush no longer reaches its write port, whose data leave a register, and in unit synthesis of the small build its flush paths have 146 ps of slack (-63 ps before). The worst MAC path of that run is the fan-out of the probability register into the lanes' PV multipliers, at -580 ps before repair, where the previous design's worst path was -386 ps in the same flow.
 - ``make pnr`` fails on the small build: every net is routed, but 229 router DRC violations remain in the channels between macros, and the final extraction refused the layout, so no sign-off slack or GDS exists. The small build is 1.18 million cells, far past the 40,000 cells at which the layout may be cut down, and a reduced-size layout has not been set up.
 - Not run: the equivalence check of a routed netlist, the top-level test on the synthesized netlist, and the start-from-X reset check of the netlist.
 - Five cover points are missed in ``make coverage``: a full reorder buffer, an APB read of the scheduler registers, the scatter's strict-order mode, ALU output backpressure and all four register-file banks written in one cycle. The test plan's corner cases (an entry found invalid halfway through a gather, a one-token tail page, a flush with every tag outstanding, credits returning after thousands of cycles) are exercised by tests but have no cover property of their own.
@@ -23,6 +24,7 @@ Weaknesses and open points
 - The ALU's unit synthesis figure predates its stream slots and has not been rerun.
 - The scheduler grants at most one burst every two cycles, because the read-tag unit offers one free tag at a time. Bursts of one or two beats can then leave R idle.
 - The ALU takes its instructions in order, so an instruction that waits for a chained operand holds up other contexts' ALU work behind it. The MAC array has the same head-of-line effect in its single instruction queue.
+- The ALU takes its instructions in order, so an instruction that waits for a chained operand holds up other contexts' ALU work behind it.
 - The gather unit translates one gather at a time (3 or 4 cycles a gather), and the scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
 - Token addresses are assumed to be element-group aligned (``head << head_shift`` a multiple of the group size). The decoder does not check it.
@@ -38,6 +40,8 @@ Weaknesses and open points
 - A flush withdraws a register-file request of the MAC array that was not yet granted, so valid falls without ready on that port.
 - A RESCALE factor that is NaN is taken as a shift of 0.
 - The formal proof of the scheduler covers weights that are powers of two from 1 to 128 and three of the eight classes in credit-aware WFQ mode. Its table mode is checked to a depth of 14 cycles only. The read-tag proof covers the tag table and pending counts at four tags and eight registers.
+- The MAC array holds a refused KV request and stops its pick, but no test exercises that path, because the register file always grants the KV read and an assertion fails on a refusal.
+- The formal proof of the scheduler covers weights that are powers of two and three of the eight classes, in credit-aware WFQ mode only. The table mode is covered in simulation only. The read-tag proof covers the tag table and pending counts at four tags and eight registers.
 - Mutant m06 is waived (equivalent by argument, not yet proved). Mutant m25 is equivalent.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - The testbench's start from a random initial state fails at the first clock under Verilator because an asynchronous reset that starts low has no falling edge, so coverage is taken from zero initial state.
