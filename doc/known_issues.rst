@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- ``top-large-attn_perf`` fails. With the execution streams the read-beat busy fraction is 0.573 against the 0.90 target (seed 1, with the kernel in this testbench). It was 0.49 before them, and the notes below are of that run. The earlier figure was (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). Probing shows the read path mostly idle: tags average 23 of 64 in use and class queues are nearly empty. The vector ALU limits the kernel. It runs about one instruction every 11 cycles because a consumer is released to the in-order ALU as soon as its producer issues and then blocks everything behind it, and the kernel needs about 120 ALU beats per 32-token block against the architecture's budget of 48. The ALU results also hold physical registers until they commit, so decode waits for a free register in 70% of cycles and each context keeps about 6 registers of gathers in flight instead of 17. A kernel that refills the KV groups earlier reached 0.60, and larger register and queue pools 0.63.
+- ``top-large-attn_perf`` fails. With the execution streams the read-beat busy fraction is 0.573 against the 0.90 target (seed 1, with the kernel in this testbench). It was 0.49 before them (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles), and what follows describes that run. Probing showed the read path mostly idle: tags average 23 of 64 in use and class queues are nearly empty. The vector ALU limits the kernel. It runs about one instruction every 11 cycles because a consumer is released to the in-order ALU as soon as its producer issues and then blocks everything behind it, and the kernel needs about 120 ALU beats per 32-token block against the architecture's budget of 48. The ALU results also hold physical registers until they commit, so decode waits for a free register in 70% of cycles and each context keeps about 6 registers of gathers in flight instead of 17. A kernel that refills the KV groups earlier reached 0.60, and larger register and queue pools 0.63.
 - ``unit-valu-large`` and ``unit-valu-small`` fail their stream check only (seed 1). Twelve independent full-length ``VADD`` instructions of one context must write their 192 groups within 213 cycles of the first send, and take 214 (large) and 218 (small). From the first write on they run at about 0.95 groups a cycle. The stream slots added a cycle of written-bit lookahead before the first pick, and a beat whose two sources both sit in the bank of the previous beat's stream B read waits a cycle, because the second source is read one cycle behind the first. Every other check of these tests passes, among them the kernel's 60 lane beats a block and context.
 - Timing at 360 MHz is not met. ``make synth`` on the large build missed by 217 ps before the execution-stream redesign and has not been run since. Unit-level synthesis misses in the gather unit (``rid_i`` to the beat counts, -799 ps, a path that starts at the R port register at the top), the issue unit (``dsp_i`` through the store rule, -109 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
 - A top-level test whose program has an ``RSUM`` or ``RMAX`` over more than one register hangs (``top-large-smoke`` and ``top-small-smoke``, seed 1; the large one makes no handshake after cycle 5,078). The front end decodes their destination as a group of ``n`` registers, while the specification and the ALU write the one register ``vd``. Rename allocates ``n`` registers, issue clears their written bits, the ALU writes only the first, and a later ``SCATTER`` of one of the others waits for its written bits for ever.
