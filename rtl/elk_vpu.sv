@@ -164,6 +164,7 @@ module elk_vpu
   // TRANSLATOR
   logic                          xl_req_valid;
   elk_xl_req_t                   xl_req;
+  logic [BLOCK_W-1:0]            xl_req_last_block;
   logic                          xl_req_ready;
   logic                          xl_rsp_valid;
   elk_xl_rsp_t                   xl_rsp;
@@ -465,7 +466,7 @@ module elk_vpu
     .rst_ni             (rst_n),
     .req_valid_i        (xl_req_valid),
     .req_i              (xl_req),
-    .req_last_block_i   ('1),
+    .req_last_block_i   (xl_req_last_block),
     .req_ready_o        (xl_req_ready),
     .rsp_valid_o        (xl_rsp_valid),
     .rsp_o              (xl_rsp),
@@ -495,6 +496,7 @@ module elk_vpu
     .gi_ready_o         (gi_ready),
     .xl_req_valid_o     (xl_req_valid),
     .xl_req_o           (xl_req),
+    .xl_req_last_block_o(xl_req_last_block),
     .xl_req_ready_i     (xl_req_ready),
     .xl_rsp_valid_i     (xl_rsp_valid),
     .xl_rsp_i           (xl_rsp),

@@ -13,6 +13,7 @@ module elk_gather
 
     output logic                     xl_req_valid_o,
     output elk_xl_req_t              xl_req_o,
+    output logic        [BLOCK_W-1:0] xl_req_last_block_o,
     input  logic                     xl_req_ready_i,
     input  logic                     xl_rsp_valid_i,
     input  elk_xl_rsp_t              xl_rsp_i,
@@ -105,6 +106,7 @@ module elk_gather
       .gi_ready_o       (xlt_gi_ready),
       .xl_req_valid_o   (xl_req_valid_o),
       .xl_req_o         (xl_req_o),
+      .xl_req_last_block_o(xl_req_last_block_o),
       .xl_req_ready_i   (xl_req_ready_i),
       .xl_rsp_valid_i   (xl_rsp_valid_i),
       .xl_rsp_i         (xl_rsp_i),

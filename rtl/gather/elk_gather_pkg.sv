@@ -39,6 +39,7 @@ package elk_gather_pkg;
     logic                                  tok_wide;     // 256-byte BF16 tokens
     logic [SEQ_ID_W-1:0]                   seq_id;
     logic [ADDR_W-7:0]                     bt_base;
+    logic [BLOCK_W-1:0]                    last_block;   // last block of the sequence
     logic [4:0]                            page_shift;
     logic [ADDR_W-1:0]                     offset;       // KV and head offset, or the load address
     logic [BLK_W-1:0]                      nblocks;

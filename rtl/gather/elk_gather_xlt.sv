@@ -15,6 +15,7 @@ module elk_gather_xlt
 
     output logic                     xl_req_valid_o,
     output elk_xl_req_t              xl_req_o,
+    output logic        [BLOCK_W-1:0] xl_req_last_block_o,
     input  logic                     xl_req_ready_i,
     input  logic                     xl_rsp_valid_i,
     input  elk_xl_rsp_t              xl_rsp_i,
@@ -74,6 +75,7 @@ module elk_gather_xlt
     in_job.tok_wide = (in_cfg.fmt == KV_BF16);
     in_job.seq_id = in_cfg.seq.id;
     in_job.bt_base = in_cfg.seq.bt_base;
+    in_job.last_block = BLOCK_W'((in_cfg.seq.len - TOKEN_W'(1)) >> 4);
     in_job.page_shift = in_cfg.geom.page_shift;
     in_job.trap = TRAP_NONE;
     in_job.info = '0;
@@ -190,6 +192,7 @@ module elk_gather_xlt
                                          (req_cnt_q != xt_job_q.nblocks));
   assign xl_req_o = '{ctx: xt_job_q.ctx, seq_id: xt_job_q.seq_id, bt_base: xt_job_q.bt_base,
                       block: first_blk + BLOCK_W'(req_cnt_q)};
+  assign xl_req_last_block_o = xt_job_q.last_block;
 
   // A response is matched to the oldest request still open, since the translator answers in order.
   assign rsp_take = xl_rsp_valid_i && xt_valid_q && outstanding;

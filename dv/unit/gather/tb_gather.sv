@@ -78,6 +78,7 @@ module tb_gather;
       .gi_ready_o       (gi_ready),
       .xl_req_valid_o   (xl_req_valid),
       .xl_req_o         (xl_req),
+      .xl_req_last_block_o(),
       .xl_req_ready_i   (xl_req_ready),
       .xl_rsp_valid_i   (xl_rsp_valid),
       .xl_rsp_i         (xl_rsp),
