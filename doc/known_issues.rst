@@ -12,7 +12,7 @@ Failing tests and missed targets
 - Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the scheduler (commit match to grant, -397 ps, and the table search, -198 ps), the register file (address to read grant through the written bits, -200 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
 - ``make pnr`` fails on the small build: every net is routed, but 229 router DRC violations remain in the channels between macros, and the final extraction refused the layout, so no sign-off slack or GDS exists. The small build is 1.18 million cells, far past the 40,000 cells at which the layout may be cut down, and a reduced-size layout has not been set up.
 - Not run: the equivalence check of a routed netlist, the top-level test on the synthesized netlist, and the start-from-X reset check of the netlist.
-- Five cover points are missed in ``make coverage``: a full reorder buffer, an APB read of the scheduler registers, the scatter's strict-order mode, ALU output backpressure and all four register-file banks written in one cycle. The test plan's corner cases (an entry found invalid halfway through a gather, a one-token tail page, a flush with every tag outstanding, credits returning after thousands of cycles) are exercised by tests but have no cover property of their own.
+- Five cover points are missed in ``make coverage`` (seed 1): a full reorder buffer, the scatter's strict-order mode, ALU output backpressure, all four register-file banks written in one cycle, and ``cover_bt_fault_mid_gather``. The APB read of the scheduler registers is now hit by the random tests, and the other four corner cases of the requirements by the random and corner tests. ``rand_pressure`` aims at the first three and at the mid-gather fault. Counting entries at the reorder buffer's ports, it reached 60 of 64 at most. A full buffer probably needs every shared limit reached together (32 spare physical registers, 8 configuration words and scatters a context, and 16 entries in each issue queue), and the last form of the test has not had a coverage run. Whether the gather unit queues a burst of a gather before it has translated every block of it is not known from the ports, and the mid-gather fault cover depends on it.
 
 Weaknesses and open points
 --------------------------

@@ -16,12 +16,13 @@ class elk_test_rand_pressure extends elk_test_directed;
       elk_rand_prog prog = progs[c];
       prog.words.delete();
       void'(prog.send(encode(OP_CFG_QOS, .fields(36'(k)))));
-      void'(prog.send(prog.gather_word(0, prog.legal_gather_n(), 0, 0, 0, 1)));
-      for (int i = 0; i < 6; i++) begin
-        void'(prog.send(enc_load(8 + i, 1, prog.random_line(1))));
+      void'(prog.send(prog.gather_word(0, prog.token_bytes() / REG_BYTES > 0 ? prog.token_bytes() / REG_BYTES : 1,
+                                       0, 0, 0, 1)));
+      for (int i = 0; i < 4; i++) begin
+        if (i < 3) void'(prog.send(enc_load(8 + i, 1, prog.random_line(1))));
         void'(prog.send(encode(OP_VADD, .vd(16 + i), .vs1(0), .vs2(0))));
         void'(prog.send(enc_scatter(0, 0, 0)));
-        void'(prog.send(enc_cfg_vl(8 + i % 2, prog.fmt)));
+        if (i < 3) void'(prog.send(enc_cfg_vl(8 + i % 2, prog.fmt)));
       end
       void'(prog.send(encode(OP_CFG_QOS, .fields(36'(prog.qos)))));
     end
