@@ -83,6 +83,8 @@ The model keeps, for each instruction that writes ``vd``, the registers it left,
 
 The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for.
 
+A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``.
+
 Random programs
 ---------------
 
