@@ -85,6 +85,8 @@ The model keeps, for each instruction that writes ``vd``, the registers it left,
 
 The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for.
 
+A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``.
+
 Random programs
 ---------------
 
@@ -283,7 +285,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - Each run checks 600 to 1,300 committed instructions and 450 to 1,000 gathers through the monitors, with six to ten planned traps taken and resumed. Every seed on both builds passed from its random start state
    * - ``rand_pressure``
      - pass
-     - The reorder-buffer, strict-store, shared-port and mid-gather-fault cases ran to the model's results. Which of them reached its cover point is read from the coverage report
+     - The reorder-buffer, strict-store, shared-port and mid-gather-fault cases match the model. In the coverage run of its first form none of them reached its cover point, as the known issues list
    * - ``scatter_during_walk``
      - pass
      - Every round walked after the invalidate, the first gather returned the old token and the second the stored one
