@@ -103,7 +103,7 @@ Tests from the design review
    * - ``streams_blocked_class``
      - Class 5 blocked, once by ``QOS_QUOTA`` 0 and once by a ``QOS_CREDIT`` one beat short of a burst. Contexts 0 and 1 issue eleven gathers in class 5, more than its queue takes, then context 1 moves to class 6 and every other context streams 16 gathers in a class of its own. Every burst of the open classes must return within 8,000 cycles while class 5 sends no AR. The class is then restored and everything matches the model.
    * - ``streams_flush_qk``
-     - R17. Context 0 gathers a K group with bursts at 100 to 400 cycles, loads a register at 270 to 305 cycles (one step of 5 per round, eight rounds), moves it with ``VMOV``, then has a gather that traps on bounds and a ``QK`` of the K group. The trap must fall between the ``QK``'s first and last group read in at least one round, as the probe shows. Context 1 has every free register tied up behind a ``FENCE`` with its register cap raised, and ALU work that renames as soon as any register returns and is exposed only after its slow load. The bounds record and context 1's results match the model.
+     - R17. Context 0 gathers a K group with bursts at 100 to 400 cycles, loads a register at 270 to 305 cycles (one step of 5 per round, eight rounds), moves it with ``VMOV``, then has a gather that traps on bounds and a ``QK`` of the K group. The trap must fall between the ``QK``'s first and last group read in at least one round, as the probe shows. Both contexts have their register caps raised, so that context 0's ``QK`` renames before context 1 starts. Context 1 has every free register tied up behind a ``FENCE``, and ALU work that renames as soon as any register returns and is exposed only after its slow load. The bounds record and context 1's results match the model.
    * - ``streams_flush_drain``
      - R18. R beats are held while context 0's committed gathers, an error burst and a younger four-register gather are granted, all behind a ``VMOV`` that waits on a slow load. R is released oldest first with no gaps, so the beats of the squashed gather arrive right behind the ``SLVERR`` beat and at least one of them before the interrupt, while context 1 waits for registers as in ``streams_flush_qk``. The imprecise record names the ``VMOV``, the committed gathers' data reaches their registers, and context 1's results match the model.
    * - ALU beats of the kernel

@@ -328,6 +328,10 @@ class elk_test_streams extends elk_test_directed;
     fill_bytes(slow1, REG_BYTES);
     env.start_model();
     finish();
+    // Context 0's cap is raised as well, so that its QK renames before context 1 arrives. Under
+    // the small build's default cap the QK waits for the older gather to commit, and context 1
+    // has taken the registers by then.
+    set_reg_cap(0, NUM_PREGS - NUM_AREGS * NUM_CTX);
     set_reg_cap(1, NUM_PREGS - NUM_AREGS * NUM_CTX);
 
     for (int r = 0; r < 4; r++) env.axi.set_burst_latency(k_burst(kernels[0], t0, r), 100 + 100 * r);
@@ -359,6 +363,7 @@ class elk_test_streams extends elk_test_directed;
     env.resume(0);
     finish();
     expect_no_trap();
+    set_reg_cap(0, (NUM_PREGS - NUM_AREGS * NUM_CTX) / 2);
     set_reg_cap(1, (NUM_PREGS - NUM_AREGS * NUM_CTX) / 2);
   endtask
 
