@@ -101,7 +101,7 @@ Tests from the design review
    * - ``streams_no_wait``
      - Context 0 runs ``QK`` on a group whose first burst returns after 100 cycles and the other three after 3,000, followed by ALU work on the scores. Context 1 then runs ``QK``, ``VMULI``, ``RMAX``, ``EXP2`` and ``CVTFB`` on a group already in its registers. ``CTX_STATUS`` must show context 1 with no uncommitted instruction before context 0's late bursts can return. Both match the model.
    * - ``streams_blocked_class``
-     - Class 5 blocked, once by ``QOS_QUOTA`` 0 and once by a ``QOS_CREDIT`` one beat short of a burst. Contexts 0 and 1 issue eleven gathers in class 5, more than its queue takes, then context 1 moves to class 6 and every other context streams 16 gathers in a class of its own. Every burst of the open classes must return within 8,000 cycles while class 5 sends no AR. The class is then restored and everything matches the model.
+     - Class 5 blocked, once by ``QOS_QUOTA`` 0 and once by a ``QOS_CREDIT`` one beat short of a burst. Context 1 issues three gathers in class 5 and waits until they have committed. Context 0 then issues eight more, which the queue cannot all take, while context 1 moves to class 6 and every other context streams 16 gathers in a class of its own. Context 1's gathers go first because a class takes a gather only while its queue has room for 8 bursts, and a gather of context 1 left waiting would stop its commits. Every burst of the open classes must return within 8,000 cycles while class 5 sends no AR. The class is then restored and everything matches the model.
    * - ``streams_flush_qk``
      - R17. Context 0 gathers a K group with bursts at 100 to 400 cycles, loads a register at 270 to 305 cycles (one step of 5 per round, eight rounds), moves it with ``VMOV``, then has a gather that traps on bounds and a ``QK`` of the K group. The trap must fall between the ``QK``'s first and last group read in at least one round, as the probe shows. Both contexts have their register caps raised, so that context 0's ``QK`` renames before context 1 starts. Context 1 has every free register tied up behind a ``FENCE``, and ALU work that renames as soon as any register returns and is exposed only after its slow load. The bounds record and context 1's results match the model.
    * - ``streams_flush_drain``

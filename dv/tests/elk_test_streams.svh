@@ -100,6 +100,19 @@ class elk_test_streams extends elk_test_directed;
     env.apb.write(APB_CAPS + 4 * c, {8'd8, 8'(regs), 8'd12, 8'd48});
   endtask
 
+  // Waits until a context has taken every word and committed every instruction.
+  task wait_committed(int c, int limit = 5000);
+    bit [31:0] status;
+    int waited = 0;
+    do begin
+      env.wait_cycles(8);
+      waited += 8;
+      env.apb.read(APB_CTX_STATUS, status);
+    end while (!(status[8*c+1] && status[8*c+2]) && waited < limit);
+    if (!(status[8*c+1] && status[8*c+2]))
+      env.fail($sformatf("ctx %0d has uncommitted instructions after %0d cycles", c, limit));
+  endtask
+
   // Waits until every word queued so far for a context has been taken.
   task wait_accepted(int c, int limit = 5000);
     int waited = 0;
@@ -259,17 +272,31 @@ class elk_test_streams extends elk_test_directed;
     if (by_credit) set_credit(blocked, BURST_BEATS - 1);
     else block_class(blocked);
     from = log.cycle;
+
+    // Context 1's blocked-class gathers are queued before context 0 fills the class. A class
+    // takes a gather only while its queue has room for MAX_GATHER_BURSTS bursts, so some of the
+    // eleven always wait in the issue queue. One of context 1's among them would hold back its
+    // commits, and its register cap would then stop its open-class gathers.
+    begin
+      bit [63:0] words[$];
+      words.push_back(enc_cfg_vl(REG_BYTES / 4, KV_INT8));
+      for (int i = 0; i < 3; i++)
+        words.push_back(gather_n(kernels[1], (i * n) % 8, n, i % 2, 16 * (i % 8) + 2 * i % 8, nt));
+      env.issue_all(1, words);
+      wait_committed(1);
+    end
+
     for (int c = 0; c < NUM_CTX; c++) begin
       bit [63:0] words[$];
-      int queued = (c == 0) ? 8 : ((c == 1) ? 3 : 0);
-      words.push_back(enc_cfg_vl(REG_BYTES / 4, KV_INT8));
-      for (int i = 0; i < queued; i++)
-        words.push_back(gather_n(kernels[c], (i * n) % 8, n, i % 2, 16 * (i % 8) + 2 * i % 8, nt));
       if (c == 0) begin
+        words.push_back(enc_cfg_vl(REG_BYTES / 4, KV_INT8));
+        for (int i = 0; i < 8; i++)
+          words.push_back(gather_n(kernels[c], (i * n) % 8, n, i % 2, 16 * (i % 8) + 2 * i % 8, nt));
         expose(words, 0, 8, KV_INT8, REG_BYTES / 4);
       end else begin
         int open = (c == 1) ? 6 : c;
         open_classes.push_back(open);
+        if (c != 1) words.push_back(enc_cfg_vl(REG_BYTES / 4, KV_INT8));
         words.push_back(encode(OP_CFG_QOS, .fields(36'(open))));
         for (int i = 0; i < 16; i++)
           words.push_back(gather_n(kernels[c], 16 + (i * n) % 8, n, i % 2, 16 * (i % 8) + 8, nt));
