@@ -55,11 +55,17 @@ class elk_test_corner extends elk_test;
     bit      [63:0] words                                                             [$];
     bit      [63:0] rest                                                              [$];
     int             first;
+    longint unsigned data = kernel.region + 'ha0_0000;
     kernel.build_memory(env.mem);
     env.axi.add_slow_region(kernel.region + 'h100_0000, kernel.region + 'h1000_0000, 600);
+    fill_bytes(data, 4 * REG_BYTES);
     env.start_model();
+
+    // Every register is loaded first, because the restart exposes all of them and some were
+    // never written since reset.
+    for (int r = 0; r < NUM_AREGS; r += 4) words.push_back(enc_load(r, 4, data));
     kernel.build_setup();
-    words = kernel.words;
+    words = {words, kernel.words};
     dump_ring(0, words);
     words.push_back(encode(OP_FENCE));
     env.issue_all(0, words);
