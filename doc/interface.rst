@@ -1212,51 +1212,68 @@ The Q-channel follows the AMBA Low Power Interface. Its timing is counted from t
 Attention kernel
 ----------------
 
-The throughput target assumes that software is written as follows, for the large build and INT8 KV.
+The throughput target assumes that software is written as follows, for the large build and INT8 KV. Each context runs one KV head of one sequence in blocks of 32 tokens.
 
-- Each context keeps 17 registers of gathers in flight, for example four four-register KV groups and one scale register. A gather is issued into a group as soon as the instruction that reads the group's previous contents has been issued, since renaming removes the write-after-read hazard.
-- Softmax runs in blocks of 32 tokens.
 - The running maximum ``m`` of each head is kept as a whole number in the log2 domain, so every ``RESCALE`` is by a power of two and is exact.
-- Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2``, so no separate multiply pass is needed.
-
-One 32-token block of one context, tokens ``t0`` to ``t0 + 31``, with ``vl = 64``:
+- Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2B``, so no separate multiply pass is needed.
+- KV is read through a ring of five four-register groups. Item ``i`` (one eight-token K or V group, in the order the MAC array reads them) goes to group ``i mod 5``, and the ``GATHER`` of item ``i + 5`` directly follows the ``QK`` or ``PV`` that reads item ``i``. Renaming removes the write-after-read hazard, so the refill goes out as soon as its reader is decoded.
+- The renamed-register field of every ``CAPS`` register is written to 11 before the kernel starts. Note that ALU destinations take free registers from decode until they commit, as gathers do. With the reset cap of 16, a context that holds a whole softmax block and its refills keeps free registers from the gathers of the other contexts.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 45 15
+   :widths: 20 80
+
+   * - Registers
+     - Use
+   * - v0 to v19
+     - KV ring, five four-register groups
+   * - v20 to v23
+     - scores ``s0`` to ``s3``
+   * - v24, v25
+     - BF16 probabilities
+   * - v26
+     - temporary
+   * - v27
+     - ``-m``
+   * - v28
+     - running sum ``l``
+   * - v29, v30
+     - K and V scales of the current block
+   * - v31
+     - ``m``, then ``d = m - m'`` for ``RESCALE``
+
+One block of one context, tokens ``t0`` to ``t0 + 31``. The reductions and ``EXP2B`` run at ``vl = 256``, and the other ALU steps at ``vl = 8``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 60 15
 
    * - Step
      - Instructions
-     - Count
+     - ALU beats
    * - Scores
-     - ``QK`` of each eight-token K group into score registers ``s0`` to ``s3``, K scales at ``so = 0, 8, 16, 24``
-     - 4
-   * - Refill
-     - ``GATHER`` of V into the four groups just read, ``SGATHER`` of the V scales
-     - 5
+     - ``QK`` of each K group into ``s0`` to ``s3``, K scales at ``so = 0, 8, 16, 24``, each followed by its ring refill, then ``SGATHER`` of the next block's K scales
+     - 0
    * - Block maximum
-     - ``VMAX`` of the four score registers pairwise, ``RMAX``
-     - 4
+     - ``RMAX`` of the four score registers
+     - 16
    * - New running maximum
-     - ``VMULI`` by ``c``, ``CEIL``, ``VMAX`` with ``m`` giving ``m'``, ``VMULI`` by -1 giving ``-m'``
-     - 4
+     - ``VMULI`` of ``-m`` by -1 giving ``m``, ``VMULI`` by ``c``, ``CEIL``, ``VMAX`` with ``m`` giving ``m'``, ``VMULI`` by -1 giving ``-m'``, ``VADD`` giving ``d``
+     - 6
    * - Rescale
-     - ``VADD`` giving ``d = m - m'``, ``RESCALE`` by ``d``, ``EXP2`` with ``vs1 = d``, immediate 0 and row ``d`` giving ``2^d``, ``VMUL`` of the running sum ``l`` by it
-     - 4
+     - ``RESCALE`` by ``d``
+     - 0
    * - Probabilities
-     - ``EXP2`` of each score register with immediate ``c`` and row ``-m'``
-     - 4
-   * - Row sum
-     - three ``VADD``, ``RSUM``, ``VADD`` into ``l``
-     - 5
+     - ``EXP2B`` of the four score registers with immediate ``c`` and row ``-m'``
+     - 16
+   * - Running sum
+     - ``EXP2`` of ``d`` (immediate 0, row ``d``), ``VMUL`` of ``l`` by it, ``RSUMB`` of the probabilities, ``VADD`` into ``l``
+     - 19
    * - Output
-     - ``CVTFB`` of each probability register, ``PV`` of each V group with ``po = 0`` and V scales at ``so = 0, 8, 16, 24``
-     - 8
-   * - Refill
-     - ``GATHER`` of K of the next block into the four groups, ``SGATHER`` of its K scales
-     - 5
+     - ``PV`` of each V group with probabilities at ``po = 0`` and ``po = 8`` of each probability register and V scales at ``so = 0, 8, 16, 24``, each followed by its ring refill, then ``SGATHER`` of the next block's V scales
+     - 0
 
-Before the first block, ``m`` holds -126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).
+The block takes 57 ALU beats, within the budget of 64 a block and context. Before the first block, ``-m`` holds 126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).
 
 Departures from the architecture
 --------------------------------

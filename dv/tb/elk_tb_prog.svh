@@ -86,7 +86,7 @@ class elk_attn;
   localparam int REG_SUM = 28;
   localparam int REG_K_SCALES = 29;
   localparam int REG_V_SCALES = 30;
-  localparam int REG_PART = 31;
+  localparam int REG_PART = 31;  // m, then d = m - m' until RESCALE
   localparam f32_t LOG2E_RSQRT = 32'h3e02_93ee;
 
   // KV groups in kernel order, K then V of each block
@@ -324,9 +324,9 @@ class elk_attn;
     if (groups >= 3) alu(combine, REG_TEMP, REG_TEMP, REG_PROBS + 1);
   endfunction
 
-  // Online softmax of one block. T holds the block maximum, then d = m - m', then 2^d,
-  // then the row sum. The running maximum is kept negated, so no second copy is needed
-  // to form d.
+  // Online softmax of one block. The running maximum is kept negated, and m comes back
+  // into the part register each block, so -m' follows the new maximum in one step and
+  // d = m - m' is formed beside the path to the exponents.
   function void softmax(int groups, int nb, bit packed_scores);
     if (packed_scores) begin
       set_vl(8 * nb);
@@ -337,23 +337,27 @@ class elk_attn;
     end
 
     // New running maximum, d and the rescale
+    alu(OP_VMULI, REG_PART, REG_NEG_MAX, .imm(32'hbf80_0000));
     alu(OP_VMULI, REG_TEMP, REG_TEMP, .imm(LOG2E_RSQRT));
     alu(OP_CEIL, REG_TEMP, REG_TEMP);
-    alu(OP_VADD, REG_TEMP, REG_TEMP, REG_NEG_MAX);
-    alu(OP_VMAXI, REG_TEMP, REG_TEMP, .imm(32'h0));
-    alu(OP_VMULI, REG_TEMP, REG_TEMP, .imm(32'hbf80_0000));
-    alu(OP_VADD, REG_NEG_MAX, REG_NEG_MAX, REG_TEMP);
-    emit(encode(OP_RESCALE, .vs2(REG_TEMP)));
-    alu(OP_EXP2, REG_TEMP, REG_TEMP, REG_TEMP);
-    alu(OP_VMUL, REG_SUM, REG_SUM, REG_TEMP);
+    alu(OP_VMAX, REG_TEMP, REG_TEMP, REG_PART);
+    alu(OP_VMULI, REG_NEG_MAX, REG_TEMP, .imm(32'hbf80_0000));
+    alu(OP_VADD, REG_PART, REG_PART, REG_NEG_MAX);
+    emit(encode(OP_RESCALE, .vs2(REG_PART)));
 
-    // Probabilities and their row sums
+    // Probabilities, the running sum and the row sums
     if (packed_scores) begin
       set_vl(8 * nb);
       alu(OP_EXP2B, REG_PROBS, REG_SCORES, REG_NEG_MAX, groups, LOG2E_RSQRT);
+      set_vl(8);
+      alu(OP_EXP2, REG_TEMP, REG_PART, REG_PART);
+      alu(OP_VMUL, REG_SUM, REG_SUM, REG_TEMP);
+      set_vl(8 * nb);
       alu(OP_RSUMB, REG_TEMP, REG_PROBS, .n((groups + 1) / 2));
       set_vl(8);
     end else begin
+      alu(OP_EXP2, REG_TEMP, REG_PART, REG_PART);
+      alu(OP_VMUL, REG_SUM, REG_SUM, REG_TEMP);
       for (int g = 0; g < groups; g++) begin
         set_vl(8 * ((nb - g * tokens_per_step < tokens_per_step) ? nb - g * tokens_per_step
                                                                  : tokens_per_step));

@@ -1,5 +1,6 @@
 class elk_test_attn extends elk_test;
   localparam int ALU_BEAT_BUDGET = 64;
+  localparam int KERNEL_REG_CAP = 11;
   int formats[$];
   int tokens;
   bit report_counters;
@@ -22,6 +23,19 @@ class elk_test_attn extends elk_test;
       kernels.push_back(kernel);
     end
   endfunction
+
+  // Kernel register cap, large build only. ALU destinations hold free registers until they
+  // commit, so the reset cap lets one context's softmax and refills take the registers that
+  // the other contexts' gathers need.
+  task limit_registers();
+    if (NUM_CTX != 4) return;
+    foreach (kernels[c]) begin
+      bit [31:0] caps;
+      env.apb.read(APB_CAPS + 4 * c, caps);
+      caps[23:16] = KERNEL_REG_CAP;
+      env.apb.write(APB_CAPS + 4 * c, caps);
+    end
+  endtask
 
   function void issue();
     foreach (kernels[c]) env.issue_all(c, kernels[c].words);
@@ -160,6 +174,7 @@ class elk_test_attn extends elk_test;
     build();
     check_alu_budget();
     env.start_model();
+    limit_registers();
     issue();
     if (report_counters) start_window();
     finish();
