@@ -1218,6 +1218,7 @@ The throughput target assumes that software is written as follows, for the large
 - Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2B``, so no separate multiply pass is needed.
 - KV is read through a ring of five four-register groups. Item ``i`` (one eight-token K or V group, in the order the MAC array reads them) goes to group ``i mod 5``, and the ``GATHER`` of item ``i + 5`` directly follows the ``QK`` or ``PV`` that reads item ``i``. Renaming removes the write-after-read hazard, so the refill goes out as soon as its reader is decoded.
 - The renamed-register field of every ``CAPS`` register is written to 11 before the kernel starts. Note that ALU destinations take free registers from decode until they commit, as gathers do. With the reset cap of 16, a context that holds a whole softmax block and its refills keeps free registers from the gathers of the other contexts.
+- The running-sum steps come after the second ``PV`` of the block rather than after ``EXP2B``. Decode is in order, so ahead of the ``PV`` instructions they would hold up the ``PV`` instructions and their refills until free registers are found for them.
 
 .. list-table::
    :header-rows: 1
@@ -1230,7 +1231,7 @@ The throughput target assumes that software is written as follows, for the large
    * - v20 to v23
      - scores ``s0`` to ``s3``
    * - v24, v25
-     - BF16 probabilities
+     - BF16 probabilities ``p0``, ``p1``
    * - v26
      - temporary
    * - v27
@@ -1266,11 +1267,14 @@ One block of one context, tokens ``t0`` to ``t0 + 31``. The reductions and ``EXP
    * - Probabilities
      - ``EXP2B`` of the four score registers with immediate ``c`` and row ``-m'``
      - 16
+   * - Output
+     - ``PV`` of the first two V groups with probabilities at ``po = 0`` and ``po = 8`` of ``p0``, V scales at ``so = 0, 8``, each followed by its ring refill
+     - 0
    * - Running sum
      - ``EXP2`` of ``d`` (immediate 0, row ``d``), ``VMUL`` of ``l`` by it, ``RSUMB`` of the probabilities, ``VADD`` into ``l``
      - 19
    * - Output
-     - ``PV`` of each V group with probabilities at ``po = 0`` and ``po = 8`` of each probability register and V scales at ``so = 0, 8, 16, 24``, each followed by its ring refill, then ``SGATHER`` of the next block's V scales
+     - ``PV`` of the last two V groups with probabilities at ``po = 0`` and ``po = 8`` of ``p1``, V scales at ``so = 16, 24``, each followed by its ring refill, then ``SGATHER`` of the next block's V scales
      - 0
 
 The block takes 57 ALU beats, within the budget of 64 a block and context. Before the first block, ``-m`` holds 126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).

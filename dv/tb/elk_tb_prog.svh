@@ -345,24 +345,31 @@ class elk_attn;
     alu(OP_VADD, REG_PART, REG_PART, REG_NEG_MAX);
     emit(encode(OP_RESCALE, .vs2(REG_PART)));
 
-    // Probabilities, the running sum and the row sums
+    // Probabilities
     if (packed_scores) begin
       set_vl(8 * nb);
       alu(OP_EXP2B, REG_PROBS, REG_SCORES, REG_NEG_MAX, groups, LOG2E_RSQRT);
-      set_vl(8);
-      alu(OP_EXP2, REG_TEMP, REG_PART, REG_PART);
-      alu(OP_VMUL, REG_SUM, REG_SUM, REG_TEMP);
-      set_vl(8 * nb);
-      alu(OP_RSUMB, REG_TEMP, REG_PROBS, .n((groups + 1) / 2));
-      set_vl(8);
     end else begin
-      alu(OP_EXP2, REG_TEMP, REG_PART, REG_PART);
-      alu(OP_VMUL, REG_SUM, REG_SUM, REG_TEMP);
       for (int g = 0; g < groups; g++) begin
         set_vl(8 * ((nb - g * tokens_per_step < tokens_per_step) ? nb - g * tokens_per_step
                                                                  : tokens_per_step));
         alu(OP_EXP2B, REG_SCORES + g, REG_SCORES + g, REG_NEG_MAX, 1, LOG2E_RSQRT);
       end
+    end
+    set_vl(8);
+  endfunction
+
+  // Running sum and the row sums. They follow the second PV of the block rather than the
+  // exponents, because their results hold free registers from decode until they commit, and
+  // ahead of the PVs they would keep the PVs and their refills from being decoded.
+  function void softmax_sum(int groups, int nb, bit packed_scores);
+    alu(OP_EXP2, REG_TEMP, REG_PART, REG_PART);
+    alu(OP_VMUL, REG_SUM, REG_SUM, REG_TEMP);
+    if (packed_scores) begin
+      set_vl(8 * nb);
+      alu(OP_RSUMB, REG_TEMP, REG_PROBS, .n((groups + 1) / 2));
+      set_vl(8);
+    end else begin
       reduce_each(OP_RSUMB, OP_VADD, groups, nb);
     end
     alu(OP_VADD, REG_SUM, REG_SUM, REG_TEMP);
@@ -415,6 +422,7 @@ class elk_attn;
              .fields((36'(token % rows_per_reg) << 8) | 36'(g * tokens_per_step))
              ));
         gather_item(i + prefetch);
+        if (g == ((groups > 1) ? 1 : 0)) softmax_sum(groups, nb, packed_scores);
       end
       gather_scales(b + 1, 1);
     end
