@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.49 against the 0.90 target (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). Probing shows the read path mostly idle: tags average 23 of 64 in use and class queues are nearly empty. The vector ALU limits the kernel. It runs about one instruction every 11 cycles because a consumer is released to the in-order ALU as soon as its producer issues and then blocks everything behind it, and the kernel needs about 120 ALU beats per 32-token block against the architecture's budget of 48. The ALU results also hold physical registers until they commit, so decode waits for a free register in 70% of cycles and each context keeps about 6 registers of gathers in flight instead of 17. A kernel that refills the KV groups earlier reached 0.60, and larger register and queue pools 0.63.
+- ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.861 against the 0.90 target (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles), and 0.834 at a fixed latency of 250 cycles. Tags average 44 of 64 in use, the MAC array is busy in 84% of cycles and decode waits for a free register in 74% of cycles. ALU results hold free registers from decode until they commit in order, so the softmax steps of a block take registers that gathers would otherwise hold. The kernel limits this with a cap of 11 renamed registers a context and by placing the running-sum steps after the second ``PV`` of each block. A software-pipelined kernel that runs the softmax of a block during the ``QK`` of the next was slower (0.73 to 0.77), because its softmax steps stand ahead of those ``QK`` instructions in decode.
 - Timing at 360 MHz is not met. ``make synth`` on the large build misses by 217 ps, and unit-level synthesis misses in the gather unit (flush to ``gi_ready_o``, -232 ps), the register file (address to read grant through the written bits, -200 ps), the MAC array (flush into the readout select, -190 ps) and the scatter unit (ready through the entry count, -12 ps). These are the synthesis estimates before layout.
 - ``unit-valu-large`` and ``unit-valu-small`` fail their stream check only (seed 1). Twelve independent full-length ``VADD`` instructions of one context must write their 192 groups within 213 cycles of the first send, and take 214 (large) and 218 (small). From the first write on they run at about 0.95 groups a cycle. The stream slots added a cycle of written-bit lookahead before the first pick, and a beat whose two sources both sit in the bank of the previous beat's stream B read waits a cycle, because the second source is read one cycle behind the first. Every other check of these tests passes, among them the kernel's 60 lane beats a block and context.
 - ``commit_and_flush_same_cycle`` fails on both builds (``make test``, seed 1). Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle, so the test-plan case is not reached and its data check is not exercised. The record named the 5th to 22nd word of the program, so commits were running when each flush came.

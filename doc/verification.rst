@@ -266,7 +266,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - pass
      - Only one or two reads were on the bus at the trap, because the younger gathers wait behind the one on the slow walk, so few beats of squashed gathers are counted here
 
-``make test`` runs every test above on seed 1 of both builds, and ``attn_perf`` on the large build. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
+``make test`` runs every test above on seed 1 of both builds, and ``attn_perf`` on the large build. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0035, within the target of 1/8, but the read-beat busy fraction is 0.861 against the target of 0.90. It is listed in the known issues.
 
 Readings of the specification
 -----------------------------

@@ -71,8 +71,8 @@ make pnr        # layout of the small build (outside CI)
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.4e-3 to 3.5e-3 | `make test` (top-*-attn_*, py-attn) |
-| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.49, missed | `make test` (top-large-attn_perf) |
-| Register-file reads per MAC | at most 1/8 | 0.0044 | `make test` (top-large-attn_perf) |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.861, missed | `make test` (top-large-attn_perf) |
+| Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) |
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
 | Line and branch coverage | 90% | 99.1% lines, 97.5% branches, 5 cover points missed | `make coverage` |
