@@ -1212,100 +1212,72 @@ The Q-channel follows the AMBA Low Power Interface. Its timing is counted from t
 Attention kernel
 ----------------
 
-The throughput target assumes that software is written as below, for the large build and INT8 KV. Each context runs one KV head in softmax blocks of 32 tokens. K and V arrive in groups of four registers (eight tokens), so a block reads eight groups, K0 to K3 and then V0 to V3.
+The throughput target assumes that software is written as follows, for the large build and INT8 KV. Each context runs one KV head of one sequence in blocks of 32 tokens.
 
-- The running maximum ``m`` of each head is kept as a whole number in the log2 domain, so every ``RESCALE`` is by a power of two and is exact. The kernel holds ``-m`` rather than ``m``, which saves the copy needed to form ``d = m - m'``.
-- Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2`` and ``EXP2B``, so no separate multiply pass over the scores is needed.
-- ``EXP2B`` writes the probabilities in BF16 directly, and ``RMAX`` and ``RSUMB`` reduce all four score or two probability registers in one instruction each.
-
-Register plan
-~~~~~~~~~~~~~
+- The running maximum ``m`` of each head is kept as a whole number in the log2 domain, so every ``RESCALE`` is by a power of two and is exact.
+- Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2B``, so no separate multiply pass is needed.
+- KV is read through a ring of five four-register groups. Item ``i`` (one eight-token K or V group, in the order the MAC array reads them) goes to group ``i mod 5``, and the ``GATHER`` of item ``i + 5`` directly follows the ``QK`` or ``PV`` that reads item ``i``. Renaming removes the write-after-read hazard, so the refill goes out as soon as its reader is decoded.
+- The renamed-register field of every ``CAPS`` register is written to 11 before the kernel starts. Note that ALU destinations take free registers from decode until they commit, as gathers do. With the reset cap of 16, a context that holds a whole softmax block and its refills keeps free registers from the gathers of the other contexts.
+- The running-sum steps come after the second ``PV`` of the block rather than after ``EXP2B``. Decode is in order, so ahead of the ``PV`` instructions they would hold up the ``PV`` instructions and their refills until free registers are found for them.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 80
 
    * - Registers
-     - Contents
+     - Use
    * - v0 to v19
-     - KV ring of five four-register groups. The ``i``-th KV group of the program goes to slot ``i mod 5``, which starts at ``v[4 * (i mod 5)]``.
+     - KV ring, five four-register groups
    * - v20 to v23
-     - Scores ``s0`` to ``s3``, one ``QK`` each, 64 FP32 elements (8 tokens x 8 heads)
+     - scores ``s0`` to ``s3``
    * - v24, v25
-     - BF16 probabilities of the block, written by one ``EXP2B``
+     - BF16 probabilities ``p0``, ``p1``
    * - v26
-     - Temporary ``t``: the block maximum, then ``d``, then ``2^d``, then the block's row sums
+     - temporary
    * - v27
-     - ``-m``, elements 0 to 7
+     - ``-m``
    * - v28
-     - Running sum ``l``, elements 0 to 7
+     - running sum ``l``
    * - v29, v30
-     - K and V scales of the block (``SGATHER``)
+     - K and V scales of the current block
    * - v31
-     - Partial reductions, used only where a score register is not full (BF16 and the small build)
+     - ``m``, then ``d = m - m'`` for ``RESCALE``
 
-The softmax state and temporaries thus take 12 registers, and 20 are left for KV, against the 17 that the register budget needs for each context.
-
-Gathers and prefetch distance
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The ring is filled five groups ahead. Before the first block the kernel gathers the first five groups and the scales of block 0. After that, the gather of group ``i + 5`` is placed directly after the ``QK`` or ``PV`` that reads group ``i``, into the same slot. Renaming gives the gather new physical registers while the reader keeps the old ones, so this is the earliest point at which the slot can be refilled without a hazard, and any later point gives away lead time. The ``SGATHER`` of the next block's K scales follows the block's last ``QK``, and that of its V scales the last ``PV``, for the same reason.
-
-Five groups are 80 beats of the context's own data. With four contexts sharing 90% of the read port, that is about 356 cycles of lead, against about 296 cycles for which a register is held at a read latency of 250 cycles.
-
-Block program
-~~~~~~~~~~~~~
-
-One 32-token block, tokens ``t0`` to ``t0 + 31``, in program order. ``vl`` is 256 for the instructions over whole score or probability groups and 8 for the per-head steps.
+One block of one context, tokens ``t0`` to ``t0 + 31``. The reductions and ``EXP2B`` run at ``vl = 256``, and the other ALU steps at ``vl = 8``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 58 10 10
+   :widths: 25 60 15
 
    * - Step
      - Instructions
-     - ``vl``
-     - Lane beats
+     - ALU beats
    * - Scores
-     - ``QK`` of each K group into ``s0`` to ``s3`` with K scales at ``so = 0, 8, 16, 24``, each followed by the gather five groups ahead
-     - any
-     - 0
-   * - Next K scales
-     - ``SGATHER`` into v29
-     - any
+     - ``QK`` of each K group into ``s0`` to ``s3``, K scales at ``so = 0, 8, 16, 24``, each followed by its ring refill, then ``SGATHER`` of the next block's K scales
      - 0
    * - Block maximum
-     - ``RMAX`` of ``s0`` to ``s3`` (``n = 4``) into ``t``
-     - 256
+     - ``RMAX`` of the four score registers
      - 16
    * - New running maximum
-     - ``VMULI`` by ``c``, ``CEIL``, ``VADD`` of ``-m``, ``VMAXI`` with 0, ``VMULI`` by -1 giving ``d``, ``VADD`` of ``d`` into ``-m`` giving ``-m'``
-     - 8
+     - ``VMULI`` of ``-m`` by -1 giving ``m``, ``VMULI`` by ``c``, ``CEIL``, ``VMAX`` with ``m`` giving ``m'``, ``VMULI`` by -1 giving ``-m'``, ``VADD`` giving ``d``
      - 6
    * - Rescale
-     - ``RESCALE`` by ``d``, ``EXP2`` of ``d`` with immediate 0 and row ``d`` giving ``2^d``, ``VMUL`` of ``l`` by it
-     - 8
-     - 2
+     - ``RESCALE`` by ``d``
+     - 0
    * - Probabilities
-     - ``EXP2B`` of ``s0`` to ``s3`` (``n = 4``) with immediate ``c`` and row ``-m'`` into v24 and v25
-     - 256
+     - ``EXP2B`` of the four score registers with immediate ``c`` and row ``-m'``
      - 16
-   * - Row sum
-     - ``RSUMB`` of v24 and v25 (``n = 2``) into ``t``, ``VADD`` of ``t`` into ``l``
-     - 256, 8
-     - 17
    * - Output
-     - ``PV`` of each V group with the probabilities of its tokens (v24 and then v25, each with ``po`` 0 and 8) and V scales at ``so = 0, 8, 16, 24``, each followed by the gather five groups ahead
-     - any
+     - ``PV`` of the first two V groups with probabilities at ``po = 0`` and ``po = 8`` of ``p0``, V scales at ``so = 0, 8``, each followed by its ring refill
      - 0
-   * - Next V scales
-     - ``SGATHER`` into v30
-     - any
+   * - Running sum
+     - ``EXP2`` of ``d`` (immediate 0, row ``d``), ``VMUL`` of ``l`` by it, ``RSUMB`` of the probabilities, ``VADD`` into ``l``
+     - 19
+   * - Output
+     - ``PV`` of the last two V groups with probabilities at ``po = 0`` and ``po = 8`` of ``p1``, V scales at ``so = 16, 24``, each followed by its ring refill, then ``SGATHER`` of the next block's V scales
      - 0
 
-An ALU instruction takes one lane beat for every ``GB / 4`` elements of ``vl`` (16 in the large build), whatever the element size of its source. Groups that it writes wholly past ``vl`` take no lane beat. A block may take at most 64 lane beats per context, and the one above takes 57.
-
-Before the first block ``-m`` holds 126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).
+The block takes 57 ALU beats, within the budget of 64 a block and context. Before the first block, ``-m`` holds 126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).
 
 Departures from the architecture
 --------------------------------
@@ -1316,7 +1288,5 @@ We kept to the architecture except in these points, each of which the microarchi
 - The translator holds 8 lines of 8 entries with one tag a line, rather than 64 separately tagged entries. A walk installs a whole line anyway, so a lookup compares 8 tags instead of 64.
 - The translator caches invalid entries and failed walks as faults, so that the gathers waiting on the walk see the fault when they look up again. Software invalidates the sequence after correcting the table, as the translator section says.
 - The next-line fetch starts only when two walks are free, so that it never takes the last walk from a demand miss.
-- The issue unit keeps no scoreboard. The MAC array and the ALU read the register file's written bits for the next group of each stream slot, and a scatter waits until every group of its source is written.
-- The row sum of the softmax is taken by ``RSUMB`` over the BF16 probabilities that ``EXP2B`` writes, not over FP32 probabilities. The sum then covers exactly the values that ``PV`` multiplies, and the ALU reads half as many groups.
-- ``RMAX``, ``RSUM`` and ``RSUMB`` write one register whatever the size of their source group, so a reduction over four registers costs no ALU beats for zero groups.
+- The scoreboard keeps one ready bit per register, and chaining at element groups is done by the register file's written bits, which gate each read.
 - A combining line waits for the older reads of its whole context, tracked by store generations. The architecture left the choice between this and a check per address open.
