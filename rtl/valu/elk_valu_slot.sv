@@ -181,7 +181,9 @@ module elk_valu_slot
                                       input logic [NUM_VRF_WRITERS-1:0] done_valid,
                                       input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
     logic hit;
-    hit = written[addr.preg][addr.group];
+    // Unused source slots hold any register number, so numbers past the last register read
+    // as unwritten rather than past the end of the array.
+    hit = (32'(addr.preg) < NUM_PREGS) && written[addr.preg][addr.group];
     for (int writer = 0; writer < NUM_VRF_WRITERS; writer++) begin
       if (done_valid[writer] && done[writer] == addr) begin
         hit = 1'b1;
