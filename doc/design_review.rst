@@ -1,8 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, and a review of the execution-stream redesign the rows from R17 on. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added R15 and R16, and a review of the execution-stream revision added R20. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, and a review of the execution-stream redesign rows R17 to R21. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -22,7 +21,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - The MAC array also had to read probabilities, rescale factors and scales through its KV port, 38 cycles per 32 KV beats, which capped read busy near 84%. A consumer that stalled on an interleaved R beat held the only array.
      - high
      - An auxiliary read port fills per-context operand latches while the previous instruction streams. The rescale became a power-of-two exponent change. A consumer issues only when every beat of its source bursts is in the read reorder buffer.
-     - ``attn_perf``, the read-busy target run (target missed, see Known issues); MAC busy and stall counts not yet reported
+     - ``attn_perf``, the read-busy target run (target missed, see Known issues), which reports MAC busy and wait cycles
    * - R3
      - The query (2 KiB) and the accumulators (4 KiB) do not fit one register group (1 KiB), and lane query positions depend on the KV format.
      - medium
@@ -83,7 +82,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - The register budget left out queueing on R and in the MAC array. A register is held about 221 cycles, so 11 registers a context gave 80% read busy.
      - medium
      - The kernel keeps 17 registers of gathers in flight per context with 32-token softmax blocks, and the class quotas allow 62 tags.
-     - ``attn_perf`` at latency 100 to 250 (target missed); the run at 250 is not yet written
+     - ``attn_perf`` at latency 100 to 250 (target missed) and ``attn_perf250`` at 250
    * - R14
      - Lane state is about 98,000 flops in the small build, read as over the 40,000-cell limit on a whole-block layout.
      - low
@@ -95,7 +94,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - Every queued burst and tag has a committed bit, set when its gather commits (also in the cycle it is granted). A flush touches only bursts and tags with the bit clear.
      - * message model, switch ``FIX_COMMITTED_BIT``
        * tag pipeline model, switches ``FIX_GRANT_CMT_BYPASS`` and ``FIX_FLUSH_SEES_CMT``
-       * ``review_flush`` (R15 case); ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle`` not yet written
+       * ``review_flush`` (R15 case); ``commit_and_flush_same_cycle`` does not yet reach its case, and ``cmt_grant_same_cycle`` is not yet written
    * - R16
      - Store S1 left line L partial, a younger gather G1 had to wait for L and committed, and a store S2 younger than G1 combined into L. L then waited for G1's read and G1 for L, forever.
      - high
@@ -108,21 +107,28 @@ The plan was reviewed against the requirements before design work started, by wo
      - A flush empties the context's MAC and ALU slots and partial sums. Every MAC and ALU write carries the flush epoch of its context, and the register file takes and drops a write whose epoch is stale or whose context is flushed in that cycle.
      - * register-file unit test (stale and flushed MAC and ALU writes dropped, no written bit set)
        * commit unit test (epoch counts every flush)
-       * top-level flush of a context in the middle of a ``QK`` with another context renaming, not yet written
+       * ``streams_flush_qk``, a flush in the middle of a ``QK`` while another context takes the freed registers at once
    * - R18
      - Beats of a squashed gather that had arrived but not drained were neither queued nor in flight, so the register's burst count fell to zero, the register was renamed, and the beats then drained into it.
      - high
      - The count falls only when the tag is freed, after the drain has written or dropped the burst's last beat, and the drain checks the tag's discard mark as it reads each beat.
-     - gather unit test, flushes aimed at beats that wait behind a drain slowed by zero writes, with the register required pending while a burst owes beats and no write of a squashed gather
-   * - R21
-     - Group 0 of every register sat in bank 0, so the one-group softmax steps of interleaved slots collided in every cycle and could take cycles from the MAC KV stream.
-     - medium
-     - Group g of register p is in bank (g + p) mod 4, the MAC KV read is first among readers, and the ALU pick skips a slot whose read would meet the KV read's bank.
-     - * register-file unit test (group 0 of four registers and the four groups of one register each granted in one cycle, fixed priority, KV never refused)
-       * ``attn_perf`` reports the cycles the KV read lost to bank conflicts, which must be zero
+     - * gather unit test, flushes aimed at beats that wait behind a drain slowed by zero writes, with the register required pending while a burst owes beats and no write of a squashed gather
+       * ``streams_flush_drain``, the squashed gather's beats arriving behind the error beat in one run
+   * - R19
+     - The pipelined scheduler pick granted from eligibility computed before its own previous grant, so a class with one slot of quota or one burst of fabric credit left was granted twice.
+     - high
+     - Eligibility subtracts the grants still in the pick pipeline from quota, fabric credit, free tags and AR buffer room. The finish tag or table weight is charged at the pick, and a grant is checked again against the live counters and cancelled without side effects if they fail.
+     - * scheduler unit test, quota 1 and fabric credit of one burst
+       * proofs ``grant_within_quota`` and ``grant_within_fabric_credit`` (``make formal``), also run as assertions in ``fv-qos``
    * - R20
      - A command word or an APB transfer offered to a block whose clock the SoC had stopped after a Q-channel accept could not raise ``qactive_o``, because the offer was sampled by the stopped clock. The SoC never restarted the clock, and an APB transfer could also complete into a block that had already accepted.
      - medium
      - ``cmd_valid_i`` and ``psel_i`` reach ``qactive_o`` without a register, and the constraints time those paths. An APB transfer counts as work, a transfer in progress or starting while the block quiesces makes it deny, and ``PREADY`` stays low from the start of quiescing until the deny or the exit.
      - * ``qchannel``: a request in each APB phase, an APB write and a command word offered after the accept with the testbench clock stopped
        * ``unit-power``: requests with ``PSEL`` high at the request, during the drain and after the accept
+   * - R21
+     - Group 0 of every register sat in bank 0, so the one-group softmax steps of interleaved slots collided in every cycle and could take cycles from the MAC KV stream.
+     - medium
+     - Group g of register p is in bank (g + p) mod 4, the MAC KV read is first among readers, and the ALU pick skips a slot whose read would meet the KV read's bank.
+     - * register-file unit test (group 0 of four registers and the four groups of one register each granted in one cycle, fixed priority, KV never refused)
+       * ``attn_perf`` reports the cycles the KV read lost to bank conflicts, which must be zero
