@@ -795,6 +795,69 @@ module tb_scatter;
       $display("flush and quiescence: line B at %0d, fence at %0d", b_cycle[base], fence_done);
     end
 
+    // STORE-DATA CAP OF ONE CONTEXT
+    // A store that is not committed keeps its data, so two full-register stores fill the cap
+    // of eight entries. The third is offered at once and must be taken only after a commit.
+    begin
+      logic     [ADDR_W-1:0] base;
+      elk_uop_t              u        [3];
+      int                    my_rob   [3];
+      int                    my_inum  [3];
+      bit                    taken    [3];
+      bit                    done     [3];
+      int                    taken_at [3];
+      int                    first_commit;
+      base = 40'h70000;
+      for (int k = 0; k < 3; k++) begin
+        my_rob[k]  = new_rob();
+        my_inum[k] = inum[0];
+        u[k] = make_uop(0, OP_SCATTER, {28'd0, 2'd2, 2'd0, 32'd0}, 1, 24 + k, my_rob[k]);
+        u[k].dec.cfg.vl = VL_W'(RB);
+        u[k].dec.cfg.ring.base = base;
+        u[k].dec.cfg.ring.size = RING_SIZE_W'(4 * RB);
+        u[k].dec.cfg.ring.wptr = RING_SIZE_W'(k * RB);
+        inum[0]++;
+        taken[k] = 1'b0;
+        done[k]  = 1'b0;
+      end
+
+      for (int k = 0; k < 3; k++) begin
+        fork
+          automatic int kk = k;
+          begin
+            issue_si(u[kk]);
+            taken[kk]    = 1'b1;
+            taken_at[kk] = cycle;
+            while (!(s_cpl_valid && s_cpl.rob == ROB_W'(my_rob[kk]) && s_cpl.ctx == '0)) begin
+              @(posedge clk);
+            end
+            done[kk] = 1'b1;
+          end
+        join_none
+        for (int n = 0; n < 200 && !done[k]; n++) @(posedge clk);
+      end
+
+      if (!done[0]) fail("first store of the cap check never completed");
+      if (!taken[1]) fail("second store refused while its context held four of eight entries");
+      if (taken[2]) fail("third store taken while its context held its cap of eight entries");
+
+      // Commits free the entries in order
+      for (int k = 0; k < 3; k++) begin
+        for (int n = 0; n < 400 && !done[k]; n++) @(posedge clk);
+        if (!done[k]) begin
+          fail($sformatf("store %0d of the cap check never completed after the commits", k));
+          break;
+        end
+        if (k == 0) first_commit = cycle;
+        commit(0, OP_SCATTER, my_rob[k], my_inum[k]);
+      end
+
+      do_fence(fence_done);
+      for (int k = 0; k < 3; k++) expect_ring(base, 4 * RB, k * RB, 24 + k, RB);
+      $display("store-data cap: second store taken at %0d, first commit at %0d, third taken at %0d",
+               taken_at[1], first_commit, taken_at[2]);
+    end
+
     // RANDOM PHASE
     for (int p = 0; p < NUM_PREGS; p++) vrf_cnt[p] = 0;
     for (int c = 0; c < NUM_CTX; c++) begin
