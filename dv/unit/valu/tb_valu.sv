@@ -1003,7 +1003,9 @@ module tb_valu;
     first_rec = stalled_vadd(1, -1, 300);
     directed_q.push_back(mid_rec);
     directed_q.push_back(first_rec);
-    wait (groups_written(mid_rec) >= 2);
+    // Poll once a cycle, because a wait on a function call need not wake when the fields the
+    // function reads change.
+    while (groups_written(mid_rec) < 2) @(posedge clk);
     repeat (20) @(posedge clk);
     if (groups_written(first_rec) != 0) fail("waiting instruction wrote before its first group");
     forced_flush = 0;
