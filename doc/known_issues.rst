@@ -28,4 +28,4 @@ Weaknesses and open points
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
-- Mutants m06, m25 and m39 are equivalent, each proved with the equivalence tools as ``dv/mutants/waivers.tsv`` records.
+- Mutants m06 and m25 are equivalent, as ``dv/mutants/waivers.tsv`` records. The configuration of m25's proof is not kept in the repository. Mutant m39 is waived: its changed cast gives the same value in both builds, but the equivalence run did not finish.

@@ -42,6 +42,7 @@ Elkhorn-VPU is an out-of-order vector unit for language-model decode attention. 
 
 - Two builds from one RTL, chosen by file list: large (4 contexts, 16 lanes, 512-bit AXI, 160 physical registers, 64 read tags) and small (2 contexts, 4 lanes, 128-bit AXI, 80 registers, 16 tags). Every unit of the architecture is in the top level in both.
 - KV in BF16, FP8 E4M3 or INT8 with a per-page BF16 scale, BF16 queries, FP32 accumulation in the reduction order the specification fixes, with query and accumulators held in the MAC lanes.
+- Per-context execution streams in the MAC array and the vector ALU, released one element group at a time by the register file's written bits, so a MAC starts on the first returned group and a context waiting on memory holds up no other.
 - Hardware block-table translation with four walks in flight and next-line fetch, page-split bursts, 64 read tags and a read reorder buffer allocated at grant.
 - Ring-buffer scatter with wrap inside a burst, write combining of committed bytes, and store-to-gather ordering in both directions.
 - Credit-aware weighted fair queueing over bytes, and a two-level arbitration table mode.
@@ -56,7 +57,7 @@ The specification is [doc/interface.rst](doc/interface.rst), the inside of the b
 make lint       # Verilator -Wall and slang on both builds
 make test       # unit and top-level tests on fixed seeds, both builds, and the NumPy checks
 make elab       # synthesis reads the design: no latch, loop, undriven or multiply driven net
-make formal     # SymbiYosys proofs of read-tag reuse and scheduler memorylessness
+make formal     # SymbiYosys proofs of read-tag reuse and of the scheduler
 make mutants    # thirty deliberate one-line test bugs, each run against its test
 make coverage   # line and branch coverage under Verilator
 make model      # Murphi models of the read-tag and store-ordering rules (outside CI)
@@ -75,11 +76,10 @@ make pnr        # layout of the small build (outside CI)
 | Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) |
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
-| Line and branch coverage | 90% | 99.1% lines, 97.5% branches, 5 cover points missed | `make coverage` |
-| Mutants | every one caught, at most two waived | 28 killed, 1 equivalent, 1 waived | `make mutants` |
-| Read-tag reuse and scheduler memorylessness | proved at small sizes | proved by k-induction; the scheduler for weights that are powers of two | `make formal` |
-| Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, every run under five minutes | `make model` |
-| Clock, large build | 360 MHz at the slow corner | missed by 217 ps, 2.75 million cells | `make synth` |
-| Layout, small build | routed, no DRC, no negative slack | every net routed, 229 DRC violations | `make pnr` |
-
-The lane-clock target (every lane enable down within 16 cycles of the last commit) is checked only in the power controller's unit test, because the enables are not visible at the ports.
+| Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) |
+| Line and branch coverage | 90% | COVERAGE_FIGURE | `make coverage` |
+| Mutants | every one caught, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
+| Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required when last run, not rerun since the execution streams | `make model` |
+| Clock, large build | 360 MHz at the slow corner | SYNTH_FIGURE | `make synth` |
+| Layout, small build | routed, no DRC, no negative slack | PNR_FIGURE | `make pnr` |
