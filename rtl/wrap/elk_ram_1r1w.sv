@@ -16,7 +16,8 @@ module elk_ram_1r1w #(
 `ifdef ELK_ASAP7_MACROS
   // MACRO TILING
   // Arrays of 4,096 bits or less stay in flops. Larger ones are tiled from the platform's
-  // two-port register files, 64 bits wide, stacked in depth.
+  // two-port register files, 64 bits wide, stacked in depth. An array shallower than the
+  // macro drives the macro's upper address bits with zeros.
   localparam int unsigned MACRO_BITS = 64;
   localparam int unsigned MACRO_DEPTH = (DEPTH <= 64) ? 64 : 128;
   localparam int unsigned MACRO_AW = $clog2(MACRO_DEPTH);
@@ -43,11 +44,11 @@ module elk_ram_1r1w #(
           fakeregfile_64x64 u_macro (
             .rclk      (clk_i),
             .ren_in    (row_re),
-            .raddr_in  (raddr_i[MACRO_AW-1:0]),
+            .raddr_in  (MACRO_AW'(raddr_i)),
             .rdata_out (row_rdata[row][col*MACRO_BITS+:MACRO_BITS]),
             .wclk      (clk_i),
             .wen_in    (row_we),
-            .waddr_in  (waddr_i[MACRO_AW-1:0]),
+            .waddr_in  (MACRO_AW'(waddr_i)),
             .wdata_in  (wdata_padded[col*MACRO_BITS+:MACRO_BITS]),
             .wmask_in  ({MACRO_BITS{1'b1}})
           );
@@ -55,11 +56,11 @@ module elk_ram_1r1w #(
           fakeregfile_128x64 u_macro (
             .rclk      (clk_i),
             .ren_in    (row_re),
-            .raddr_in  (raddr_i[MACRO_AW-1:0]),
+            .raddr_in  (MACRO_AW'(raddr_i)),
             .rdata_out (row_rdata[row][col*MACRO_BITS+:MACRO_BITS]),
             .wclk      (clk_i),
             .wen_in    (row_we),
-            .waddr_in  (waddr_i[MACRO_AW-1:0]),
+            .waddr_in  (MACRO_AW'(waddr_i)),
             .wdata_in  (wdata_padded[col*MACRO_BITS+:MACRO_BITS]),
             .wmask_in  ({MACRO_BITS{1'b1}})
           );
