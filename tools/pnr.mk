@@ -8,9 +8,11 @@ PNR_CORES     ?= 6
 # usage: $(SYNTH_RUN) FILE_LIST OUT_DIR TOP THREADS
 SYNTH_RUN = $(SYNTH) $(SYNTH_SCRIPT)
 
-# Cells by unit and the failing endpoints of one run
+# Cells by module and the failing endpoints of one run, and one line for each unit's own run
 # usage: $(SYNTH_SUMMARY) OUT_DIR
-SYNTH_SUMMARY = tclsh tools/synth_summary.tcl
+#        $(SYNTH_UNIT_TABLE) DIR UNIT..
+SYNTH_SUMMARY    = tclsh tools/synth_summary.tcl
+SYNTH_UNIT_TABLE = tclsh tools/synth_summary.tcl -units
 
 # LAYOUT
 # The stock OpenROAD flow, with the router's binary in place of openroad. The flow takes our netlist

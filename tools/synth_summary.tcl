@@ -1,10 +1,8 @@
 # usage: tclsh tools/synth_summary.tcl OUT_DIR [TOP]
-# Reads cells.txt, results.txt and setup.txt of one gatesyn run of tools/synth.tcl and prints the
-# cells of each unit and the failing setup endpoints. A missing file or an unread line fails.
-lassign $argv out_dir top
-if {$top eq ""} {
-  set top elk_vpu
-}
+#        tclsh tools/synth_summary.tcl -units DIR UNIT..
+# Reads cells.txt, results.txt, estimate.txt and setup.txt of a gatesyn run of tools/synth.tcl.
+# The first form prints the cells of each kept module and the failing setup endpoints by unit,
+# the second one line for the run of each unit in DIR/UNIT. A missing file or an unread line fails.
 
 proc fail {text} {
   puts stderr "FAIL: $text"
@@ -23,54 +21,55 @@ proc read_lines {path} {
 
 # CELLS BY MODULE
 # Each module gets its own cells, registers, macros and area, and the modules it holds.
-set module ""
-set number 0
-foreach line [read_lines $out_dir/cells.txt] {
-  incr number
-  set line [string trim $line]
-  if {[regexp {^=== (.+) ===$} $line -> name]} {
-    set module $name
-    if {$module ne "design hierarchy"} {
-      set own($module) {0 0 0 0.0}
-      set subs($module) {}
+proc read_cells {out_dir} {
+  global own subs
+  array unset own
+  array unset subs
+  set module ""
+  set number 0
+  foreach line [read_lines $out_dir/cells.txt] {
+    incr number
+    set line [string trim $line]
+    if {[regexp {^=== (.+) ===$} $line -> name]} {
+      set module $name
+      if {$module ne "design hierarchy"} {
+        set own($module) {0 0 0 0.0}
+        set subs($module) {}
+      }
+    } elseif {$line eq "" || $module eq "design hierarchy"} {
+      continue
+    } elseif {[regexp {^\d+ +- +(ports|port bits|submodules)$} $line]} {
+      continue
+    } elseif {[regexp {^\d+ +[\d.]+ +cells$} $line]} {
+      continue
+    } elseif {[regexp {^(Chip area for (top )?module|of which used for sequential)} $line]} {
+      continue
+    } elseif {[regexp {^(\d+) +- +(\S+)$} $line -> count sub]} {
+      lappend subs($module) $sub $count
+    } elseif {[regexp {^(\d+) +([\d.]+) +(\S+)$} $line -> count area cell]} {
+      lassign $own($module) cells registers macros total_area
+      incr cells $count
+      if {[regexp {^(DFF|SDF|DHL|DLL)} $cell]} {
+        incr registers $count
+      }
+      if {[string match fake* $cell]} {
+        incr macros $count
+      }
+      set own($module) [list $cells $registers $macros [expr {$total_area + $area}]]
+    } else {
+      fail "$out_dir/cells.txt line $number not read: $line"
     }
-  } elseif {$line eq "" || $module eq "design hierarchy"} {
-    continue
-  } elseif {[regexp {^\d+ +- +(ports|port bits|submodules)$} $line]} {
-    continue
-  } elseif {[regexp {^\d+ +[\d.]+ +cells$} $line]} {
-    continue
-  } elseif {[regexp {^(Chip area for (top )?module|of which used for sequential)} $line]} {
-    continue
-  } elseif {[regexp {^(\d+) +- +(\S+)$} $line -> count sub]} {
-    lappend subs($module) $sub $count
-  } elseif {[regexp {^(\d+) +([\d.]+) +(\S+)$} $line -> count area cell]} {
-    lassign $own($module) cells registers macros total_area
-    incr cells $count
-    if {[regexp {^(DFF|SDF|DHL|DLL)} $cell]} {
-      incr registers $count
-    }
-    if {[string match fake* $cell]} {
-      incr macros $count
-    }
-    set own($module) [list $cells $registers $macros [expr {$total_area + $area}]]
-  } else {
-    fail "cells.txt line $number not read: $line"
   }
-}
-if {![info exists own($top)]} {
-  fail "cells.txt has no section for $top"
 }
 
 proc totals {module} {
+  if {![info exists ::own($module)]} {
+    fail "cells.txt has no section for $module"
+  }
   set sum $::own($module)
   foreach {sub count} $::subs($module) {
-    if {![info exists ::own($sub)]} {
-      fail "cells.txt has no section for $sub"
-    }
-    set inner [totals $sub]
     set next {}
-    foreach a $sum b $inner {
+    foreach a $sum b [totals $sub] {
       lappend next [expr {$a + $count * $b}]
     }
     set sum $next
@@ -78,42 +77,76 @@ proc totals {module} {
   return $sum
 }
 
-puts [format "%-16s %10s %10s %7s %12s" unit cells registers macros area]
+# RESULTS
+# The layout estimate adds wires, the clock tree and port buffers to the worst path.
+proc read_results {out_dir} {
+  set found {}
+  foreach line [read_lines $out_dir/results.txt] {
+    if {[regexp {^(worst slack|total negative slack|cells|registers|area) (-?[\d.]+)$} $line -> key value]} {
+      dict set found $key $value
+    }
+  }
+  if {[dict size $found] != 5} {
+    fail "$out_dir/results.txt lacks one of cells, registers, area and the slacks"
+  }
+  foreach line [read_lines $out_dir/estimate.txt] {
+    if {[regexp {^Path from (\S+) to (\S+): .*slack (-?[\d.]+)$} $line -> from to slack]} {
+      dict set found estimate $slack
+      dict set found estimate_path "$from -> $to"
+      return $found
+    }
+  }
+  fail "$out_dir/estimate.txt holds no path"
+}
+
+# UNIT TABLE
+if {[lindex $argv 0] eq "-units"} {
+  set dir [lindex $argv 1]
+  puts [format "%-14s %9s %9s %6s %10s %9s %9s" unit cells registers macros area slack estimate]
+  set sum {0 0 0 0.0}
+  foreach unit [lrange $argv 2 end] {
+    read_cells $dir/$unit
+    set unit_totals [totals $unit]
+    set results [read_results $dir/$unit]
+    lassign $unit_totals cells registers macros area
+    puts [format "%-14s %9d %9d %6d %10.0f %9.1f %9.1f" $unit $cells $registers $macros $area \
+            [dict get $results {worst slack}] [dict get $results estimate]]
+    set next {}
+    foreach a $sum b $unit_totals {
+      lappend next [expr {$a + $b}]
+    }
+    set sum $next
+  }
+  lassign $sum cells registers macros area
+  puts [format "%-14s %9d %9d %6d %10.0f" "sum of units" $cells $registers $macros $area]
+  exit 0
+}
+
+# ONE RUN
+lassign $argv out_dir top
+if {$top eq ""} {
+  set top elk_vpu
+}
+read_cells $out_dir
+puts [format "%-20s %10s %10s %7s %12s" module cells registers macros area]
 foreach {sub count} $subs($top) {
   lassign [totals $sub] cells registers macros area
-  puts [format "%-16s %10d %10d %7d %12.0f" "$sub x$count" \
+  puts [format "%-20s %10d %10d %7d %12.0f" "$sub x$count" \
           [expr {$count * $cells}] [expr {$count * $registers}] [expr {$count * $macros}] \
           [expr {$count * $area}]]
 }
 lassign $own($top) cells registers macros area
-puts [format "%-16s %10d %10d %7d %12.0f" "$top own" $cells $registers $macros $area]
+puts [format "%-20s %10d %10d %7d %12.0f" "$top own" $cells $registers $macros $area]
 lassign [totals $top] cells registers macros area
-puts [format "%-16s %10d %10d %7d %12.0f" total $cells $registers $macros $area]
+puts [format "%-20s %10d %10d %7d %12.0f" total $cells $registers $macros $area]
 
-# RESULTS
-set keys {}
-foreach line [read_lines $out_dir/results.txt] {
-  if {[regexp {^(worst slack|total negative slack|cells|registers|area) (-?[\d.]+)$} $line -> key value]} {
-    lappend keys $key
-    puts [format "%-22s %s" $key $value]
-  }
+set results [read_results $out_dir]
+puts ""
+foreach key {cells registers area {worst slack} {total negative slack}} {
+  puts [format "%-22s %s" $key [dict get $results $key]]
 }
-if {[llength $keys] != 5} {
-  fail "results.txt lacks one of cells, registers, area and the slacks"
-}
-
-# The layout estimate adds wires, the clock tree and port buffers to the worst path.
-set estimated 0
-foreach line [read_lines $out_dir/estimate.txt] {
-  if {[regexp {^Path from (\S+) to (\S+): .*slack (-?[\d.]+)$} $line -> from to slack]} {
-    puts [format "%-22s %s (%s -> %s)" "estimated slack" $slack $from $to]
-    set estimated 1
-    break
-  }
-}
-if {!$estimated} {
-  fail "estimate.txt holds no path"
-}
+puts [format "%-22s %s (%s)" "estimated slack" [dict get $results estimate] \
+        [dict get $results estimate_path]]
 
 # FAILING ENDPOINTS BY UNIT
 # Only the first two lines of each path are read. The endpoint's unit is the first part of its
@@ -125,7 +158,7 @@ foreach line [read_lines $out_dir/setup.txt] {
     incr paths
   } elseif {$endpoint ne "" && [regexp {^Startpoint (\S+),} $line -> startpoint]} {
     set unit [lindex [split $endpoint ./] 0]
-    if {[regexp {^u_} $unit] == 0} {
+    if {![string match u_* $unit]} {
       set unit $top
     }
     if {$slack < 0} {
