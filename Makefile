@@ -33,7 +33,7 @@ FV_TESTS := fv-qos fv-gather
 
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
 
-.PHONY: lint test elab formal mutants coverage model synth synth-small pnr pnr-report clean \
+.PHONY: lint test elab formal mutants coverage model synth pnr pnr-report clean \
   signoff signoff-equiv signoff-smoke signoff-reset
 
 # LINT
@@ -93,19 +93,27 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # FULL-SIZE SYNTHESIS
-# The MAC and vector ALU lanes are built once for all their copies, to fit in memory. The units are
-# kept whole, so that cells and failing paths can be counted by unit. synth-small does the same for
-# the small build, for its cell counts.
-SYNTH_UNITS := elk_frontend elk_rename elk_commit elk_issue elk_xlate elk_gather elk_qos elk_scatter \
-  elk_vrf elk_mac elk_valu elk_power elk_mac_lane elk_valu_lane
-
+# The MAC and vector ALU lanes are built once for all their copies, to fit in memory. The summary
+# sorts the failing endpoints by unit.
 synth:
-	$(SYNTH_RUN) rtl/elk_vpu_large.f $(BUILD_DIR)/synth/large elk_vpu 4 "$(SYNTH_UNITS)"
+	$(SYNTH_RUN) rtl/elk_vpu_large.f $(BUILD_DIR)/synth/large elk_vpu $(SYNTH_THREADS) "elk_mac_lane elk_valu_lane"
 	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/large
 
-synth-small:
-	$(SYNTH_RUN) rtl/elk_vpu_small.f $(BUILD_DIR)/synth/small elk_vpu 4 "$(SYNTH_UNITS)"
-	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/small
+# CELLS BY UNIT
+# Each unit is synthesized alone, with its ports at the same budgets as the block's, and the
+# table sums them. synth-units-large and synth-units-small name the build.
+UNITS := elk_frontend elk_rename elk_commit elk_issue elk_xlate elk_gather elk_qos elk_scatter \
+  elk_vrf elk_mac elk_valu elk_power
+
+synth-units-%:
+	@mkdir -p $(BUILD_DIR)/synth/units-$*
+	@for unit in $(UNITS); do \
+	  keep=$$(case $$unit in elk_mac) echo elk_mac_lane;; elk_valu) echo elk_valu_lane;; esac); \
+	  echo "synthesizing $$unit"; \
+	  $(SYNTH_RUN) rtl/elk_vpu_$*.f $(BUILD_DIR)/synth/units-$*/$$unit $$unit $(SYNTH_THREADS) "$$keep" \
+	    > $(BUILD_DIR)/synth/units-$*/$$unit.log 2>&1 || exit 1; \
+	done
+	$(SYNTH_UNIT_TABLE) $(BUILD_DIR)/synth/units-$* $(UNITS)
 
 # LAYOUT OF THE SMALL BUILD
 # The flat netlist is made again only when a source or the constraints change. pnr-report reads
