@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP]
+# EQUIV_RSS_GB and EQUIV_THREADS bound the memory and threads of the check.
 # Proves NETLIST equal to the RTL of FILE_LIST with eqcheck. Only its exit 0 passes.
 set -euo pipefail
 file_list=$1
@@ -41,6 +42,17 @@ done
 gatesyn ref --top "$top" -o "$out_dir/in/ref.v" --findings "$out_dir/findings.txt" \
   "${lib_options[@]}" -D ELK_ASAP7_MACROS -D ELK_ASAP7_CELLS -f "$file_list"
 
+# UNKNOWN VALUES
+# A read past the end of an array whose size is not a power of two is x in the reference (gatesyn's
+# SV-276), and the netlist may give any value there. Such an x is taken as a don't-care, and the
+# findings that name one are printed with the result.
+golden_x=free
+if grep -q '^x ' "$out_dir/findings.txt"; then
+  golden_x=dont_care
+  echo "golden_x: dont_care, for these unknown values of the reference:"
+  grep '^x ' "$out_dir/findings.txt"
+fi
+
 # JOB
 libs=$(cd "$out_dir" && ls in/lib/*.lib | sed "s/.*/'&'/" | paste -sd, -)
 cat > "$out_dir/job.yaml" <<JOB
@@ -51,11 +63,13 @@ verilog_design1_top: '$top'
 verilog_design2_top: '$top'
 liberty_files: [$libs]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
 budget_wall_s: 5400
+budget_rss_gb: ${EQUIV_RSS_GB:-12}
+threads: ${EQUIV_THREADS:-4}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
