@@ -31,9 +31,9 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
-# Every pin of the register file macros sits on M4 along one short edge, some 200 pins in 34 um.
-# A 2 um halo left too few tracks to fan them out, and the router's violations sat in those
-# channels. The halo also keeps standard cells out of the channel (MACRO_BLOCKAGE_HALO).
+# Every pin of the register file macros sits on M4 along one short edge, some 210 pins in 34 um.
+# The halo leaves room to fan them out and keeps standard cells off that edge
+# (MACRO_BLOCKAGE_HALO).
 export MACRO_PLACE_HALO ?= 10 10
 
 # Timing of the reset recovery starts at clock tree synthesis, once the reset net is buffered.

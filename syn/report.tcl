@@ -19,13 +19,18 @@ proc need_file {section path} {
 }
 
 # ROUTED DESIGN
-foreach name {6_final.odb 6_final.sdc 6_final.spef 6_final.gds 5_route_drc.rpt} {
+# Without the database, the constraints or the router report nothing can be read. A layout that
+# the final step could not extract (laypnr refuses one with shorts) has no SPEF or GDS. It fails,
+# and its slack is then estimated from placement, which signs nothing off.
+foreach name {6_final.odb 6_final.sdc 5_route_drc.rpt} {
   set dir [expr {[string match *.rpt $name] ? $reports : $results}]
   if {![file exists $dir/$name]} {
     puts "Error: $name is missing, so the layout did not finish"
     exit 1
   }
 }
+need_file "extraction" $results/6_final.spef
+need_file "GDS" $results/6_final.gds
 
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
@@ -35,7 +40,13 @@ foreach corner $::env(CORNERS) {
 }
 read_db $results/6_final.odb
 read_sdc $results/6_final.sdc
-read_spef $results/6_final.spef
+if {[file exists $results/6_final.spef]} {
+  read_spef $results/6_final.spef
+} else {
+  source $::env(SET_RC_TCL)
+  estimate_parasitics -placement
+  puts "parasitics       estimated from placement, none extracted"
+}
 set block [ord::get_db_block]
 
 # PORT DELAYS
