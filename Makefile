@@ -34,7 +34,7 @@ FV_TESTS := fv-qos fv-gather
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
 
 .PHONY: lint test elab formal mutants coverage model synth pnr pnr-report clean \
-  signoff signoff-equiv signoff-smoke signoff-reset
+  signoff signoff-equiv signoff-equiv-synth signoff-smoke signoff-reset
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -142,6 +142,10 @@ signoff: signoff-equiv signoff-smoke signoff-reset
 
 signoff-equiv:
 	$(EQUIV_RUN) rtl/elk_vpu_small.f $(ROUTED_NETLIST) $(PNR_DIR)/synth/stages $(SIGNOFF_DIR)/equiv
+
+# The synthesized netlist, for a layout that did not finish routing
+signoff-equiv-synth: $(SYNTH_NETLIST)
+	$(EQUIV_RUN) rtl/elk_vpu_small.f $(SYNTH_NETLIST) $(PNR_DIR)/synth/stages $(SIGNOFF_DIR)/equiv-synth
 
 signoff-smoke: $(SYNTH_NETLIST)
 	@mkdir -p $(SIGNOFF_DIR)/smoke
