@@ -977,50 +977,258 @@ Departures from the architecture
    * - A combining line waits for the older reads of its whole context, made exact with store generations, rather than only for overlapping reads. The architecture left this choice open.
      - Scatter unit, Gather before a younger store
 
-Timing
-------
+Cell count
+----------
 
-Each unit was synthesized alone for the large build at the slow corner, at 2,778 ps with 40% of the period on each side of its ports. The slacks are the synthesis estimate before layout, which moves by up to about 250 ps between runs with small changes of the settings, so a figure that close to zero decides nothing. A path straight through a unit from an input to an output gets only a fifth of the period here, and most failures are such paths. The whole large build misses by 217 ps (``make synth``), on a path from ``m_axi_rid_i`` through the tag's class to a 64-bit counter.
+The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``). Two thirds of the registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - Worst slack (ps)
-     - Worst path
+     - Small build cells
+     - Small build registers
+     - Large build cells
+     - Large build registers
    * - ``elk_frontend``
-     - +21
-     - ``cmt_valid_i`` into a performance counter
+     - 27,628
+     - 6,807
+     - 48,024
+     - 12,150
    * - ``elk_rename``
-     - +12
-     - ``dec_i.ctx`` to ``dec_ready_o``
+     - 11,819
+     - 1,729
+     - 22,078
+     - 3,411
    * - ``elk_commit``
-     - +83
-     - the safe-number tree to ``safe_inum``
+     - 36,750
+     - 7,690
+     - 48,282
+     - 8,617
    * - ``elk_issue``
-     - +11
-     - ``cmt_inum_i`` through the store rule into the load queue
+     - 103,212
+     - 25,375
+     - 124,706
+     - 26,466
    * - ``elk_xlate``
+     - 23,474
+     - 6,333
+     - 15,997
+     - 4,373
+   * - ``elk_gather``
+     - 24,570
+     - 5,306
+     - 61,951
+     - 12,430
+   * - ``elk_qos``
+     - 50,616
+     - 11,489
+     - 52,055
+     - 11,775
+   * - ``elk_scatter``
+     - 40,093
+     - 9,272
+     - 36,783
+     - 7,755
+   * - ``elk_vrf``
+     - 6,826
+     - 981
+     - 20,894
+     - 3,225
+   * - ``elk_mac``
+     - 891,885
+     - 128,629
+     - not run
+     - not run
+   * - ``elk_valu``
+     - 55,726
+     - 10,755
+     - 192,899
+     - 34,719
+   * - ``elk_power``
+     - 262
+     - 46
+     - 271
+     - 48
+   * - Sum of units
+     - 1,272,861
+     - 214,412
+     - 623,940 without the MAC array
+     - 124,969 without the MAC array
+
+Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Everything else is in flops.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Array
+     - Size (small build)
+     - Held in
+   * - Register file banks (``elk_vrf``)
+     - 4 banks of 80 x 128 bits
+     - 8 ``fakeregfile_128x64``
+   * - Read reorder buffer (``elk_gather_tags``)
+     - 64 x 128 bits
+     - 2 ``fakeregfile_64x64``
+   * - MAC lane accumulators (``acc_q``)
+     - 4 lanes of 2 x 8 x 32 words of 32 bits (65,536 bits)
+     - flops
+   * - MAC lane queries (``query_q``)
+     - 4 lanes of 2 x 8 x 32 words of 16 bits (32,768 bits)
+     - flops
+   * - Scatter store data (``elk_scatter_store``)
+     - 16 x 128 bits
+     - flops (macros on the large build)
+   * - Scheduler class queues (``slot_q``)
+     - 7,808 bits
+     - flops
+   * - Issue queues, reorder buffer, translator lines, command queues, scatter lines
+     - 16 entries each, 64 entries, 8 lines of 64 bytes, 16 x 64 bits a context, 8 lines of 64 bytes
+     - flops
+
+RTL causes
+~~~~~~~~~~
+
+The small build is as large as it is for these reasons, each a case for the owner of the unit.
+
+- MAC array, lane state. ``elk_mac_lane`` holds ``acc_q`` and ``query_q`` of every context in flops. Its depth is ``HEAD_DIM / NUM_LANES``, so a lane of the small build holds four times the dimensions of a large-build lane, and the four small lanes together hold 98,304 register bits, as many as the sixteen large ones (65,536 accumulator and 32,768 query bits). Each lane also reads these arrays at 33 places per cycle, up to 8,192 bits wide, and writes them from three sources. Suggested fix: hold the accumulators and queries in two-port RAM behind ``elk_ram_1r1w``, one row per context and element group, since a cycle reads and writes exactly one group.
+- MAC array, ``RESCALE``. The rescale applies ``fp32_scale2`` to every accumulator of a context in one cycle, which is 256 scale units per small-build lane (1,024 in all). Suggested fix: stream the rescale through the align and accumulate stages one element group a cycle, as ``PV`` does, which also lets the accumulators leave the flops.
+- Register counts that stay whole in the small build. The scheduler keeps 7,808 bits of class queues and the issue queues about 7,900 bits of uops in flops, for two contexts as for four. These are within what the architecture asks and are listed for comparison only.
+
+Timing
+------
+
+Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the period outside the block at each port (``make synth-units-large`` and ``make synth-units-small``). Two slacks are given. The first is taken under an ideal clock, with wires by fan-out and before any repair. The second is the synthesis estimate of the layout, with wires, the clock tree and port buffers, which trades spare time for area and so sits near zero on a unit that meets the clock. Both move by up to about 250 ps with small changes of the settings, so a figure that close to zero decides nothing. A path straight through a unit from an input to an output gets only a fifth of the period here, and many failures are such paths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Large, ideal (ps)
+     - Large, estimate (ps)
+     - Small, ideal (ps)
+     - Small, estimate (ps)
+     - Worst path (large build where run)
+   * - ``elk_frontend``
+     - -226
+     - +21
+     - -279
+     - +11
+     - ``cmt_valid_i`` into a 64-bit performance counter
+   * - ``elk_rename``
+     - +8
+     - +12
+     - -58
+     - +7
+     - ``dec_i`` to ``dec_ready_o``; on the small build the free-list refill
+   * - ``elk_commit``
+     - -134
+     - +83
+     - -108
+     - +48
+     - ``cmt_inum_q`` through the safe-number tree to ``safe_inum_q``
+   * - ``elk_issue``
+     - -186
+     - +12
+     - -186
+     - +4
+     - ``safe_inum_i`` to the scoreboard ready bits, and ``cmt_inum_i`` into the load queue
+   * - ``elk_xlate``
+     - -213
      - +18
+     - -237
+     - +9
      - ``req_i`` to the walk address
    * - ``elk_gather``
-     - -232
-     - flush context to ``gi_ready_o`` through the burst shaping of address generation
+     - -873
+     - +29
+     - -140
+     - +27
+     - ``rid_i`` through the tag lookup to ``arrived_q`` and to ``beat_ret_class_o``
    * - ``elk_qos``
+     - -440
      - -397
-     - commit match in the class queues through eligibility and the pick to ``grant_o``; the table search, register to register, -198
+     - -395
+     - -383
+     - ``cmt_i`` through the class queues and the pick to ``grant_o``; the table's ``hp_sent_q``, -163
    * - ``elk_scatter``
-     - -12
-     - ``si_i`` through the entry count to ``si_ready_o``
+     - -209
+     - 0
+     - -244
+     - -14
+     - ``ord_i`` to ``open_valid_q``; the entry count to ``si_ready_o``
    * - ``elk_vrf``
-     - -200
-     - read address through the written-bit lookup and the bank arbiters to the readies
+     - -277
+     - -209
+     - -88
+     - -148
+     - read addresses through the bank arbiters to ``cnt_rd_o``, an input-to-output path
    * - ``elk_mac``
-     - -190
-     - flush into the readout select of ``wr_o``
+     - not run
+     - not run
+     - -386
+     - -17
+     - ``elem_q`` through the lane multiply to ``prod_o``; the group sums into ``token_q``, -340
    * - ``elk_valu``
-     - +9
-     - sequencer control into the adder's first stage
+     - -122
+     - +11
+     - -30
+     - +15
+     - the adder's normalization into the row reduction ``acc_q``
    * - ``elk_power``
+     - +399
      - +400
+     - +308
+     - +335
      - none of note
+
+Failing paths
+~~~~~~~~~~~~~
+
+The paths below fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
+
+- Memory QoS scheduler, ``cmt_i`` to ``grant_o``: -440 ps ideal and -397 ps estimated on the large build, the only unit that fails the estimate by far. A commit matches every class queue, and the match feeds eligibility and the pick in the same cycle. Suggested fix: register the commit match per queue entry, so that eligibility reads a flop, and take the high-priority accounting (``hp_sent_q``) one cycle later.
+- Gather unit, ``m_axi_rid_i`` to ``arrived_q``: -873 ps ideal on the large build. The R beat's ID selects one of 64 tags and its class in the cycle the beat arrives, and the same class goes on to the per-class beat counters of the front end and to the scheduler's credit return (``beat_ret_class_o``). In the whole small build this input reaches ``count_q`` of the counters, its worst path (-684 ps ideal, ``make pnr``'s synthesis). Suggested fix: register ``rid``, ``rlast`` and the valid at the port and look the tag up one cycle later, and count beats from a registered class.
+- Front end, performance counters: -226 ps ideal. Each counter adds its step to 64 bits in one cycle, behind an input that arrives at 40% of the period. Suggested fix: register the event inputs before the adders, or split each counter into two 32-bit halves with a registered carry.
+- Translator, ``req_i`` to the walk address: -213 ps ideal. The address is computed from the request fields in the cycle they arrive. Suggested fix: register the request before the address add.
+- Issue, ``safe_inum_i`` and ``cmt_inum_i`` into the scoreboard and the load queue: -186 ps ideal. Instruction-number compares of every entry hang on inputs that arrive late. Suggested fix: register both numbers at the issue unit, which already tolerates a lagging ``safe_inum``.
+- Scatter unit, W data to ``m_axi_wdata_o``: the output takes ``data_q`` of the line at the head of the W queue through the beat select with no register, so the output budget also carries the launch clock's tree. It is the worst path of the small layout at every repair after clock tree synthesis (``make pnr``). Suggested fix: a W output register.
+- Register file, read addresses to ``cnt_rd_o``: -209 ps estimated on the large build. The count of granted reads leaves the unit combinationally from the addresses, through the written-bit lookup and the bank arbiters, so the path has a fifth of the period. Suggested fix: register ``cnt_rd_o``, which only feeds a performance counter.
+- MAC array, lane multiply to ``prod_o``: -386 ps ideal on the small build, where each lane multiplies against a query read through a 64-way select. The same fix as for the lane state in Cell count removes the select.
+
+Whole block
+~~~~~~~~~~~
+
+``make synth`` of the whole large build, with the MAC and ALU lanes kept, did not finish on main's RTL here. It was stopped for lack of memory three times while the layout of the small build ran beside it, so no whole-block figure is given for this RTL. The miss of 217 ps recorded for it before, on a path from ``m_axi_rid_i`` through the tag's class to a 64-bit counter, falls in the gather case above. The whole small build (the synthesis of ``make pnr``) misses by 684 ps under an ideal clock on that same path, and its layout estimate is +10 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
+
+Layout of the small build
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc`` at 45% utilization, a die of 612 um square. The clock tree has 198,437 sinks and a latency of 374 to 744 ps. Timing before detailed routing, with global-route parasitics, is below. Detailed routing did not close, so there is no sign-off figure (see the known issues).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Worst setup slack (ps)
+     - Worst hold slack (ps)
+     - Worst endpoint
+   * - Floorplan, wire loads
+     - +107
+     - not timed
+     - MAC lane ``mid_q``
+   * - Clock tree, before repair
+     - -518
+     - -577
+     - front-end counters, and ``aw_q`` of the scatter unit for hold
+   * - Clock tree, after repair
+     - +13
+     - +0.2
+     - ``m_axi_wdata_o``
+   * - Global route, after repair
+     - +6.8
+     - +6.2
+     - ``m_axi_wdata_o``
+
+Hold repair added 62,514 buffers (3.2% of the area). The worst hold violation before repair is about the clock latency less the 139 ps minimum input delay, as expected of a path from an input, because inputs are timed from the clock edge at the port and the registers see that edge 374 ps or more later.
