@@ -214,6 +214,35 @@ The model and the NumPy checks were first brought up against a stand-in for the 
 
 ``make test`` runs every test above on seed 1 of both builds, and ``attn_perf`` on the large build. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
 
+Netlist sign-off
+----------------
+
+The netlists of the small build are checked by ``make signoff``, outside CI, once ``make pnr`` has made them. The gate-level runs use the synthesized netlist with the platform's RVT cell models, our own models of the register file and RAM macros (``syn/gatesim``) and no timing checks. Each check fails when its netlist or its result is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 22 60
+
+   * - Check
+     - Target
+     - Passes when
+   * - Equivalence
+     - ``make signoff-equiv``
+     - the routed netlist is proved equal to the RTL, read with the macro defines, and the macros are compared at their pins
+   * - Equivalence before layout
+     - ``make signoff-equiv-synth``
+     - the same for the synthesized netlist, for a layout that did not finish routing
+   * - Smoke test
+     - ``make signoff-smoke``
+     - the ``smoke`` test of ``tb_elk`` passes on seed 1 with the netlist in place of the RTL
+   * - Reset from unknown state
+     - ``make signoff-reset``
+     - every register and macro word starts unknown, payload inputs stay unknown and valids and selects are low, and every valid and ready output, ``qacceptn_o``, ``qdeny_o``, ``qactive_o``, ``irq_o`` and ``ret_req_o`` is known from the third cycle of reset until 32 cycles after its release
+
+Reads past the end of an array whose size is not a power of two (the register file's written bits, the ALU's operand and output queues, the counter select of the APB block) are unknown in the reference. The check takes them as don't-cares, and its log lists them.
+
+On main's RTL the smoke test and the reset check pass on the synthesized netlist. The routed netlist does not exist, because detailed routing did not finish (see the known issues), so ``make signoff-equiv`` fails. The synthesized netlist, 1.17 million cells flat, gave no answer within a memory budget of 9 GB (exit 2, which fails), so the whole small build is not proved equal. Each unit's own netlist from ``make synth-units-small`` was also proved equal to its RTL with the same script, and eleven of the twelve units passed (every unit but the MAC array). This is weaker than a proof of the flat netlist, because the units were built apart and the layout netlist was not. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
+
 Readings of the specification
 -----------------------------
 
