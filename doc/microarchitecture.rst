@@ -1188,11 +1188,11 @@ Failing paths
 
 The paths below fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
 
-- Memory QoS scheduler, ``cmt_i`` to ``grant_o``: -440 ps ideal and -397 ps estimated on the large build, the only unit that fails the estimate by far. A commit matches every class queue, and the match feeds eligibility and the pick in the same cycle. Suggested fix: register the commit match per queue entry, so that eligibility reads a flop, and take the high-priority accounting (``hp_sent_q``) one cycle later.
+- Memory QoS scheduler, ``cmt_i`` to ``grant_o``: -440 ps ideal and -397 ps estimated on the large build, the worst miss of the estimate. A commit matches every class queue, and the match feeds eligibility and the pick in the same cycle. Suggested fix: register the commit match per queue entry, so that eligibility reads a flop, and take the high-priority accounting (``hp_sent_q``) one cycle later.
 - Gather unit, ``m_axi_rid_i`` to ``arrived_q``: -873 ps ideal on the large build. The R beat's ID selects one of 64 tags and its class in the cycle the beat arrives, and the same class goes on to the per-class beat counters of the front end and to the scheduler's credit return (``beat_ret_class_o``). In the whole small build this input reaches ``count_q`` of the counters, its worst path (-684 ps ideal, ``make pnr``'s synthesis). Suggested fix: register ``rid``, ``rlast`` and the valid at the port and look the tag up one cycle later, and count beats from a registered class.
 - Front end, performance counters: -226 ps ideal. Each counter adds its step to 64 bits in one cycle, behind an input that arrives at 40% of the period. Suggested fix: register the event inputs before the adders, or split each counter into two 32-bit halves with a registered carry.
-- Translator, ``req_i`` to the walk address: -213 ps ideal. The address is computed from the request fields in the cycle they arrive. Suggested fix: register the request before the address add.
-- Issue, ``safe_inum_i`` and ``cmt_inum_i`` into the scoreboard and the load queue: -186 ps ideal. Instruction-number compares of every entry hang on inputs that arrive late. Suggested fix: register both numbers at the issue unit, which already tolerates a lagging ``safe_inum``.
+- Translator, ``req_i`` to the walk address: -213 ps ideal. The walk address is formed from the request fields in the cycle they arrive. Suggested fix: register the request before the address add.
+- Issue, ``safe_inum_i`` and ``cmt_inum_i`` into the scoreboard and the load queue: -186 ps ideal. Instruction-number compares of every entry hang on inputs that arrive late. Suggested fix: register both numbers at the issue unit, once it is checked that a ``safe_inum`` one cycle late is still safe across a flush.
 - Scatter unit, W data to ``m_axi_wdata_o``: the output takes ``data_q`` of the line at the head of the W queue through the beat select with no register, so the output budget also carries the launch clock's tree. It is the worst path of the small layout at every repair after clock tree synthesis (``make pnr``). Suggested fix: a W output register.
 - Register file, read addresses to ``cnt_rd_o``: -209 ps estimated on the large build. The count of granted reads leaves the unit combinationally from the addresses, through the written-bit lookup and the bank arbiters, so the path has a fifth of the period. Suggested fix: register ``cnt_rd_o``, which only feeds a performance counter.
 - MAC array, lane multiply to ``prod_o``: -386 ps ideal on the small build, where each lane multiplies against a query read through a 64-way select. The same fix as for the lane state in Cell count removes the select.
