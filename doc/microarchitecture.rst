@@ -980,7 +980,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``). Two thirds of the registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count.
+The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count.
 
 .. list-table::
    :header-rows: 1
@@ -1038,8 +1038,8 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
    * - ``elk_mac``
      - 891,885
      - 128,629
-     - not run
-     - not run
+     - not run (1,906,688 in the lanes alone)
+     - not run (249,024 in the lanes alone)
    * - ``elk_valu``
      - 55,726
      - 10,755
@@ -1200,7 +1200,35 @@ The paths below fail in the unit runs above. Each is a case for the unit's owner
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` of the whole large build, with the MAC and ALU lanes kept, did not finish on main's RTL here. It was stopped for lack of memory three times while the layout of the small build ran beside it, so no whole-block figure is given for this RTL. The miss of 217 ps recorded for it before, on a path from ``m_axi_rid_i`` through the tag's class to a 64-bit counter, falls in the gather case above. The whole small build (the synthesis of ``make pnr``) misses by 684 ps under an ideal clock on that same path, and its layout estimate is +10 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
+``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. On main's RTL it gives 2,752,236 cells, 414,315 of them registers, 88 macros and 404,257 um2 of cell area, of which the sixteen MAC lanes take 1,906,688 cells and 249,024 registers. The worst setup slack at the slow corner is -492 ps under an ideal clock, and the layout estimate is +9.9 ps (``slot_q`` of the MAC array into a lane's slot input). Every one of the 2,000 worst endpoints that it reports fails, so the figures below rank paths and do not count them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Failing of the 2,000 worst
+     - Worst slack (ps)
+     - Worst path
+   * - ``u_gather``
+     - 129
+     - -492
+     - ``m_axi_rid_i`` to ``u_tags.arrived_q``
+   * - ``u_mac``
+     - 1,847
+     - -475
+     - ``slot_q`` to a lane's ``mid_q``, through the accumulator select
+   * - ``u_frontend``
+     - 16
+     - -377
+     - ``m_axi_rid_i`` to a per-class beat counter ``count_q``
+   * - ``u_vrf``
+     - 8
+     - -337
+     - the MAC array's ``rd_ptr_q`` to the read enable of a bank macro
+
+The gather and front-end paths are the R beat case above, seen from the port. The MAC path is the lane-state case of Cell count, and the register-file path adds the MAC array's read request to the bank arbitration in one cycle. Suggested fix for the last: register the read request at the register file, or take ``ren_in`` from a flop.
+
+The whole small build (the synthesis of ``make pnr``) misses by 684 ps under an ideal clock on the R beat path, and its layout estimate is +10 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
