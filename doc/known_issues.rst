@@ -7,7 +7,7 @@ Failing tests and missed targets
 --------------------------------
 
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.49 against the 0.90 target (``make test``, test ``top-large-attn_perf``, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). Probing shows the read path mostly idle: tags average 23 of 64 in use and class queues are nearly empty. The vector ALU limits the kernel. It runs about one instruction every 11 cycles because a consumer is released to the in-order ALU as soon as its producer issues and then blocks everything behind it, and the kernel needs about 120 ALU beats per 32-token block against the architecture's budget of 48. The ALU results also hold physical registers until they commit, so decode waits for a free register in 70% of cycles and each context keeps about 6 registers of gathers in flight instead of 17. A kernel that refills the KV groups earlier reached 0.60, and larger register and queue pools 0.63.
-- Timing at 360 MHz is not met in synthesis. Synthesized alone at the slow corner (``make synth-units-large``), the scheduler misses the layout estimate by 397 ps (commit match to grant) and the register file by 209 ps (read addresses to ``cnt_rd_o``). Under an ideal clock the gather unit misses by 873 ps (R beat ID to the tag state), the scheduler by 440 ps, the register file by 277 ps, the front end by 226 ps, the translator by 213 ps, the scatter unit by 209 ps, the issue unit by 186 ps, the commit unit by 134 ps and the ALU by 122 ps. The MAC array alone was stopped for lack of memory. The failing paths and suggested RTL fixes are in the microarchitecture description, section Timing. ``make synth`` of the whole large build did not finish on main's RTL, because it was stopped for lack of memory three times beside the running layout.
+- Timing at 360 MHz is not met in synthesis. Synthesized alone at the slow corner (``make synth-units-large``), the scheduler misses the layout estimate by 397 ps (commit match to grant) and the register file by 209 ps (read addresses to ``cnt_rd_o``). Under an ideal clock the gather unit misses by 873 ps (R beat ID to the tag state), the scheduler by 440 ps, the register file by 277 ps, the front end by 226 ps, the translator by 213 ps, the scatter unit by 209 ps, the issue unit by 186 ps, the commit unit by 134 ps and the ALU by 122 ps. The MAC array alone was stopped for lack of memory. The failing paths and suggested RTL fixes are in the microarchitecture description, section Timing. ``make synth`` of the whole large build misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state), with a layout estimate of +9.9 ps.
 - ``make pnr`` fails on the small build at detailed routing. The router left 1,199 violations (535 metal spacing, 251 shorts and 302 end-of-line violations on M4, and 111 others on M4, M5 and V5) and some nets unrouted, so no final layout, extraction, sign-off slack or GDS exists. Every violation lies at the pin edges of the register-file macros. The macro placer packs the eight of them into three columns 0.7 um apart, so up to 636 M4 pins of a column face one 10 um channel (``make pnr``, 10 um halos, 45% utilization, about 110 minutes on 6 cores). Before routing the layout met timing at both corners, +6.8 ps setup and +6.2 ps hold with global-route parasitics, after 62,514 hold buffers. The clock tree's latency of 374 to 744 ps against the 139 ps minimum input delay calls for them. The earlier run with 2 um halos routed every net and left 229 violations at the same macros. We made one attempt at a new floorplan. A second did not fit in the time, because a layout takes about two hours here, so the next step is untried: place the register-file macros by hand (``MACRO_PLACEMENT_TCL``) one to a column along a die edge, pins toward the core, with a hard blockage in front of the pins. The small build is 1.17 million cells, far past the 40,000 cells at which the layout may be cut down.
 - The routed netlist is not proved equal to its RTL, because routing did not finish. The synthesized netlist is checked instead (``make signoff-equiv-synth``, see the verification notes, section Netlist sign-off).
 - Five cover points are missed in ``make coverage``: a full reorder buffer, an APB read of the scheduler registers, the scatter's strict-order mode, ALU output backpressure and all four register-file banks written in one cycle. The test plan's corner cases (an entry found invalid halfway through a gather, a one-token tail page, a flush with every tag outstanding, credits returning after thousands of cycles) are exercised by tests but have no cover property of their own.
