@@ -241,7 +241,7 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
 
 Reads past the end of an array whose size is not a power of two (the register file's written bits, the ALU's operand and output queues, the counter select of the APB block) are unknown in the reference. The check takes them as don't-cares, and its log lists them.
 
-On main's RTL the smoke test and the reset check pass on the synthesized netlist. The routed netlist does not exist, because detailed routing did not finish (see the known issues), so ``make signoff-equiv`` fails. The synthesized netlist, 1.17 million cells flat, gave no answer within a memory budget of 9 GB (exit 2, which fails), so the whole small build is not proved equal. Each unit's own netlist from ``make synth-units-small`` was also proved equal to its RTL with the same script, and eleven of the twelve units passed (every unit but the MAC array). This is weaker than a proof of the flat netlist, because the units were built apart and the layout netlist was not. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
+On main's RTL the smoke test and the reset check pass on the synthesized netlist. The routed netlist does not exist, because detailed routing did not finish (see the known issues), so ``make signoff-equiv`` fails. The synthesized netlist, 1.17 million cells flat, gave no answer within a memory budget of 9 GB (exit 2, which fails), so the whole small build is not proved equal. Each unit's own netlist from ``make synth-units-small`` was also proved equal to its RTL with the same script, and eleven of the twelve units passed. The MAC array's check (892,000 cells) gave no answer in the 21 minutes it was given, so it has not passed. Unit proofs are weaker than a proof of the flat netlist, because the units were built apart and the layout netlist was not. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
 Readings of the specification
 -----------------------------
