@@ -10,7 +10,8 @@ MIN_BRANCH=${MIN_BRANCH:-90}
 out=$BUILD_DIR/coverage
 waivers=dv/coverage_waivers.txt
 top_tests="formats smoke attn_bf16_1ctx attn_4ctx reset traps corner rand1 rand2 rand3 rand_pressure
-  scatter_during_walk flush_frees_registers commit_and_flush_same_cycle qos_table"
+  scatter_during_walk flush_frees_registers commit_and_flush_same_cycle qos_table qchannel counters
+  power_regs power_wake streams_first_group streams_flush_qk streams_flush_drain"
 
 fail() {
   echo "coverage: FAIL: $*" >&2
