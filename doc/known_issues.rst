@@ -30,5 +30,7 @@ Weaknesses and open points
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
+- The issue queues and rename carry the whole decoded instruction into every entry, including the 64-bit word and the configuration snapshot. Keeping in each entry only what its unit needs would save area and select depth on the dispatch path.
+- The random programs include no block-table walk that ends in an AXI error.
 - The small build is 1.17 million cells, two thirds of its registers in the MAC array's lane state, which is held in flops, and ``RESCALE`` scales every accumulator of a context in one cycle. The W channel's data leave the scatter unit without an output register. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
 - Mutants m06 and m25 are equivalent, as ``dv/mutants/waivers.tsv`` records. The configuration of m25's proof is not kept in the repository. Mutant m39 is waived: its changed cast gives the same value in both builds, but the equivalence run did not finish.

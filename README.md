@@ -63,6 +63,7 @@ make coverage   # line and branch coverage under Verilator
 make model      # Murphi models of the read-tag and store-ordering rules (outside CI)
 make synth      # synthesis of the large build at the slow corner (outside CI)
 make pnr        # layout of the small build (outside CI)
+make signoff    # equivalence, a test and a reset check on the small build's netlist (outside CI)
 ```
 
 `make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage.
@@ -71,15 +72,16 @@ make pnr        # layout of the small build (outside CI)
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
-| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.4e-3 to 3.5e-3 | `make test` (top-*-attn_*, py-attn) |
-| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.861, missed | `make test` (top-large-attn_perf) |
+| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.2e-3 to 3.3e-3 | `make test` (top-*-attn_*, py-attn) |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.862, missed (0.833 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) |
 | Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) |
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
 | Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) |
 | Line and branch coverage | 90% | COVERAGE_FIGURE | `make coverage` |
-| Mutants | every one caught, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Mutants | every one caught, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required when last run, not rerun since the execution streams | `make model` |
-| Clock, large build | 360 MHz at the slow corner | SYNTH_FIGURE | `make synth` |
-| Layout, small build | routed, no DRC, no negative slack | PNR_FIGURE | `make pnr` |
+| Clock, large build | 360 MHz at the slow corner | missed by 492 ps under an ideal clock, +9.9 ps as the layout estimate, 2.75 million cells, on the design before the execution streams; not rerun | `make synth` |
+| Layout, small build | routed, no DRC, no negative slack | not routed: 1,199 router violations at the register-file macros, on the design before the execution streams | `make pnr` |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | equivalence not shown (no routed netlist, and no answer on the synthesized one); smoke test and reset check pass on the synthesized netlist of the design before the execution streams | `make signoff` |
