@@ -20,7 +20,7 @@ proc need_file {section path} {
 
 # ROUTED DESIGN
 # Without the database, the constraints or the router report nothing can be read. A layout that
-# the final step could not extract (laypnr refuses one with shorts) has no SPEF or GDS. It fails,
+# the final step could not extract (the router refuses one with shorts) has no SPEF or GDS. It fails,
 # and its slack is then estimated from placement, which signs nothing off.
 foreach name {6_final.odb 6_final.sdc 5_route_drc.rpt} {
   set dir [expr {[string match *.rpt $name] ? $reports : $results}]
