@@ -10,7 +10,7 @@ Failing tests and missed targets
 - ``unit-valu-large`` and ``unit-valu-small`` fail their stream check only (seed 1). Twelve independent full-length ``VADD`` instructions of one context must write their 192 groups within 213 cycles of the first send, and take 214 (large) and 218 (small). From the first write on they run at about 0.95 groups a cycle. The stream slots look up the written bits a cycle before the first pick, and a beat whose two sources both sit in the bank of the previous beat's second-source read waits a cycle, because the second source is read one cycle behind the first.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle, so the test-plan case is not reached. ``cmt_grant_same_cycle`` of the test plan is not written.
 - Timing at 360 MHz is not met. ``make synth`` of the whole large build, run on the design before the execution streams, misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state, a path the top now starts at the R port register) with a layout estimate of +9.9 ps, and units synthesized alone miss by up to 873 ps (``make synth-units-large``, see the microarchitecture's Timing section). Neither has been rerun on the present design. Unit runs during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts), the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers) and the issue unit -109 ps, as synthesis estimates of the layout.
-- Five cover points are missed in ``make coverage`` (seed 1): a full reorder buffer, the scatter's strict-order mode, all four register-file banks written in one cycle, a block-table fault found after a gather has queued a burst, and a context flushed with every read tag outstanding (the corner test reaches 14 of 16 in the small build). ``rand_pressure`` aims at the first three and reaches at most 60 of the 64 reorder-buffer entries.
+- Five cover points are missed in ``make coverage`` (seed 1): a full reorder buffer, the scatter's strict-order mode, all four register-file banks written in one cycle, a block-table fault found after a gather has queued a burst, and a context flushed with every read tag outstanding. ``rand_pressure`` aims at the first three and reaches at most 60 of the 64 reorder-buffer entries.
 - ``make pnr`` fails on the small build at detailed routing, in a run on the design before the execution streams. The router left 1,199 violations (535 metal spacing, 251 shorts and 302 end-of-line violations on M4, and 111 others on M4, M5 and V5) and some nets unrouted, so no final layout, extraction, sign-off slack or GDS exists. Every violation lies at the pin edges of the register-file macros. The macro placer packs the eight of them into three columns 0.7 um apart, so up to 636 M4 pins of a column face one 10 um channel (``make pnr``, 10 um halos, 45% utilization, about 110 minutes on 6 cores). Before routing the layout met timing at both corners, +6.8 ps setup and +6.2 ps hold with global-route parasitics, after 62,514 hold buffers. The clock tree's latency of 374 to 744 ps against the 139 ps minimum input delay calls for them. The earlier run with 2 um halos routed every net and left 229 violations at the same macros. We made one attempt at a new floorplan. A second did not fit in the time, because a layout takes about two hours here, so the next step is untried: place the register-file macros by hand (``MACRO_PLACEMENT_TCL``) one to a column along a die edge, pins toward the core, with a hard blockage in front of the pins. The small build is 1.17 million cells, far past the 40,000 cells at which the layout may be cut down.
 - The routed netlist is not proved equal to its RTL, because routing did not finish. The flat synthesized netlist of the small build gave no answer within the equivalence checker's memory limit (``make signoff-equiv-synth``), which counts as a failure. Unit by unit, 11 of the 12 units prove equal and the MAC array gave no answer in 21 minutes. The synthesized netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``). All of these ran on the design before the execution streams.
 
