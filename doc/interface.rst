@@ -1187,7 +1187,7 @@ While ``rst_ni`` is low, and until the internal reset is released, every ready a
 
 An APB transfer whose setup phase follows the 2nd edge completes normally.
 
-Reset clears all control state: command queues, instruction numbers, the reorder buffer, issue queues, the scoreboard, the translator, read tags, the store buffer, trap records, counters, the configuration of every context to the values under Architectural state, and the registers to the values in their tables. Context ``c`` maps architectural register ``r`` to physical register ``32c + r``, and the other physical registers are free. Register contents, query images and accumulators are undefined after reset, and nothing reads them before they are written.
+Reset clears all control state: command queues, instruction numbers, the reorder buffer, issue queues, the register file's written bits, the translator, read tags, the store buffer, trap records, counters, the configuration of every context to the values under Architectural state, and the registers to the values in their tables. Context ``c`` maps architectural register ``r`` to physical register ``32c + r``, and the other physical registers are free. Register contents, query images and accumulators are undefined after reset, and nothing reads them before they are written.
 
 A reset in mid-traffic abandons every transaction in flight, and stores that had not received B may or may not have reached memory. The AXI fabric must be reset together with the block, so that no response to a transaction from before the reset arrives after it.
 
@@ -1288,5 +1288,7 @@ We kept to the architecture except in these points, each of which the microarchi
 - The translator holds 8 lines of 8 entries with one tag a line, rather than 64 separately tagged entries. A walk installs a whole line anyway, so a lookup compares 8 tags instead of 64.
 - The translator caches invalid entries and failed walks as faults, so that the gathers waiting on the walk see the fault when they look up again. Software invalidates the sequence after correcting the table, as the translator section says.
 - The next-line fetch starts only when two walks are free, so that it never takes the last walk from a demand miss.
-- The scoreboard keeps one ready bit per register, and chaining at element groups is done by the register file's written bits, which gate each read.
+- The issue unit keeps no scoreboard. The MAC array and the ALU read the register file's written bits for the next group of each stream slot, and a scatter waits until every group of its source is written.
+- The row sum of the softmax is taken by ``RSUMB`` over the BF16 probabilities that ``EXP2B`` writes, not over FP32 probabilities. The sum then covers exactly the values that ``PV`` multiplies, and the ALU reads half as many groups.
+- ``RMAX``, ``RSUM`` and ``RSUMB`` write one register whatever the size of their source group, so a reduction over four registers costs no ALU beats for zero groups.
 - A combining line waits for the older reads of its whole context, tracked by store generations. The architecture left the choice between this and a check per address open.
