@@ -323,6 +323,21 @@ package elk_pkg;
     return group + GRP_W'(preg);
   endfunction
 
+  // WRITTEN LOOKUP
+  // The written bit of a group, or a write to it accepted in this cycle. Register numbers past the
+  // last register read as unwritten.
+  function automatic logic group_written(input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
+                                         input logic [NUM_VRF_WRITERS-1:0] done_valid,
+                                         input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done,
+                                         input elk_vrf_addr_t addr);
+    logic hit;
+    hit = 32'(addr.preg) < NUM_PREGS && written[addr.preg][addr.group];
+    for (int w = 0; w < NUM_VRF_WRITERS; w++) begin
+      hit = hit | (done_valid[w] && done[w] == addr);
+    end
+    return hit;
+  endfunction
+
   // INTERNAL REGISTER BUS, FRONT END TO UNITS
   typedef struct packed {
     logic                  valid;

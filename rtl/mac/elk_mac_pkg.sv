@@ -103,21 +103,6 @@ package elk_mac_pkg;
   localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
   localparam logic [15:0] BF16_QNAN = 16'h7fc0;
 
-  // WRITTEN LOOKUP
-  // The written bit of a group, or a write to it accepted in this cycle. Register numbers past the
-  // last register read as unwritten.
-  function automatic logic group_written(input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
-                                         input logic [NUM_VRF_WRITERS-1:0] done_valid,
-                                         input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done,
-                                         input elk_vrf_addr_t addr);
-    logic hit;
-    hit = 32'(addr.preg) < NUM_PREGS && written[addr.preg][addr.group];
-    for (int w = 0; w < NUM_VRF_WRITERS; w++) begin
-      hit = hit | (done_valid[w] && done[w] == addr);
-    end
-    return hit;
-  endfunction
-
   // KV UNPACK
   function automatic logic [15:0] fp8_to_bf16(input logic [7:0] v);
     logic [15:0] r;

@@ -176,28 +176,12 @@ module elk_valu_slot
   // WRITTEN-BIT LOOKAHEAD
   // The operands of the current beat and of the beat after it are looked up one cycle
   // ahead, and the pick selects between the two by whether it took this slot last cycle.
-  function automatic logic is_written(input elk_vrf_addr_t addr,
-                                      input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
-                                      input logic [NUM_VRF_WRITERS-1:0] done_valid,
-                                      input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
-    logic hit;
-    // Unused source slots hold any register number, so numbers past the last register read
-    // as unwritten rather than past the end of the array.
-    hit = (32'(addr.preg) < NUM_PREGS) && written[addr.preg][addr.group];
-    for (int writer = 0; writer < NUM_VRF_WRITERS; writer++) begin
-      if (done_valid[writer] && done[writer] == addr) begin
-        hit = 1'b1;
-      end
-    end
-    return hit;
-  endfunction
-
   function automatic logic reads_written(input valu_reads_t reads,
                                          input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
                                          input logic [NUM_VRF_WRITERS-1:0] done_valid,
                                          input elk_vrf_addr_t [NUM_VRF_WRITERS-1:0] done);
-    return (!reads.a_need || is_written(reads.a_addr, written, done_valid, done)) &&
-        (!reads.b_need || is_written(reads.b_addr, written, done_valid, done));
+    return (!reads.a_need || group_written(written, done_valid, done, reads.a_addr)) &&
+        (!reads.b_need || group_written(written, done_valid, done, reads.b_addr));
   endfunction
 
   valu_reads_t              cur_reads;
