@@ -114,12 +114,14 @@ module elk_valu
   // PICK
   logic                     retire_push;
   logic        [OCNT_W-1:0] out_count;
-  logic                     r3_valid;
-  logic                     r3_dead;
-  valu_instr_t              r3_instr;
-  valu_prog_t               r3_prog;
-  logic                     r3_swap;
-  logic                     r3_twice;
+  logic                     rd_valid;
+  logic                     rd_dead;
+  valu_instr_t              rd_instr;
+  valu_prog_t               rd_prog;
+  logic                     rd_swap;
+  logic                     rd_twice;
+  logic                     rd_slow;
+  logic                     rd_b_late;
 
   elk_valu_pick u_pick (
       .clk_i        (clk_i),
@@ -154,12 +156,14 @@ module elk_valu
       .out_count_i  (out_count),
       .flush_valid_i(flush_valid_i),
       .flush_ctx_i  (flush_ctx_i),
-      .r3_valid_o   (r3_valid),
-      .r3_dead_o    (r3_dead),
-      .r3_instr_o   (r3_instr),
-      .r3_prog_o    (r3_prog),
-      .r3_swap_o    (r3_swap),
-      .r3_twice_o   (r3_twice)
+      .rd_valid_o   (rd_valid),
+      .rd_dead_o    (rd_dead),
+      .rd_instr_o   (rd_instr),
+      .rd_prog_o    (rd_prog),
+      .rd_swap_o    (rd_swap),
+      .rd_twice_o   (rd_twice),
+      .rd_slow_o    (rd_slow),
+      .rd_b_late_o  (rd_b_late)
   );
 
   // BEAT ASSEMBLY
@@ -167,19 +171,22 @@ module elk_valu
   valu_opnd_t [LANES-1:0] s0_opnd;
 
   elk_valu_beat u_beat (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .r3_valid_i(r3_valid),
-      .r3_dead_i (r3_dead),
-      .r3_instr_i(r3_instr),
-      .r3_prog_i (r3_prog),
-      .r3_swap_i (r3_swap),
-      .r3_twice_i(r3_twice),
-      .a_rvalid_i(a_rvalid_i),
-      .a_rdata_i (a_rdata_i),
-      .b_rdata_i (b_rdata_i),
-      .s0_ctl_o  (s0_ctl),
-      .s0_opnd_o (s0_opnd)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .rd_valid_i (rd_valid),
+      .rd_dead_i  (rd_dead),
+      .rd_instr_i (rd_instr),
+      .rd_prog_i  (rd_prog),
+      .rd_swap_i  (rd_swap),
+      .rd_twice_i (rd_twice),
+      .rd_slow_i  (rd_slow),
+      .rd_b_late_i(rd_b_late),
+      .a_rvalid_i (a_rvalid_i),
+      .a_rdata_i  (a_rdata_i),
+      .b_rvalid_i (b_rvalid_i),
+      .b_rdata_i  (b_rdata_i),
+      .s0_ctl_o   (s0_ctl),
+      .s0_opnd_o  (s0_opnd)
   );
 
   // BEAT CONTROL PIPELINE

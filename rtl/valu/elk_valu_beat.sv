@@ -6,14 +6,17 @@ module elk_valu_beat
     input logic clk_i,
     input logic rst_ni,
 
-    input logic                      r3_valid_i,
-    input logic                      r3_dead_i,
-    input valu_instr_t               r3_instr_i,
-    input valu_prog_t                r3_prog_i,
-    input logic                      r3_swap_i,   // stream A read vs2 and stream B vs1
-    input logic                      r3_twice_i,  // stream A data is both sources
+    input logic                      rd_valid_i,
+    input logic                      rd_dead_i,
+    input valu_instr_t               rd_instr_i,
+    input valu_prog_t                rd_prog_i,
+    input logic                      rd_swap_i,    // stream A read vs2 and stream B vs1
+    input logic                      rd_twice_i,   // stream A data is both sources
+    input logic                      rd_slow_i,    // built a cycle later than usual
+    input logic                      rd_b_late_i,  // stream B data arrives in this cycle
     input logic                      a_rvalid_i,
     input logic        [GROUP_W-1:0] a_rdata_i,
+    input logic                      b_rvalid_i,
     input logic        [GROUP_W-1:0] b_rdata_i,
 
     output valu_ctl_t              s0_ctl_o,
@@ -21,14 +24,27 @@ module elk_valu_beat
 );
 
   // OPERAND DATA
-  // Stream A data arrives a cycle before stream B data and waits here for it.
+  // Stream A data arrives a cycle before stream B data and waits here for it. A slow beat is
+  // built a cycle later, from stream A data held once more and from stream B data held or,
+  // for a late stream B read, arriving in that cycle.
   logic [GROUP_W-1:0] a_data_q;
+  logic [GROUP_W-1:0] a_held_q;
+  logic [GROUP_W-1:0] b_data_q;
+  logic [GROUP_W-1:0] a_data;
+  logic [GROUP_W-1:0] b_data;
 
   always_ff @(posedge clk_i) begin
     if (a_rvalid_i) begin
       a_data_q <= a_rdata_i;
     end
+    a_held_q <= a_data_q;
+    if (b_rvalid_i) begin
+      b_data_q <= b_rdata_i;
+    end
   end
+
+  assign a_data = rd_slow_i ? a_held_q : a_data_q;
+  assign b_data = rd_slow_i && !rd_b_late_i ? b_data_q : b_rdata_i;
 
   // Partial sums written by the current reduction of each context
   logic [NUM_CTX-1:0][NUM_CHAINS-1:0] touched_q;
@@ -39,8 +55,8 @@ module elk_valu_beat
   valu_prog_t prog;
   logic [NUM_CHAINS-1:0] touched;
 
-  assign instr   = r3_instr_i;
-  assign prog    = r3_prog_i;
+  assign instr   = rd_instr_i;
+  assign prog    = rd_prog_i;
   assign touched = touched_q[instr.ctx];
 
   // BEAT CONSTRUCTION
@@ -67,8 +83,8 @@ module elk_valu_beat
     row_value    = '0;
     half         = '0;
 
-    beat.valid   = r3_valid_i;
-    beat.dead    = r3_dead_i;
+    beat.valid   = rd_valid_i;
+    beat.dead    = rd_dead_i;
     beat.ctx     = instr.ctx;
     beat.rob     = instr.rob;
     beat.epoch   = instr.epoch;
@@ -89,11 +105,11 @@ module elk_valu_beat
         end
         for (int lane = 0; lane < LANES; lane++) begin
           elem            = elem_base + (VL_W + 1)'(lane);
-          row_value       = b_rdata_i[32*(int'(elem[2:0])&(LANES-1))+:32];
+          row_value       = b_data[32*(int'(elem[2:0])&(LANES-1))+:32];
           // BF16 input of a beat is the low or the high half of its source group.
-          half            = a_data_q[16*(lane+(prog.cnt[0]?LANES : 0))+:16];
+          half            = a_data[16*(lane+(prog.cnt[0]?LANES : 0))+:16];
           beat.mask[lane] = elem < {1'b0, instr.vl};
-          opnd[lane].x    = a_data_q[32*lane+:32];
+          opnd[lane].x    = a_data[32*lane+:32];
           opnd[lane].z    = row_value;
           if (instr.kind == K_CVTBF) begin
             opnd[lane].x = {half, 16'd0};
@@ -101,16 +117,16 @@ module elk_valu_beat
             opnd[lane].x = bf16_to_fp32(half);
           end
           unique case (instr.kind)
-            K_VV:          opnd[lane].y = b_rdata_i[32*lane+:32];
+            K_VV:          opnd[lane].y = b_data[32*lane+:32];
             K_ROW:         opnd[lane].y = row_value;
             K_IMM, K_EXP2: opnd[lane].y = instr.imm;
             default:       opnd[lane].y = '0;
           endcase
-          if (r3_swap_i) begin
-            opnd[lane].x = b_rdata_i[32*lane+:32];
-            opnd[lane].y = a_data_q[32*lane+:32];
-          end else if (r3_twice_i) begin
-            opnd[lane].y = a_data_q[32*lane+:32];
+          if (rd_swap_i) begin
+            opnd[lane].x = b_data[32*lane+:32];
+            opnd[lane].y = a_data[32*lane+:32];
+          end else if (rd_twice_i) begin
+            opnd[lane].y = a_data[32*lane+:32];
           end
           if (instr.kind == K_RED) begin
             opnd[lane].y_acc    = 1'b1;
@@ -170,7 +186,7 @@ module elk_valu_beat
       s0_ctl_o  <= '0;
     end else begin
       s0_ctl_o <= beat;
-      if (r3_valid_i && prog.phase == P_DATA && instr.kind == K_RED) begin
+      if (rd_valid_i && prog.phase == P_DATA && instr.kind == K_RED) begin
         touched_q[instr.ctx] <= (first_acc ? '0 : touched) | writes;
       end
     end

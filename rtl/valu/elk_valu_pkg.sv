@@ -15,9 +15,9 @@ package elk_valu_pkg;
   localparam int unsigned SLOT_W = $clog2(ALU_SLOT_DEPTH) + 1;  // slot pointer with wrap bit
   localparam int unsigned ENTRY_W = CTX_W + SLOT_W - 1;  // slot entry of any context
   localparam int unsigned NUM_ENTRIES = NUM_CTX * ALU_SLOT_DEPTH;
-  // The pick is four cycles ahead of the issue register, so the queue covers the 16 beats
-  // between a pick and the queue plus the queue head.
-  localparam int unsigned OUT_DEPTH = 18;
+  // The pick is four cycles ahead of the issue register, or five for a slow beat, so the
+  // queue covers the 17 beats between a pick and the queue plus the queue head.
+  localparam int unsigned OUT_DEPTH = 19;
   localparam int unsigned OCNT_W = $clog2(OUT_DEPTH + 1);
 
   // Stages from the issue register to the last lane register, by entry point.

@@ -176,6 +176,10 @@ module elk_valu_slot
   // WRITTEN-BIT LOOKAHEAD
   // The operands of the current beat and of the beat after it are looked up one cycle
   // ahead, and the pick selects between the two by whether it took this slot last cycle.
+  // An instruction that arrives as either of them is looked up from the arriving uop, so a
+  // new instruction in an empty slot can be picked in the cycle after it arrives. Its first
+  // beat reads group 0 of its first source registers, so only that column of the written bits
+  // is searched, which keeps the path from the issue unit short.
   function automatic logic reads_written(input valu_reads_t reads,
                                          input logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] written,
                                          input logic [NUM_VRF_WRITERS-1:0] done_valid,
@@ -184,13 +188,38 @@ module elk_valu_slot
         (!reads.b_need || group_written(written, done_valid, done, reads.b_addr));
   endfunction
 
-  valu_reads_t              cur_reads;
-  valu_reads_t              nxt_reads;
-  logic                     cur_known;
-  logic                     nxt_known;
-  valu_instr_t              nxt_instr;
-  valu_prog_t               nxt_prog;
-  logic        [SLOT_W-1:0] nxt_head;
+  valu_reads_t                cur_reads;
+  valu_reads_t                nxt_reads;
+  logic                       cur_known;
+  logic                       nxt_known;
+  valu_instr_t                nxt_instr;
+  valu_prog_t                 nxt_prog;
+  logic          [SLOT_W-1:0] nxt_head;
+  logic                       arriving;
+  logic                       next_arrives;  // the arrival is the instruction after the head
+  logic                       arrival_b;  // the first beat of the arrival reads a second source
+  logic                       arrival_ready;
+  elk_vrf_addr_t              arrival_a;
+  elk_vrf_addr_t              arrival_b_addr;
+  valu_reads_t                arrival_reads;
+
+  assign arriving = in_valid_i && !flush_i;
+  assign next_arrives = cur_known && head_last && nxt_head == alloc_q;
+  assign arrival_b = in_i.dec.op inside {OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR,
+                                         OP_EXP2, OP_EXP2B};
+  assign arrival_a = '{preg: in_i.psrc_a[0], group: '0};
+  assign arrival_b_addr = '{preg: in_i.psrc_b[0], group: '0};
+  assign arrival_reads = '{
+          a_need: 1'b1,
+          a_addr: arrival_a,
+          b_need: arrival_b,
+          b_addr: arrival_b_addr
+      };
+  assign arrival_ready = group_written(
+      written_i, wr_done_valid_i, wr_done_i, arrival_a
+  ) && (!arrival_b || group_written(
+      written_i, wr_done_valid_i, wr_done_i, arrival_b_addr
+  ));
 
   always_comb begin
     nxt_head  = head_q + SLOT_W'(1);
@@ -231,14 +260,24 @@ module elk_valu_slot
       cur_reads_q <= '0;
       nxt_reads_q <= '0;
     end else begin
-      look_ok_q   <= !rewind_i && !flush_i;
-      picked_q    <= pick_i;
-      cur_known_q <= cur_known;
-      nxt_known_q <= nxt_known;
-      cur_ready_q <= reads_written(cur_reads, written_i, wr_done_valid_i, wr_done_i);
-      nxt_ready_q <= reads_written(nxt_reads, written_i, wr_done_valid_i, wr_done_i);
-      cur_reads_q <= cur_reads;
-      nxt_reads_q <= nxt_reads;
+      look_ok_q <= !rewind_i && !flush_i;
+      picked_q  <= pick_i;
+      if (cur_known) begin
+        cur_known_q <= 1'b1;
+        cur_ready_q <= reads_written(cur_reads, written_i, wr_done_valid_i, wr_done_i);
+      end else begin
+        cur_known_q <= arriving;
+        cur_ready_q <= arrival_ready;
+      end
+      if (next_arrives) begin
+        nxt_known_q <= arriving;
+        nxt_ready_q <= arrival_ready;
+      end else begin
+        nxt_known_q <= nxt_known;
+        nxt_ready_q <= reads_written(nxt_reads, written_i, wr_done_valid_i, wr_done_i);
+      end
+      cur_reads_q <= cur_known ? cur_reads : arrival_reads;
+      nxt_reads_q <= next_arrives ? arrival_reads : nxt_reads;
     end
   end
 
