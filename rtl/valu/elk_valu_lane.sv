@@ -82,7 +82,7 @@ module elk_valu_lane
   logic [31:0] alt_x2_q;
   logic [31:0] alt_x3_q;
   logic [31:0] alt_x4_q;
-  logic [31:0] x5_q;
+  logic [31:0] x5_inv_q;  // result, inverted
 
   // exp2 always follows the adder and a reciprocal always enters from the issue stage, where
   // it never reads a partial sum, so the function unit needs no input select.
@@ -113,9 +113,11 @@ module elk_valu_lane
     alt_x2_q <= alt_x1_q;
     alt_x3_q <= alt_x2_q;
     alt_x4_q <= alt_x3_q;
-    x5_q     <= (x_fn_out_i == XFN_EXP2 || x_fn_out_i == XFN_RECIP) ? func_result : alt_x4_q;
+    x5_inv_q <= ~((x_fn_out_i == XFN_EXP2 || x_fn_out_i == XFN_RECIP) ? func_result : alt_x4_q);
   end
 
-  assign result_o = x5_q;
+  // The last register holds the result inverted, so the output leaves straight from the
+  // inverting output of the cell library's flops, without an inverter at the port.
+  assign result_o = ~x5_inv_q;
 
 endmodule
