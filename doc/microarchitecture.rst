@@ -1393,7 +1393,7 @@ The paths below fail in the unit runs above. Each is a case for the unit's owner
 - Issue, ``safe_inum_i`` and ``cmt_inum_i`` into the scoreboard and the load queue: -186 ps ideal. Instruction-number compares of every entry hang on inputs that arrive late. Suggested fix: register both numbers at the issue unit, once it is checked that a ``safe_inum`` one cycle late is still safe across a flush.
 - Scatter unit, W data to ``m_axi_wdata_o``: the output takes ``data_q`` of the line at the head of the W queue through the beat select with no register, so the output budget also carries the launch clock's tree. It is the worst path of the small layout at every repair after clock tree synthesis (``make pnr``). Suggested fix: a W output register.
 - Register file, read addresses to ``cnt_rd_o``: -209 ps estimated on the large build. The count of granted reads leaves the unit combinationally from the addresses, through the written-bit lookup and the bank arbiters, so the path has a fifth of the period. Suggested fix: register ``cnt_rd_o``, which only feeds a performance counter.
-- ALU, ``flush_valid_i`` to ``inflight_q``: -240 ps ideal and +5 ps estimated on the large build. A flush, a refused stream B read and the beat dropped behind a refused late read all adjust the count of writing beats in flight in the cycle they occur. The row reduction's ``acc_q`` is written from the adder's last stage before its register (-113 ps ideal on the small build, -91 ps on the large). Suggested fix for the first: count refused and dropped beats a cycle later, since the count only needs to be high, never low. Both meet the clock in the estimate.
+- ALU, ``flush_valid_i`` to ``inflight_q``: -240 ps ideal and +5 ps estimated on the large build. The flush takes its context out of the pick, and the pick adds to the count of writing beats in flight in the same cycle. The row reduction's ``acc_q`` is written from the adder's last stage before its register (-113 ps ideal on the small build, -91 ps on the large). Both meet the clock in the estimate. Suggested fix for the first: add a picked beat to the count a cycle later, from the register after the pick, and let the room check count the beat held there.
 - MAC array, lane multiply to ``prod_o``: -386 ps ideal on the small build, where each lane multiplies against a query read through a 64-way select. The same fix as for the lane state in Cell count removes the select.
 
 Whole block
