@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.864 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel, 0.862 after the kernel's register plan was tuned, and 0.864 once the ALU could read its second source two cycles after the pick. The run keeps 44.5 read tags in use on average, where about 45 are needed, the MAC array is busy in 0.85 of cycles and the ALU in 0.40, and no KV read is lost to a bank conflict. Decode waits for free physical registers in 0.74 of cycles. Every ALU result takes a free register from decode until its context commits in order, which is often behind a ``PV`` waiting on memory, so the 32 free registers of the large build run out before the gathers do. The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.833.
+- ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.864 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel, 0.862 after the kernel's register plan was tuned, and 0.864 once the ALU could read its second source two cycles after the pick. The run keeps 44.5 read tags in use on average, where about 45 are needed, the MAC array is busy in 0.85 of cycles and the ALU in 0.40, and no KV read is lost to a bank conflict. Decode waits for free physical registers in 0.74 of cycles. Every ALU result takes a free register from decode until its context commits in order, which is often behind a ``PV`` waiting on memory, so the 32 free registers of the large build run out before the gathers do. The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.823.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle, so the test-plan case is not reached. ``cmt_grant_same_cycle`` of the test plan is not written. It needs the gather unit's testbench, where a grant and the commit of the same gather can be put in one cycle, and that testbench was not extended.
 - Timing at 360 MHz is not met. ``make synth`` of the whole large build, run on the design before the execution streams, misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state, a path the top now starts at the R port register) with a layout estimate of +9.9 ps, and units synthesized alone miss by up to 873 ps (``make synth-units-large``, see the microarchitecture's Timing section). Neither has been rerun on the present design. Unit runs during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts), the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers) and the issue unit -109 ps, as synthesis estimates of the layout.
 - Five cover points are missed in ``make coverage`` (seed 1): a full reorder buffer, the scatter's strict-order mode, all four register-file banks written in one cycle, a block-table fault found after a gather has queued a burst, and a context flushed with every read tag outstanding. ``rand_pressure`` aims at the first three and reaches at most 60 of the 64 reorder-buffer entries.
