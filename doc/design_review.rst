@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, and a review of the execution-stream redesign rows R17 to R21. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, and a review of the register, lane-state and translator revision rows R22 to R27. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -132,3 +132,36 @@ The plan was reviewed against the requirements before design work started, by wo
      - Group g of register p is in bank (g + p) mod 4, the MAC KV read is first among readers, and the ALU pick skips a slot whose read would meet the KV read's bank.
      - * register-file unit test (group 0 of four registers and the four groups of one register each granted in one cycle, fixed priority, KV never refused)
        * ``attn_perf`` reports the cycles the KV read lost to bank conflicts, which must be zero
+   * - R22
+     - Early commit of an arithmetic instruction's mapping freed a register whose producer had not written it yet. ALU instruction A0 committed its mapping of a register while its source was still in memory, a younger writer of the same architectural register committed, the old physical register had no readers and no bursts and went to another context's gather, and A0 then wrote it.
+     - high
+     - Applies only to the early-release step, which is not built. Registers are released at in-order commit of the overwriting instruction and only when no burst targets them, so a producer always writes its register before the register can be released.
+     - none needed while mappings commit in order; the commit and drain monitors (``regmon``) run in every top-level test
+   * - R23
+     - With reader counts, a squash decremented the count of a source already read, so the register was freed while an older reader still waited.
+     - high
+     - Applies only to the early-release step, which is not built. The design keeps no reader counts.
+     - none needed
+   * - R24
+     - One flush epoch per context could not keep committed writes and drop squashed ones once mappings commit early. A committed ALU result's last groups were dropped after a younger gather trapped.
+     - high
+     - Applies only to the early-release step, which is not built. Every MAC and ALU write is of an uncommitted instruction, so dropping every write of the flushed context's old epoch is right.
+     - ``streams_flush_qk`` and the register-file unit test keep covering the epoch rule
+   * - R25
+     - With commit at slot entry, the idle test saw no uncommitted work while committed work was still in a slot, so a Q-channel request was accepted under it and lane enables could not fall within 16 cycles of the last commit.
+     - high
+     - Applies only to the early-release step, which is not built. Commit stays at completion, which the idle test, the counters and the lane-clock rule see.
+     - ``qchannel`` and the lane-clock bound monitor of every top-level test
+   * - R26
+     - A reservation for a multi-register allocation ignored the caps. A context at its cap, trapped, or stopped by a bus error held every freed register and stopped the other contexts for good.
+     - high
+     - Contexts waiting for registers queue in a line, and only the head holds a claim on freed registers. A context leaves the line when it is flushed, loses room in another pool or its cap no longer has room, and the claim passes on in the same cycle. Caps are at least 4. The specification gives the bound on a waiting allocation (Register room).
+     - * ``room_bound``, a four-register gather waiting while two contexts issue one-register ALU results
+       * ``room_at_cap`` and ``room_bus_error``, the waiting context at its cap and stopped by a bus error
+       * ``room_blocked_class`` (small build), the oldest gather waiting on a blocked class
+       * rename unit test, claim given, lapsed and passed on
+   * - R27
+     - If only the release moved early and the committed map did not, an imprecise bus error followed by restart would reload a map naming a register already given to another context.
+     - medium
+     - Applies only to the early-release step, which is not built. The committed map and the release both move at in-order commit.
+     - ``traps`` (imprecise bus error and restart) and ``regmon``
