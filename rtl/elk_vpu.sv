@@ -483,6 +483,8 @@ module elk_vpu
     .rready_o           (xlate_rready),
     .inv_valid_i        (xl_inv_valid),
     .inv_seq_i          (xl_inv_seq),
+    .flush_valid_i      (flush_valid),
+    .flush_ctx_i        (flush_ctx),
     .cnt_walk_o         (cnt_walk),
     .idle_o             (walks_idle)
   );

@@ -26,6 +26,11 @@ module elk_xlate
     output logic                           rready_o,
     input  logic                           inv_valid_i,
     input  logic          [  SEQ_ID_W-1:0] inv_seq_i,
+    // The context flush is not used yet.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                           flush_valid_i,
+    input  logic          [     CTX_W-1:0] flush_ctx_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic                           cnt_walk_o,
     output logic                           idle_o
 );

@@ -24,6 +24,8 @@ interface xl_if (
   logic                           rready;
   logic                           inv_valid;
   logic          [  SEQ_ID_W-1:0] inv_seq;
+  logic                           flush_valid;
+  logic          [     CTX_W-1:0] flush_ctx;
   logic                           cnt_walk;
   logic                           idle;
 endinterface
@@ -66,6 +68,8 @@ module tb_xlate;
       .rready_o         (xif.rready),
       .inv_valid_i      (xif.inv_valid),
       .inv_seq_i        (xif.inv_seq),
+      .flush_valid_i    (xif.flush_valid),
+      .flush_ctx_i      (xif.flush_ctx),
       .cnt_walk_o       (xif.cnt_walk),
       .idle_o           (xif.idle)
   );
@@ -510,6 +514,8 @@ module tb_xlate;
       vif.rlast <= 1'b0;
       vif.inv_valid <= 1'b0;
       vif.inv_seq <= '0;
+      vif.flush_valid <= 1'b0;
+      vif.flush_ctx <= '0;
     endfunction
 
     task reset_dut(int unsigned cycles);
