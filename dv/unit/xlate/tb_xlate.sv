@@ -34,12 +34,14 @@ module tb_xlate;
   import elk_pkg::*;
 
   localparam int unsigned LINE_ENTRIES = 8;
-  localparam int unsigned NUM_LINES = XLATE_ENTRIES / LINE_ENTRIES;
-  localparam int unsigned LINE_IDX_W = BLOCK_W - 3;
-  localparam int unsigned NUM_SEQS = 6;
-  localparam int unsigned NUM_STREAMS = 8;
-  localparam int unsigned WATCHDOG_CYCLES = 200_000;
+  localparam int unsigned NUM_SEQS = 16;
+  localparam int unsigned NUM_RANDOM_SEQS = 6;
+  localparam int unsigned NUM_STREAMS = 8;  // random gathers, two pin records each at most
+  localparam int unsigned NUM_GATHERS = 10;
+  localparam int unsigned WATCHDOG_CYCLES = 400_000;
   localparam int unsigned STUCK_CYCLES = 4000;
+  localparam int unsigned AGE_STEP = 16;
+  localparam int unsigned AGE_MAX = 7;
 
   logic clk = 1'b0;
   always #1 clk = ~clk;
@@ -90,44 +92,12 @@ module tb_xlate;
     if (errors <= 20) $display("ERROR @%0d: %s", cycle, msg);
   endfunction
 
-  // CYCLE SAMPLE
-  typedef struct {
-    logic                  lookup;
-    elk_xl_req_t           req;
-    logic [BLOCK_W-1:0]    last_block;
-    logic                  req_ready;
-    logic                  rsp_valid;
-    elk_xl_rsp_t           rsp;
-    logic                  done_valid;
-    logic [WALK_W-1:0]     done;
-    logic                  walk_valid;
-    elk_walk_req_t         walk;
-    logic                  walk_ready;
-    logic                  rvalid;
-    logic [AXI_ID_W-1:0]   rid;
-    logic [AXI_DATA_W-1:0] rdata;
-    logic [1:0]            rresp;
-    logic                  rlast;
-    logic                  rready;
-    logic                  inv_valid;
-    logic [SEQ_ID_W-1:0]   inv_seq;
-    logic                  cnt_walk;
-    logic                  idle;
-  } sample_t;
-
   typedef struct {
     bit          fault;
     logic [27:0] frame;
     logic [15:0] k_scale;
     logic [15:0] v_scale;
   } entry_t;
-
-  typedef enum {
-    W_FREE,
-    W_ISSUE,
-    W_DATA,
-    W_FINISH
-  } walk_state_e;
 
   // MEMORY: BLOCK TABLES
   class bt_memory;
@@ -155,256 +125,119 @@ module tb_xlate;
     endfunction
   endclass
 
-  // SEQUENCES
   class sequence_desc;
     logic        [SEQ_ID_W-1:0] id;
     logic        [  ADDR_W-7:0] base;  // 64-byte units
     int unsigned                blocks;
   endclass
 
-  // REFERENCE MODEL OF THE TRANSLATOR
-  class xl_model;
-    bit                                    line_valid   [  NUM_LINES];
-    bit                                    line_fresh   [  NUM_LINES];
-    int unsigned                           line_seq     [  NUM_LINES];
-    int unsigned                           line_idx     [  NUM_LINES];
-    entry_t                                line_entry   [  NUM_LINES] [LINE_ENTRIES];
-    bit                                    plru         [NUM_LINES-1];
-
-    walk_state_e                           wstate       [  NUM_WALKS];
-    int unsigned                           wseq         [  NUM_WALKS];
-    int unsigned                           widx         [  NUM_WALKS];
-    longint unsigned                       waddr        [  NUM_WALKS];
-    bit                                    wkilled      [  NUM_WALKS];
-    bit                                    werr         [  NUM_WALKS];
-    bit                                    wspec        [  NUM_WALKS];  // next-line fetch
-    longint unsigned                       spec_errors_dropped;
-    longint unsigned                       end_refusals;
-    int unsigned                           wbeat        [  NUM_WALKS];
-    logic            [BT_LINE_BYTES*8-1:0] wbuf         [  NUM_WALKS];
-    longint unsigned                       wage         [  NUM_WALKS];
-    longint unsigned                       alloc_serial;
-    int                                    issue        [          $];
-
-    // outputs expected in the next cycle
-    bit                                    rsp_valid;
-    elk_xl_rsp_t                           rsp;
-    bit                                    done_valid;
-    int unsigned                           done;
-    bit                                    cnt_walk;
-    longint unsigned                       prefetches;
-    longint unsigned                       joins;
-    longint unsigned                       no_slot;
-
-    function new();
-      reset();
-    endfunction
+  // REPLACEMENT MODEL
+  // The cache contents as the specification's replacement rule gives them, updated one lookup
+  // or one walk at a time. The directed tests keep lookups and installs apart, so that order is
+  // the order of the design.
+  class cache_model;
+    bit              valid   [XLATE_ENTRIES];
+    bit              fresh   [XLATE_ENTRIES];
+    int unsigned     age     [XLATE_ENTRIES];
+    int unsigned     seq     [XLATE_ENTRIES];
+    int unsigned     block   [XLATE_ENTRIES];
+    bit              pin     [XLATE_ENTRIES];
+    longint unsigned lookups;
 
     function void reset();
-      spec_errors_dropped = 0;
-      end_refusals = 0;
-      for (int l = 0; l < NUM_LINES; l++) begin
-        line_valid[l] = 0;
-        line_fresh[l] = 0;
+      foreach (valid[e]) begin
+        valid[e] = 0;
+        pin[e]   = 0;
       end
-      for (int n = 0; n < NUM_LINES - 1; n++) plru[n] = 0;
-      for (int w = 0; w < NUM_WALKS; w++) begin
-        wstate[w]  = W_FREE;
-        wkilled[w] = 0;
-        wspec[w] = 0;
+      lookups = 0;
+    endfunction
+
+    function int find(int unsigned s, int unsigned b);
+      foreach (valid[e]) if (valid[e] && seq[e] == s && block[e] == b) return e;
+      return -1;
+    endfunction
+
+    function bit lookup(int unsigned s, int unsigned b);
+      int hit = find(s, b);
+      lookups++;
+      foreach (valid[e]) begin
+        if (e == hit) begin
+          age[e]   = 0;
+          fresh[e] = 0;
+        end else if (lookups % AGE_STEP == 0 && age[e] < AGE_MAX) begin
+          age[e]++;
+        end
       end
-      issue.delete();
-      alloc_serial = 0;
-      prefetches = 0;
-      joins = 0;
-      no_slot = 0;
-      rsp_valid = 0;
-      done_valid = 0;
-      cnt_walk = 0;
+      return hit >= 0;
     endfunction
 
-    function int plru_victim();
-      int node = 0;
-      int line = 0;
-      for (int level = 0; level < 3; level++) begin
-        line = 2 * line + plru[node];
-        node = 2 * node + 1 + plru[node];
-      end
-      return line;
-    endfunction
-
-    function void plru_touch(int line);
-      int node = 0;
-      for (int level = 0; level < 3; level++) begin
-        bit right = (line >> (2 - level)) & 1;
-        plru[node] = !right;
-        node = 2 * node + 1 + right;
-      end
-    endfunction
-
-    function bit walk_live(int w);
-      return (wstate[w] == W_ISSUE || wstate[w] == W_DATA) && !wkilled[w];
-    endfunction
-
-    function bit walk_busy(int w);
-      return wstate[w] != W_FREE;
-    endfunction
-
-    // Walk named when a miss finds no slot: the oldest one still waiting for its data.
-    function int wait_walk();
+    // Entry that an install of a new tag takes.
+    function int victim(bit batch[XLATE_ENTRIES]);
       int best = -1;
-      for (int w = 0; w < NUM_WALKS; w++) begin
-        if ((wstate[w] == W_ISSUE || wstate[w] == W_DATA) && (best < 0 || wage[w] < wage[best]))
-          best = w;
+      int best_rank = -1;
+      foreach (valid[e]) if (!valid[e]) return e;
+      foreach (valid[e]) begin
+        int rank;
+        if (pin[e] || batch[e]) continue;
+        rank = (fresh[e] ? 0 : 8) + int'(age[e]);
+        if (rank > best_rank) begin
+          best = e;
+          best_rank = rank;
+        end
       end
       return best;
     endfunction
 
-    function void step(sample_t s);
-      int unsigned req_line = s.req.block >> 3;
-      int unsigned req_entry = s.req.block & 7;
-      bit req_inv = s.inv_valid && s.inv_seq == s.req.seq_id;
-      int hit = -1;
-      int joined = -1;
-      int free = -1;
-      int free_count = 0;
-      bit next_cached = 0;
-      bit next_walked = 0;
-      bit prefetch = 0;
-      bit demand = 0;
-      int alloc_line;
-      int finishing = -1;
-      int rw = -1;
-      bit install = 0;
-      bit issue_pop = s.walk_valid && s.walk_ready;
-      int tree_victim = plru_victim();  // from the tree at the start of the cycle
-
-      // lookup against the state before this edge
-      for (int l = 0; l < NUM_LINES; l++) begin
-        if (line_valid[l] && line_seq[l] == s.req.seq_id && line_idx[l] == req_line && !req_inv)
-          hit = l;
-        if (line_valid[l] && line_seq[l] == s.req.seq_id && line_idx[l] == req_line + 1)
-          next_cached = 1;
-      end
-      for (int w = NUM_WALKS - 1; w >= 0; w--) begin
-        if (walk_live(w) && wseq[w] == s.req.seq_id && widx[w] == req_line && !req_inv) joined = w;
-        if (walk_live(w) && wseq[w] == s.req.seq_id && widx[w] == req_line + 1) next_walked = 1;
-        if (wstate[w] == W_FREE) begin
-          free = w;
-          free_count++;
+    function void install(int unsigned s, int unsigned line, bit mask[LINE_ENTRIES]);
+      bit batch[XLATE_ENTRIES];
+      foreach (batch[e]) batch[e] = 0;
+      for (int k = 0; k < LINE_ENTRIES; k++) begin
+        int e;
+        if (!mask[k]) continue;
+        e = find(s, line * 8 + k);
+        if (e < 0) e = victim(batch);
+        if (e < 0) begin
+          $display("ERROR: model found no victim");
+          return;
         end
+        valid[e] = 1;
+        fresh[e] = 1;
+        age[e]   = 0;
+        seq[e]   = s;
+        block[e] = line * 8 + k;
+        batch[e] = 1;
       end
-      rsp_valid = s.lookup;
-      if (s.lookup) begin
-        rsp = '0;
-        if (hit >= 0) begin
-          entry_t e = line_entry[hit][req_entry];
-          rsp.status = e.fault ? XL_FAULT : XL_HIT;
-          rsp.frame = e.frame;
-          rsp.k_scale = e.k_scale;
-          rsp.v_scale = e.v_scale;
-          // The fetch stays inside the sequence's table.
-          prefetch = line_fresh[hit] && req_line < (s.last_block >> 3) && !next_cached &&
-                     !next_walked && free_count >= 2;
-          if (line_fresh[hit] && req_line == (s.last_block >> 3)) end_refusals++;
-        end else begin
-          rsp.status = XL_MISS;
-          if (joined >= 0) rsp.walk = WALK_W'(joined);
-          else if (free >= 0) rsp.walk = WALK_W'(free);
-          else rsp.walk = WALK_W'(wait_walk());
-          demand = joined < 0 && free >= 0;
-          if (joined >= 0) joins++;
-          else if (free < 0) no_slot++;
-        end
-      end
+    endfunction
 
-      // done and counter outputs of the next cycle
-      for (int w = 0; w < NUM_WALKS; w++) if (wstate[w] == W_FINISH) finishing = w;
-      done_valid = finishing >= 0;
-      if (finishing >= 0) done = finishing;
-      cnt_walk = issue_pop;
-
-      // R beat and install
-      if (s.rvalid) begin
-        rw = int'(s.rid) - int'(WALK_ID_BASE);
-        wbuf[rw][(WALK_BEATS>1?wbeat[rw] : 0)*AXI_DATA_W+:AXI_DATA_W] = s.rdata;
-        werr[rw] = werr[rw] || s.rresp != 2'b00;
-        install = s.rlast && !(wkilled[rw] || (s.inv_valid && s.inv_seq == wseq[rw]));
-        // A fetch that no lookup joined drops a line with an error response.
-        if (s.rlast && install && wspec[rw] && !(s.lookup && joined == rw) && werr[rw]) begin
-          install = 0;
-          spec_errors_dropped++;
-        end
-      end
-
-      // lines: hit touch, invalidate, install
-      if (s.lookup && hit >= 0) begin
-        line_fresh[hit] = 0;
-        plru_touch(hit);
-      end
-      if (s.inv_valid) begin
-        for (int l = 0; l < NUM_LINES; l++) if (line_seq[l] == s.inv_seq) line_valid[l] = 0;
-      end
-      if (install) begin
-        int victim = -1;
-        for (int l = 0; l < NUM_LINES; l++) if (!line_valid[l] && victim < 0) victim = l;
-        if (victim < 0) victim = tree_victim;
-        line_valid[victim] = 1;
-        line_fresh[victim] = 1;
-        line_seq[victim]   = wseq[rw];
-        line_idx[victim]   = widx[rw];
-        for (int e = 0; e < LINE_ENTRIES; e++) begin
-          elk_bt_entry_t raw = wbuf[rw][64*e+:64];
-          line_entry[victim][e].fault   = werr[rw] || !raw.valid;
-          line_entry[victim][e].frame   = line_entry[victim][e].fault ? '0 : raw.frame;
-          line_entry[victim][e].k_scale = line_entry[victim][e].fault ? '0 : raw.k_scale;
-          line_entry[victim][e].v_scale = line_entry[victim][e].fault ? '0 : raw.v_scale;
-        end
-        plru_touch(victim);
-      end
-
-      // walks
-      if (s.inv_valid) begin
-        for (int w = 0; w < NUM_WALKS; w++) if (wseq[w] == s.inv_seq) wkilled[w] = 1;
-      end
-      if (s.lookup && hit < 0 && joined >= 0) wspec[joined] = 0;
-      if (finishing >= 0) wstate[finishing] = W_FREE;
-      if (issue_pop) begin
-        wstate[issue[0]] = W_DATA;
-        void'(issue.pop_front());
-      end
-      if (s.rvalid) begin
-        wbeat[rw]++;
-        if (s.rlast) wstate[rw] = W_FINISH;
-      end
-      if (prefetch) prefetches++;
-      if (demand || prefetch) begin
-        alloc_line = prefetch ? req_line + 1 : req_line;
-        wstate[free] = W_ISSUE;
-        wseq[free] = s.req.seq_id;
-        widx[free] = alloc_line;
-        waddr[free] = (longint'(s.req.bt_base) + alloc_line) << 6;
-        wkilled[free] = 0;
-        werr[free] = 0;
-        wspec[free] = prefetch;
-        wbeat[free] = 0;
-        wbuf[free] = '0;
-        wage[free] = alloc_serial++;
-        issue.push_back(free);
-      end
+    function void invalidate(int unsigned s);
+      foreach (valid[e]) if (seq[e] == s) valid[e] = 0;
     endfunction
   endclass
 
-  // STREAMS OF LOOKUPS, AS THE GATHER UNIT MAKES THEM
+  // GATHERS
+  // A gather looks up one or two consecutive blocks in consecutive cycles, as the gather unit
+  // does, stops at its first response that is not a hit, and after a miss retries every block
+  // once walk_done names the walk.
   typedef struct {
     int unsigned     seq;
     int unsigned     block;
+    int unsigned     nblocks;
+    int unsigned     ctx;
+    int unsigned     sent;
+    int unsigned     answered;
+    bit              stopped;
     bit              waiting;
     int unsigned     walk;
-    bit              in_flight;
+    int unsigned     miss_at;
+    bit              must_hit[2];   // the next retry may not miss this block
+    bit              first_hit[2];
+    bit              retry;
+    longint unsigned inv_epoch;     // invalidates of the sequence when the gather parked
+    longint unsigned started;
+    longint unsigned done_at;
     longint unsigned since;
-    entry_t          expected;   // memory contents in the cycle of the lookup
-  } stream_t;
+    bit              active;
+  } gather_t;
 
   typedef struct {
     int unsigned     walk;
@@ -414,83 +247,117 @@ module tb_xlate;
     int              error_beat;
   } mem_read_t;
 
+  typedef struct {
+    int     gather;
+    int     index;
+    entry_t expected;
+    bit     dropped;
+  } lookup_t;
+
   class xl_env;
-    virtual xl_if    vif;
-    xl_model         model;
-    bt_memory        mem;
-    sequence_desc    seqs           [   NUM_SEQS];
-    stream_t         streams        [NUM_STREAMS];
-    mem_read_t       reads          [          $];
-    int              lookup_order   [          $];
-    int unsigned     miss_open      [  NUM_WALKS];
+    virtual xl_if vif;
+    bt_memory mem;
+    cache_model model;
+    sequence_desc seqs[NUM_SEQS];
+    gather_t gathers[NUM_GATHERS];
+    mem_read_t reads[$];
+    lookup_t open_lookups[$];
+    longint unsigned inv_count[NUM_SEQS];
+    longint unsigned last_inv[NUM_SEQS];
+    longint unsigned last_answer[longint unsigned];  // by context, sequence and block
+    longint unsigned walk_line[NUM_WALKS];
+    bit walk_issued[NUM_WALKS];
+    int unsigned miss_open[NUM_WALKS];
+    bit done_seen[NUM_WALKS];
     longint unsigned walks_issued;
     longint unsigned cnt_walks;
     longint unsigned lookups;
     longint unsigned hits;
     longint unsigned faults;
     longint unsigned misses;
+    longint unsigned retries_checked;
     longint unsigned invalidates;
-    longint unsigned killed_walks;
-    sample_t         prev;
-    bit              prev_valid;
-    bit              after_reset;
-    bit              trace                         = $test$plusargs("trace");
-    int unsigned     lookup_pct;
-    int unsigned     walk_ready_pct;
-    int unsigned     inv_per_mille;
-    int unsigned     latency_max;
-    bit              traffic_on;
+    longint unsigned flushes;
+    bit after_reset;
+    bit trace = $test$plusargs("trace");
+    bit traffic_on;
+    bit hold_r;
+    int unsigned lookup_pct;
+    int unsigned walk_ready_pct;
+    int unsigned inv_per_mille;
+    int unsigned latency_max;
+    int run_owner;  // gather whose second block goes next cycle
+    int pending_flush;
+    int fault_flush;
+    int forced_inv;
+    int run_owner_of_last;
+    int last_block_override;
+    int install_seq;  // line the model installs when the directed walk is done
+    int unsigned install_line;
+    int unsigned install_wanted;
 
     function new(virtual xl_if v);
       vif = v;
-      model = new();
       mem = new();
+      model = new();
       lookup_pct = 80;
       walk_ready_pct = 70;
       inv_per_mille = 3;
       latency_max = 40;
-      traffic_on = 1;
+      traffic_on = 0;
+      hold_r = 0;
+      forced_inv = -1;
+      last_block_override = -1;
+      install_seq = -1;
     endfunction
 
-    // random block tables in separate regions, with invalid entries, tails and error lines
-    function void build_tables();
-      for (int i = 0; i < NUM_SEQS; i++) begin
-        sequence_desc d = new();
-        d.id = SEQ_ID_W'(17 * i + $urandom_range(0, 16));
-        d.base = (ADDR_W - 6)'(longint'(i + 1) << 14) + (ADDR_W - 6)'($urandom_range(0, 255));
-        d.blocks = (i == 0) ? 1 : $urandom_range(2, 120);
-        seqs[i] = d;
-        fill_table(i, 1);
+    function void model_install(int s, int unsigned line, int unsigned wanted);
+      bit mask[LINE_ENTRIES];
+      longint unsigned base = longint'(seqs[s].base) << 6;
+      for (int k = 0; k < LINE_ENTRIES; k++) begin
+        elk_bt_entry_t raw = mem.read_entry(base + 64 * line + 8 * k);
+        mask[k] = (raw.valid && (line * 8 + k < seqs[s].blocks)) || (k == int'(wanted));
+      end
+      model.install(s, line, mask);
+    endfunction
+
+    function void make_table(int i, int unsigned blocks, int unsigned valid_pct,
+                             int unsigned error_pct);
+      sequence_desc d = new();
+      longint unsigned base;
+      d.id = SEQ_ID_W'(13 * i + 5);
+      d.base = (ADDR_W - 6)'(longint'(i + 1) << 14) + (ADDR_W - 6)'($urandom_range(0, 255));
+      d.blocks = blocks;
+      seqs[i] = d;
+      base = longint'(d.base) << 6;
+      for (int b = 0; b < ((blocks + 7) / 8) * 8; b++) begin
+        bit valid = (b < blocks) && ($urandom_range(0, 99) < valid_pct);
+        mem.word[base+8*b] = bt_memory::make_entry(valid);
+      end
+      for (int l = 0; l < (blocks + 7) / 8; l++) begin
+        mem.error_line[base+64*l] = ($urandom_range(0, 99) < error_pct);
       end
     endfunction
 
-    function void fill_table(int i, bit all);
+    function void rewrite_table(int i);
       longint unsigned base = longint'(seqs[i].base) << 6;
-      int unsigned lines = (seqs[i].blocks + 7) / 8;
-      for (int b = 0; b < lines * 8; b++) begin
-        if (all || $urandom_range(0, 2) == 0) begin
-          bit valid = (b < seqs[i].blocks) && ($urandom_range(0, 99) >= 8);
-          mem.word[base+8*b] = bt_memory::make_entry(valid);
+      for (int b = 0; b < seqs[i].blocks; b++) begin
+        if ($urandom_range(0, 2) == 0) begin
+          mem.word[base+8*b] = bt_memory::make_entry($urandom_range(0, 99) >= 8);
         end
-      end
-      for (int l = 0; l < lines; l++) begin
-        mem.error_line[base+64*l] = ($urandom_range(0, 99) < 6);
       end
     endfunction
 
     function void clear();
-      model.reset();
       reads.delete();
-      for (int s = 0; s < NUM_STREAMS; s++) begin
-        streams[s].seq = $urandom_range(0, NUM_SEQS - 1);
-        streams[s].block = $urandom_range(0, seqs[streams[s].seq].blocks - 1);
-        streams[s].waiting = 0;
-        streams[s].in_flight = 0;
-        streams[s].since = cycle;
+      open_lookups.delete();
+      model.reset();
+      foreach (gathers[g]) gathers[g].active = 0;
+      for (int w = 0; w < NUM_WALKS; w++) begin
+        miss_open[w]   = 0;
+        walk_issued[w] = 0;
+        done_seen[w]   = 0;
       end
-      for (int w = 0; w < NUM_WALKS; w++) miss_open[w] = 0;
-      lookup_order.delete();
-      prev_valid = 0;
       after_reset = 1;
       walks_issued = 0;
       cnt_walks = 0;
@@ -498,14 +365,18 @@ module tb_xlate;
       hits = 0;
       faults = 0;
       misses = 0;
+      retries_checked = 0;
       invalidates = 0;
-      killed_walks = 0;
+      flushes = 0;
+      run_owner = -1;
+      pending_flush = -1;
+      fault_flush = -1;
     endfunction
 
     function void idle_inputs();
       vif.req_valid <= 1'b0;
       vif.req <= '0;
-      vif.last_block <= '1;
+      vif.last_block <= '0;
       vif.walk_ready <= 1'b0;
       vif.rvalid <= 1'b0;
       vif.rid <= '0;
@@ -525,47 +396,11 @@ module tb_xlate;
       clear();
       @(negedge vif.clk);
       vif.rst_n <= 1'b1;
-      drive_lookup();
     endtask
 
-    function sample_t capture();
-      sample_t s;
-      s.lookup = vif.req_valid && vif.req_ready;
-      s.req = vif.req;
-      s.last_block = vif.last_block;
-      s.req_ready = vif.req_ready;
-      s.rsp_valid = vif.rsp_valid;
-      s.rsp = vif.rsp;
-      s.done_valid = vif.walk_done_valid;
-      s.done = vif.walk_done;
-      s.walk_valid = vif.walk_valid;
-      s.walk = vif.walk;
-      s.walk_ready = vif.walk_ready;
-      s.rvalid = vif.rvalid;
-      s.rid = vif.rid;
-      s.rdata = vif.rdata;
-      s.rresp = vif.rresp;
-      s.rlast = vif.rlast;
-      s.rready = vif.rready;
-      s.inv_valid = vif.inv_valid;
-      s.inv_seq = vif.inv_seq;
-      s.cnt_walk = vif.cnt_walk;
-      s.idle = vif.idle;
-      return s;
-    endfunction
-
-    // Every walk reads a line that holds at least one entry of its sequence.
-    function bit inside_table(longint unsigned addr);
-      for (int i = 0; i < NUM_SEQS; i++) begin
-        longint unsigned base = longint'(seqs[i].base) << 6;
-        if (addr >= base && addr < base + 64 * ((seqs[i].blocks + 7) / 8)) return 1;
-      end
-      return 0;
-    endfunction
-
-    function entry_t truth(int unsigned seq_index, int unsigned block);
+    function entry_t truth(int unsigned s, int unsigned block);
       entry_t t;
-      longint unsigned base = longint'(seqs[seq_index].base) << 6;
+      longint unsigned base = longint'(seqs[s].base) << 6;
       elk_bt_entry_t raw = mem.read_entry(base + 8 * block);
       longint unsigned line_addr = base + 64 * (block / 8);
       t.fault   = !raw.valid || (mem.error_line.exists(line_addr) && mem.error_line[line_addr]);
@@ -575,147 +410,229 @@ module tb_xlate;
       return t;
     endfunction
 
+    function bit inside_table(longint unsigned addr);
+      for (int i = 0; i < NUM_SEQS; i++) begin
+        longint unsigned base;
+        if (seqs[i] == null) continue;
+        base = longint'(seqs[i].base) << 6;
+        if (addr >= base && addr < base + 64 * ((seqs[i].blocks + 7) / 8)) return 1;
+      end
+      return 0;
+    endfunction
+
+    function longint unsigned line_addr(int unsigned s, int unsigned block);
+      return (longint'(seqs[s].base) << 6) + 64 * (block / 8);
+    endfunction
+
     // CLOCK EDGE
     function void on_edge();
-      sample_t s = capture();
-      bit model_walk_valid = model.issue.size() != 0;
-      bit model_idle = 1;
-
-      for (int w = 0; w < NUM_WALKS; w++) if (model.wstate[w] != W_FREE) model_idle = 0;
-
-      // outputs against the model
-      if (s.rsp_valid !== model.rsp_valid) fail("rsp_valid differs from the model");
-      if (s.rsp_valid && model.rsp_valid && s.rsp !== model.rsp) begin
-        fail($sformatf("response %p, model %p", s.rsp, model.rsp));
-      end
-      if (s.done_valid !== model.done_valid ||
-          (s.done_valid && s.done !== WALK_W'(model.done))) begin
-        fail("walk_done differs from the model");
-      end
-      if (s.cnt_walk !== model.cnt_walk) fail("cnt_walk differs from the model");
-      if (s.walk_valid !== model_walk_valid) fail("walk_valid differs from the model");
-      if (s.walk_valid && model_walk_valid &&
-          (s.walk.walk !== WALK_W'(model.issue[0]) ||
-           s.walk.addr !== ADDR_W'(model.waddr[model.issue[0]]))) begin
-        fail($sformatf(
-             "walk %0d at %h, model %0d at %h",
-             s.walk.walk,
-             s.walk.addr,
-             model.issue[0],
-             model.waddr[model.issue[0]]
-             ));
-      end
-      if (s.idle !== model_idle) fail("idle_o differs from the model");
+      bit lookup = vif.req_valid && vif.req_ready;
       if (after_reset) begin
-        if (s.req_ready !== 1'b0 || s.rready !== 1'b0) fail("ready high in the first cycle");
+        if (vif.req_ready !== 1'b0 || vif.rready !== 1'b0) fail("ready high in the first cycle");
         after_reset = 0;
-      end else if (s.req_ready !== 1'b1 || s.rready !== 1'b1) begin
+      end else if (vif.req_ready !== 1'b1 || vif.rready !== 1'b1) begin
         fail("ready low out of reset");
       end
-      if (prev_valid && prev.walk_valid && !prev.walk_ready &&
-          (!s.walk_valid || s.walk !== prev.walk)) begin
-        fail("walk request changed while stalled");
-      end
-
-      // responses against memory, and the gather-side protocol
-      if (s.rsp_valid) check_response(s);
-      if (s.lookup && lookup_order.size() != 0) begin
-        int i = lookup_order[lookup_order.size()-1];
-        streams[i].expected = truth(streams[i].seq, streams[i].block);
-      end
-      if (s.done_valid) begin
-        if (s.rsp_valid && s.rsp.status == XL_MISS && s.rsp.walk == s.done) begin
-          fail("walk_done in the cycle of a miss naming the same walk");
-        end
-        miss_open[s.done] = 0;
-        for (int i = 0; i < NUM_STREAMS; i++) begin
-          if (streams[i].waiting && streams[i].walk == s.done) streams[i].waiting = 0;
-        end
-      end
-      if (s.rsp_valid && s.rsp.status == XL_MISS) begin
-        miss_open[s.rsp.walk]++;
-      end
-
-      // memory side
-      if (s.walk_valid && s.walk_ready) begin
+      if (vif.walk_valid && vif.walk_ready) begin
         mem_read_t r;
-        r.walk = s.walk.walk;
-        r.addr = s.walk.addr;
+        r.walk = vif.walk.walk;
+        r.addr = vif.walk.addr;
         r.ready = cycle + $urandom_range(2, latency_max);
         r.beats = 0;
         r.error_beat = (mem.error_line.exists(r.addr) && mem.error_line[r.addr]) ?
             $urandom_range(0, WALK_BEATS - 1) : -1;
         reads.push_back(r);
         walks_issued++;
-        if ((s.walk.addr & 63) != 0) fail("walk address not line aligned");
-        if (!inside_table(s.walk.addr)) fail($sformatf("walk at %h reads past a block table", s.walk.addr));
+        walk_issued[r.walk] = 1;
+        walk_line[r.walk]   = r.addr;
+        if ((r.addr & 63) != 0) fail("walk address not line aligned");
+        if (!inside_table(r.addr)) fail($sformatf("walk at %h reads past a block table", r.addr));
       end
-      if (s.cnt_walk) cnt_walks++;
-      if (s.rvalid && s.rlast && model.wkilled[int'(s.rid)-int'(WALK_ID_BASE)]) killed_walks++;
-
+      if (vif.cnt_walk) cnt_walks++;
+      if (vif.rsp_valid) check_response();
+      if (vif.walk_done_valid) begin
+        int w = vif.walk_done;
+        if (vif.rsp_valid && vif.rsp.status == XL_MISS && vif.rsp.walk == w) begin
+          fail("walk_done in the cycle of a miss naming the same walk");
+        end
+        miss_open[w] = 0;
+        done_seen[w] = 1;
+        if (install_seq >= 0) begin
+          model_install(install_seq, install_line, install_wanted);
+          install_seq = -1;
+        end
+        foreach (gathers[g]) begin
+          if (gathers[g].active && gathers[g].waiting && gathers[g].walk == w) begin
+            set_must_hit(g);
+            gathers[g].done_at = cycle;
+            gathers[g].waiting = 0;
+            gathers[g].retry = 1;
+            gathers[g].sent = 0;
+            gathers[g].answered = 0;
+            gathers[g].stopped = 0;
+          end
+        end
+        walk_issued[w] = 0;
+      end
+      if (vif.inv_valid) begin
+        for (int i = 0; i < NUM_SEQS; i++) begin
+          if (seqs[i] != null && seqs[i].id == vif.inv_seq) begin
+            inv_count[i]++;
+            last_inv[i] = cycle;
+          end
+        end
+      end
+      if (vif.flush_valid) begin
+        foreach (open_lookups[k]) begin
+          if (gathers[open_lookups[k].gather].ctx == vif.flush_ctx) open_lookups[k].dropped = 1;
+        end
+        foreach (gathers[g]) begin
+          if (gathers[g].ctx == vif.flush_ctx) gathers[g].active = 0;
+        end
+      end
+      if (lookup) begin
+        lookup_t l;
+        int g = run_owner_of_last;
+        l.gather = g;
+        l.index = gathers[g].sent - 1;
+        l.expected = truth(gathers[g].seq, gathers[g].block + l.index);
+        l.dropped = 0;
+        open_lookups.push_back(l);
+      end
       if (trace) begin
-        $display(
-            "T%0d lk=%0b seq=%0d blk=%0d | rsp=%0b %s w%0d | done=%0b %0d | walk=%0b/%0b %0d %h | r=%0b id=%0d last=%0b | inv=%0b %0d",
-            cycle, s.lookup, s.req.seq_id, s.req.block, s.rsp_valid, s.rsp.status.name(),
-            s.rsp.walk, s.done_valid, s.done, s.walk_valid, s.walk_ready, s.walk.walk, s.walk.addr,
-            s.rvalid, s.rid, s.rlast, s.inv_valid, s.inv_seq);
+        $display("T%0d lk=%0b seq=%0d blk=%0d | rsp=%0b %s w%0d | done=%0b %0d | inv=%0b %0d",
+                 cycle, lookup, vif.req.seq_id, vif.req.block, vif.rsp_valid, vif.rsp.status.name(),
+                 vif.rsp.walk, vif.walk_done_valid, vif.walk_done, vif.inv_valid, vif.inv_seq);
       end
-      model.step(s);
-      prev = s;
-      prev_valid = 1;
     endfunction
 
-    function void check_response(sample_t s);
-      int i;
-      if (lookup_order.size() == 0) begin
+    function void check_response();
+      lookup_t l;
+      int g;
+      bit checked;
+      longint unsigned key;
+      if (open_lookups.size() == 0) begin
         fail("response with no lookup");
         return;
       end
-      i = lookup_order.pop_front();
-      streams[i].in_flight = 0;
+      l = open_lookups.pop_front();
+      g = l.gather;
       lookups++;
-      case (s.rsp.status)
-        XL_HIT, XL_FAULT: begin
-          entry_t t = streams[i].expected;
-          if (s.rsp.status == XL_HIT) hits++;
-          else faults++;
-          if (t.fault != (s.rsp.status == XL_FAULT)) begin
-            fail($sformatf(
-                 "seq %0d block %0d: status %s, memory says fault %0b",
-                 seqs[streams[i].seq].id,
-                 streams[i].block,
-                 s.rsp.status.name(),
-                 t.fault
-                 ));
-          end else if (!t.fault && (s.rsp.frame !== t.frame || s.rsp.k_scale !== t.k_scale ||
-                                    s.rsp.v_scale !== t.v_scale)) begin
-            fail($sformatf(
-                 "seq %0d block %0d: frame %h, memory %h",
-                 seqs[streams[i].seq].id,
-                 streams[i].block,
-                 s.rsp.frame,
-                 t.frame
-                 ));
-          end
-          advance(i);
+      if (vif.rsp.status == XL_HIT) hits++;
+      else if (vif.rsp.status == XL_FAULT) faults++;
+      else if (vif.rsp.status == XL_MISS) begin
+        misses++;
+        miss_open[vif.rsp.walk]++;
+      end else fail("unknown response status");
+      if (vif.rsp.status != XL_MISS) begin
+        if (l.expected.fault != (vif.rsp.status == XL_FAULT)) begin
+          fail($sformatf(
+               "seq %0d block %0d: status %s, memory says fault %0b",
+               seqs[gathers[g].seq].id,
+               gathers[g].block + l.index,
+               vif.rsp.status.name(),
+               l.expected.fault
+               ));
+        end else if (!l.expected.fault && (vif.rsp.frame !== l.expected.frame ||
+                                           vif.rsp.k_scale !== l.expected.k_scale ||
+                                           vif.rsp.v_scale !== l.expected.v_scale)) begin
+          fail($sformatf(
+               "seq %0d block %0d: frame %h, memory %h",
+               seqs[gathers[g].seq].id,
+               gathers[g].block + l.index,
+               vif.rsp.frame,
+               l.expected.frame
+               ));
         end
-        XL_MISS: begin
-          misses++;
-          streams[i].waiting = 1;
-          streams[i].walk = s.rsp.walk;
+      end
+      if (l.dropped || !gathers[g].active) begin
+        last_answer[answer_key(g, l.index)] = cycle;
+        return;
+      end
+      gathers[g].answered++;
+      // A lookup of a block of the gather by its context after the done, from another gather,
+      // releases the pin as well.
+      checked = gathers[g].retry && l.index < 2 && gathers[g].must_hit[l.index % 2] &&
+          inv_count[gathers[g].seq] == gathers[g].inv_epoch &&
+          (last_inv[gathers[g].seq] == 0 || last_inv[gathers[g].seq] + 1000 < gathers[g].started);
+      for (int i = 0; i < int'(gathers[g].nblocks); i++) begin
+        key = answer_key(g, i);
+        if (last_answer.exists(key) && last_answer[key] >= gathers[g].done_at) checked = 0;
+      end
+      if (checked) begin
+        retries_checked++;
+        if (vif.rsp.status == XL_MISS) begin
+          fail($sformatf(
+               "seq %0d block %0d evicted before its parked gather looked it up again",
+               seqs[gathers[g].seq].id,
+               gathers[g].block + l.index
+               ));
         end
-        default: fail("unknown response status");
-      endcase
+      end
+      if (gathers[g].stopped) begin
+        if (l.index < 2) gathers[g].first_hit[l.index] = (vif.rsp.status != XL_MISS);
+      end else begin
+        if (l.index < 2) gathers[g].first_hit[l.index] = (vif.rsp.status != XL_MISS);
+        if (vif.rsp.status == XL_MISS) begin
+          gathers[g].stopped = 1;
+          gathers[g].waiting = 1;
+          gathers[g].walk = vif.rsp.walk;
+          gathers[g].miss_at = l.index;
+          gathers[g].inv_epoch = inv_count[gathers[g].seq];
+        end else if (vif.rsp.status == XL_FAULT) begin
+          gathers[g].stopped = 1;
+          if (traffic_on) fault_flush = int'(gathers[g].ctx);
+        end
+      end
+      last_answer[answer_key(g, l.index)] = cycle;
+      if (gathers[g].answered == gathers[g].nblocks) finish_gather(g);
     endfunction
 
-    function void advance(int i);
-      streams[i].since = cycle;
-      if ($urandom_range(0, 9) == 0) begin
-        streams[i].seq   = $urandom_range(0, NUM_SEQS - 1);
-        streams[i].block = $urandom_range(0, seqs[streams[i].seq].blocks - 1);
-      end else begin
-        streams[i].block = (streams[i].block + 1) % seqs[streams[i].seq].blocks;
+    function longint unsigned answer_key(int g, int index);
+      return (longint'(gathers[g].ctx) << 40) | (longint'(gathers[g].seq) << 20) |
+             longint'(gathers[g].block + index);
+    endfunction
+
+    // Which blocks the retry must find, by the pin rule: every block up to the one that missed,
+    // and a later block that hit, provided the miss joined or started a walk of its own line.
+    function void set_must_hit(int g);
+      bit own_line = walk_issued[gathers[g].walk] && (walk_line[gathers[g].walk] == line_addr(
+          gathers[g].seq, gathers[g].block + gathers[g].miss_at
+      ));
+      for (int i = 0; i < 2; i++) begin
+        gathers[g].must_hit[i] = (i < int'(gathers[g].nblocks)) &&
+            ((i < int'(gathers[g].miss_at)) || (i == int'(gathers[g].miss_at) && own_line) ||
+             (i > int'(gathers[g].miss_at) && gathers[g].first_hit[i]));
       end
+    endfunction
+
+    function void finish_gather(int g);
+      if (gathers[g].waiting) begin
+        gathers[g].since = cycle;
+        return;
+      end
+      if (gathers[g].stopped || gathers[g].answered == gathers[g].nblocks) begin
+        gathers[g].active = 0;
+        gathers[g].since  = cycle;
+      end
+    endfunction
+
+    function void start_gather(int g);
+      int unsigned s = $urandom_range(0, NUM_RANDOM_SEQS - 1);
+      gathers[g].seq = s;
+      gathers[g].block = $urandom_range(0, seqs[s].blocks - 1);
+      gathers[g].nblocks = (gathers[g].block + 1 < seqs[s].blocks && $urandom_range(0, 1)) ? 2 : 1;
+      gathers[g].ctx = g % NUM_CTX;
+      gathers[g].sent = 0;
+      gathers[g].answered = 0;
+      gathers[g].stopped = 0;
+      gathers[g].waiting = 0;
+      gathers[g].retry = 0;
+      gathers[g].must_hit[0] = 0;
+      gathers[g].must_hit[1] = 0;
+      gathers[g].since = cycle;
+      gathers[g].started = cycle;
+      gathers[g].active = 1;
     endfunction
 
     // CLOCK LOW
@@ -724,26 +641,43 @@ module tb_xlate;
       drive_r();
       vif.walk_ready <= ($urandom_range(0, 99) < walk_ready_pct);
       drive_invalidate();
+      drive_flush();
+    endfunction
+
+    function void send(int g);
+      elk_xl_req_t r;
+      r.ctx = CTX_W'(gathers[g].ctx);
+      r.seq_id = seqs[gathers[g].seq].id;
+      r.bt_base = seqs[gathers[g].seq].base;
+      r.block = BLOCK_W'(gathers[g].block + gathers[g].sent);
+      vif.req_valid <= 1'b1;
+      vif.req <= r;
+      vif.last_block <= (last_block_override >= 0) ? BLOCK_W'(last_block_override) :
+                                                     BLOCK_W'(seqs[gathers[g].seq].blocks - 1);
+      gathers[g].sent++;
+      run_owner_of_last = g;
+      run_owner = (gathers[g].sent < gathers[g].nblocks) ? g : -1;
     endfunction
 
     function void drive_lookup();
       int start = $urandom_range(0, NUM_STREAMS - 1);
-      if (vif.req_valid && prev_valid && !prev.lookup) return;
       vif.req_valid <= 1'b0;
-      if (!traffic_on || $urandom_range(0, 99) >= lookup_pct) return;
+      if (run_owner >= 0) begin
+        if (gathers[run_owner].active) begin
+          send(run_owner);
+          return;
+        end
+        run_owner = -1;
+      end
+      if (!traffic_on || $urandom_range(0, 99) >= lookup_pct || vif.req_valid) return;
       for (int k = 0; k < NUM_STREAMS; k++) begin
-        int i = (start + k) % NUM_STREAMS;
-        if (!streams[i].waiting && !streams[i].in_flight) begin
-          elk_xl_req_t r;
-          r.ctx = CTX_W'($urandom);
-          r.seq_id = seqs[streams[i].seq].id;
-          r.bt_base = seqs[streams[i].seq].base;
-          r.block = BLOCK_W'(streams[i].block);
-          vif.req_valid <= 1'b1;
-          vif.req <= r;
-          vif.last_block <= BLOCK_W'(seqs[streams[i].seq].blocks - 1);
-          streams[i].in_flight = 1;
-          lookup_order.push_back(i);
+        int g = (start + k) % NUM_STREAMS;
+        if (!gathers[g].active && !(pending_flush >= 0 && g % NUM_CTX == pending_flush)) begin
+          start_gather(g);
+        end
+        if (gathers[g].active && !gathers[g].waiting && gathers[g].sent == 0 &&
+            !(pending_flush >= 0 && gathers[g].ctx == pending_flush)) begin
+          send(g);
           return;
         end
       end
@@ -755,7 +689,7 @@ module tb_xlate;
       int start;
       vif.rvalid <= 1'b0;
       vif.rlast  <= 1'b0;
-      if (reads.size() == 0 || $urandom_range(0, 4) == 0) return;
+      if (hold_r || reads.size() == 0 || $urandom_range(0, 4) == 0) return;
       start = $urandom_range(0, reads.size() - 1);
       for (int k = 0; k < reads.size(); k++) begin
         int j = (start + k) % reads.size();
@@ -764,29 +698,52 @@ module tb_xlate;
           break;
         end
       end
-      if (pick < 0) return;
-      begin
-        mem_read_t r = reads[pick];
-        logic [BT_LINE_BYTES*8-1:0] line = mem.read_line(r.addr);
-        vif.rvalid <= 1'b1;
-        vif.rid <= AXI_ID_W'(WALK_ID_BASE + r.walk);
-        vif.rdata <= line[r.beats*AXI_DATA_W+:AXI_DATA_W];
-        vif.rresp <= (int'(r.beats) == r.error_beat) ? 2'b10 : 2'b00;
-        vif.rlast <= (r.beats == WALK_BEATS - 1);
-        reads[pick].beats++;
-        if (reads[pick].beats == WALK_BEATS) reads.delete(pick);
-      end
+      if (pick >= 0) send_beat(pick);
+    endfunction
+
+    function void send_beat(int pick);
+      mem_read_t r = reads[pick];
+      logic [BT_LINE_BYTES*8-1:0] line = mem.read_line(r.addr);
+      vif.rvalid <= 1'b1;
+      vif.rid <= AXI_ID_W'(WALK_ID_BASE + r.walk);
+      vif.rdata <= line[r.beats*AXI_DATA_W+:AXI_DATA_W];
+      vif.rresp <= (int'(r.beats) == r.error_beat) ? 2'b10 : 2'b00;
+      vif.rlast <= (r.beats == WALK_BEATS - 1);
+      reads[pick].beats++;
+      if (reads[pick].beats == WALK_BEATS) reads.delete(pick);
     endfunction
 
     // Software rewrites part of a table and then invalidates its sequence, in one step.
     function void drive_invalidate();
       vif.inv_valid <= 1'b0;
-      if ($urandom_range(0, 999) < inv_per_mille) begin
-        int i = $urandom_range(0, NUM_SEQS - 1);
-        if ($urandom_range(0, 1) != 0) fill_table(i, 0);
+      if (forced_inv >= 0) begin
+        vif.inv_valid <= 1'b1;
+        vif.inv_seq   <= seqs[forced_inv].id;
+        invalidates++;
+        forced_inv = -1;
+      end else if (traffic_on && $urandom_range(0, 999) < inv_per_mille) begin
+        int i = $urandom_range(0, NUM_RANDOM_SEQS - 1);
+        if ($urandom_range(0, 1) != 0) rewrite_table(i);
         vif.inv_valid <= 1'b1;
         vif.inv_seq   <= seqs[i].id;
         invalidates++;
+      end
+    endfunction
+
+    // A fault traps its context, which flushes it a few cycles later, and now and then a
+    // context is flushed for another reason.
+    function void drive_flush();
+      vif.flush_valid <= 1'b0;
+      if (pending_flush < 0 && fault_flush >= 0) begin
+        pending_flush = fault_flush;
+        fault_flush   = -1;
+      end else if (pending_flush < 0 && traffic_on && $urandom_range(0, 999) < 2) begin
+        pending_flush = $urandom_range(0, NUM_CTX - 1);
+      end else if (pending_flush >= 0 && run_owner < 0) begin
+        vif.flush_valid <= 1'b1;
+        vif.flush_ctx   <= CTX_W'(pending_flush);
+        flushes++;
+        pending_flush = -1;
       end
     endfunction
 
@@ -803,57 +760,335 @@ module tb_xlate;
     endtask
 
     function void check_progress();
-      for (int i = 0; i < NUM_STREAMS; i++) begin
-        if (traffic_on && cycle - streams[i].since > STUCK_CYCLES) begin
-          fail($sformatf("stream %0d made no progress for %0d cycles", i, STUCK_CYCLES));
-          streams[i].since = cycle;
+      foreach (gathers[g]) begin
+        if (traffic_on && gathers[g].active && cycle - gathers[g].since > STUCK_CYCLES) begin
+          fail($sformatf("gather %0d made no progress for %0d cycles", g, STUCK_CYCLES));
+          gathers[g].since = cycle;
         end
       end
     endfunction
+
+    // DIRECTED STEPS
+    // One gather of one block, run to its end: every retry after a miss, with nothing else
+    // driven. Returns the status of the first response.
+    task automatic directed_lookup(int g, int unsigned s, int unsigned block,
+                                   output elk_xl_status_e first, input bit wait_walk = 1);
+      gathers[g].seq = s;
+      gathers[g].block = block;
+      gathers[g].nblocks = 1;
+      gathers[g].ctx = 0;
+      gathers[g].sent = 0;
+      gathers[g].answered = 0;
+      gathers[g].stopped = 0;
+      gathers[g].waiting = 0;
+      gathers[g].retry = 0;
+      gathers[g].must_hit[0] = 0;
+      gathers[g].since = cycle;
+      gathers[g].active = 1;
+      run_owner = g;
+      run_cycles(1);
+      run_cycles(1);
+      first = vif.rsp.status;
+      void'(model.lookup(s, block));
+      while (wait_walk && gathers[g].active) begin
+        run_owner = (gathers[g].retry && gathers[g].sent == 0) ? g : -1;
+        if (gathers[g].retry && gathers[g].sent == 0) begin
+          run_cycles(2);
+          void'(model.lookup(s, block));
+        end else begin
+          run_cycles(1);
+        end
+        if (cycle - gathers[g].since > STUCK_CYCLES) begin
+          fail("directed lookup stuck");
+          break;
+        end
+      end
+    endtask
+
+    task automatic settle();
+      int unsigned waited = 0;
+      while ((reads.size() != 0 || !vif.idle) && waited < 4000) begin
+        run_cycles(1);
+        waited++;
+      end
+      run_cycles(3);
+    endtask
   endclass
 
   xl_env env;
 
+  task automatic lookup_installing(int s, int unsigned block, output elk_xl_status_e status);
+    env.install_seq = s;
+    env.install_line = block / 8;
+    env.install_wanted = block % 8;
+    env.directed_lookup(0, s, block, status);
+    env.install_seq = -1;
+  endtask
+
+  // TEST: 64 DISTINCT ENTRIES, THEN A 65TH
+  task automatic test_capacity();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    int victim_seq;
+    int victim_block;
+    int order[$];
+    env.reset_dut(3);
+    for (int i = 0; i < 8; i++) env.make_table(i, 8, 100, 0);
+    env.make_table(8, 1, 100, 0);
+    for (int i = 0; i < 8; i++) begin
+      lookup_installing(i, 0, status);
+      if (status != XL_MISS) fail("first lookup of a sequence did not miss");
+      env.settle();
+    end
+    for (int n = 0; n < 64; n++) order.push_back(n);
+    order.shuffle();
+    foreach (order[n]) begin
+      env.directed_lookup(0, order[n] / 8, order[n] % 8, status);
+      if (status != XL_HIT) fail($sformatf("entry %0d of 64 not cached", order[n]));
+    end
+    begin
+      bit batch[XLATE_ENTRIES];
+      int e;
+      foreach (batch[k]) batch[k] = 0;
+      e = env.model.victim(batch);
+      victim_seq = env.model.seq[e];
+      victim_block = env.model.block[e];
+    end
+    lookup_installing(8, 0, status);
+    if (status != XL_MISS) fail("65th entry did not miss");
+    env.settle();
+    foreach (order[n]) begin
+      if (order[n] / 8 == victim_seq && order[n] % 8 == victim_block) continue;
+      env.directed_lookup(0, order[n] / 8, order[n] % 8, status);
+      if (status != XL_HIT)
+        fail($sformatf(
+             "entry %0d evicted, the model evicts seq %0d block %0d",
+             order[n],
+             victim_seq,
+             victim_block
+             ));
+    end
+    env.directed_lookup(0, victim_seq, victim_block, status);
+    if (status != XL_MISS) fail("the model's victim is still cached");
+    env.settle();
+    $display("test capacity: victim seq %0d block %0d, %0d walks", victim_seq, victim_block,
+             env.walks_issued);
+    $display("test capacity %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
+  // TEST: FOUR WALKS IN FLIGHT WITH GATHERS PARKED ON EACH
+  // The cache is full of used entries when four two-line sequences each miss on their second
+  // line, from a gather whose first block hit, and more gathers join each walk. Every parked
+  // gather must hit on its retry, although the four lines evict 32 entries.
+  task automatic test_parked();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    env.reset_dut(3);
+    for (int i = 0; i < 4; i++) env.make_table(i, 8, 100, 0);
+    for (int i = 4; i < 8; i++) env.make_table(i, 16, 100, 0);
+    for (int i = 8; i < 16; i++) env.make_table(i, 8, 100, 0);
+    env.last_block_override = 7;
+    for (int i = 0; i < 8; i++) begin
+      env.directed_lookup(9, i, 0, status);
+      env.settle();
+      for (int b = 0; b < 8; b++) env.directed_lookup(9, i, b, status);
+    end
+    env.last_block_override = -1;
+    env.hold_r = 1;
+    for (int j = 0; j < 4; j++) begin
+      int g = 2 * j;
+      env.gathers[g].seq = 4 + j;
+      env.gathers[g].block = 7;
+      env.gathers[g].nblocks = 2;
+      env.gathers[g].ctx = j % NUM_CTX;
+      env.gathers[g].sent = 0;
+      env.gathers[g].answered = 0;
+      env.gathers[g].stopped = 0;
+      env.gathers[g].waiting = 0;
+      env.gathers[g].retry = 0;
+      env.gathers[g].since = cycle;
+      env.gathers[g].active = 1;
+      env.run_owner = g;
+      env.run_cycles(3);
+      env.gathers[g+1].seq = 4 + j;
+      env.gathers[g+1].block = 9 + j;
+      env.gathers[g+1].nblocks = 1;
+      env.gathers[g+1].ctx = (j + 1) % NUM_CTX;
+      env.gathers[g+1].sent = 0;
+      env.gathers[g+1].answered = 0;
+      env.gathers[g+1].stopped = 0;
+      env.gathers[g+1].waiting = 0;
+      env.gathers[g+1].retry = 0;
+      env.gathers[g+1].since = cycle;
+      env.gathers[g+1].active = 1;
+      env.run_owner = g + 1;
+      env.run_cycles(3);
+    end
+    env.run_cycles(20);
+    if (env.reads.size() != 4) fail($sformatf("%0d walks in flight, not 4", env.reads.size()));
+    for (int g = 0; g < 8; g++) begin
+      if (!env.gathers[g].waiting) fail($sformatf("gather %0d not parked", g));
+    end
+    env.hold_r = 0;
+    // Retries wait until every walk is done and eight more lines have gone in, so every entry
+    // that is not pinned has been evicted when they come.
+    for (int n = 0; n < 400 && env.reads.size() != 0; n++) env.run_cycles(1);
+    env.run_cycles(40);
+    for (int i = 8; i < 16; i++) begin
+      env.directed_lookup(9, i, 0, status);
+      env.settle();
+    end
+    foreach (env.gathers[g]) begin
+      if (env.gathers[g].retry) begin
+        env.run_owner = g;
+        env.run_cycles(3);
+      end
+    end
+    env.run_cycles(10);
+    foreach (env.gathers[g]) begin
+      if (env.gathers[g].active) fail($sformatf("gather %0d did not finish on its retry", g));
+    end
+    env.settle();
+    $display("test parked: %0d retried blocks checked", env.retries_checked);
+    if (env.retries_checked < 12) fail("too few retries checked");
+    $display("test parked %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
+  // TEST: INVALIDATE AS THE WALK RETURNS
+  // The table changes while the walk is in flight, and the invalidate comes in the cycle of the
+  // last beat, or in one of the install cycles after it.
+  task automatic test_inv_at_return();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    env.reset_dut(3);
+    env.make_table(0, 8, 100, 0);
+    for (int delay = 0; delay < 4; delay++) begin
+      env.hold_r = 1;
+      env.directed_lookup(1, 0, 2, status, 0);
+      if (status != XL_MISS) fail("lookup before the invalidate did not miss");
+      while (env.reads.size() == 0) env.run_cycles(1);
+      env.rewrite_table(0);
+      for (int b = 0; b < 8; b++) begin
+        longint unsigned addr = (longint'(env.seqs[0].base) << 6) + 8 * b;
+        env.mem.word[addr] = bt_memory::make_entry(1);
+      end
+      @(negedge xif.clk);
+      for (int beat = 0; beat < WALK_BEATS; beat++) begin
+        env.send_beat(0);
+        if (beat == WALK_BEATS - 1 && delay == 0) begin
+          xif.inv_valid <= 1'b1;
+          xif.inv_seq   <= env.seqs[0].id;
+          env.invalidates++;
+        end
+        @(posedge xif.clk);
+        env.on_edge();
+        @(negedge xif.clk);
+        xif.rvalid <= 1'b0;
+        xif.inv_valid <= 1'b0;
+      end
+      env.hold_r = 0;
+      if (delay > 0) begin
+        env.run_cycles(delay - 1);
+        env.forced_inv = 0;
+      end
+      while (env.gathers[1].active && !env.gathers[1].retry) env.run_cycles(1);
+      env.run_owner = 1;
+      env.run_cycles(2);
+      if (xif.rsp.status != XL_MISS)
+        fail($sformatf("entry installed by a cancelled walk, delay %0d", delay));
+      env.model.invalidate(0);
+      while (env.gathers[1].active) begin
+        if (env.gathers[1].retry && env.gathers[1].sent == 0) env.run_owner = 1;
+        env.run_cycles(1);
+      end
+      env.settle();
+      for (int b = 0; b < 8; b++) begin
+        env.directed_lookup(0, 0, b, status);
+        if (status != XL_HIT) fail("entry of the second walk missing");
+      end
+      env.forced_inv = 0;
+      env.run_cycles(2);
+    end
+    $display("test invalidate at return %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
+  // TEST: A TABLE LINE THAT MAPS SOME OF ITS ENTRIES
+  task automatic test_partial_line();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    longint unsigned base;
+    longint unsigned walks;
+    env.reset_dut(3);
+    env.make_table(0, 8, 100, 0);
+    base = longint'(env.seqs[0].base) << 6;
+    for (int b = 0; b < 8; b++)
+      env.mem.word[base+8*b] = bt_memory::make_entry(b == 0 || b == 3 || b == 5);
+    lookup_installing(0, 3, status);
+    if (status != XL_MISS) fail("first lookup did not miss");
+    env.settle();
+    walks = env.walks_issued;
+    for (int b = 0; b < 8; b++) begin
+      bit cached = env.model.find(0, b) >= 0;
+      lookup_installing(0, b, status);
+      if (cached && status == XL_MISS) fail($sformatf("block %0d was not installed", b));
+      if (!cached && status != XL_MISS) fail($sformatf("block %0d was installed", b));
+      if (!cached) begin
+        env.settle();
+        env.directed_lookup(0, 0, b, status);
+        if (status != XL_FAULT) fail($sformatf("unmapped block %0d did not fault", b));
+      end
+    end
+    if (env.walks_issued - walks != 5)
+      fail($sformatf("%0d walks for five unmapped blocks", env.walks_issued - walks));
+    $display("test partial line %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
+  // TEST: RANDOM GATHERS
   task automatic test_random(longint unsigned cycles, string name);
-    int before_errors = errors;
-    longint unsigned waited = 0;
+    int errors_before = errors;
     env.traffic_on = 1;
     env.run_cycles(cycles);
     env.traffic_on = 0;
-    env.inv_per_mille = 0;
-    // A lookup driven in the last cycle of traffic starts its walk two edges later.
-    env.run_cycles(2);
-    while ((env.reads.size() != 0 || !xif.idle) && waited < 2000) begin
-      env.run_cycles(1);
-      waited++;
-    end
+    env.run_owner  = -1;
     env.run_cycles(4);
+    env.settle();
+    foreach (env.gathers[g]) begin
+      if (env.gathers[g].active && env.gathers[g].retry && env.gathers[g].sent == 0) begin
+        env.run_owner = g;
+        env.run_cycles(3);
+      end
+    end
+    env.settle();
     for (int w = 0; w < NUM_WALKS; w++) begin
       if (env.miss_open[w] != 0) fail($sformatf("miss on walk %0d never followed by done", w));
     end
     if (!xif.idle) fail("translator not idle after the drain");
     if (env.cnt_walks != env.walks_issued) fail("cnt_walk pulses differ from walks issued");
-    $display(
-        "%s: %0d lookups, %0d hits, %0d faults, %0d misses, %0d walks (%0d killed), %0d invalidates",
-        name, env.lookups, env.hits, env.faults, env.misses, env.walks_issued, env.killed_walks,
-        env.invalidates);
-    $display("%s: %0d misses joined a walk, %0d found no slot, %0d next-line fetches", name,
-             env.model.joins, env.model.no_slot, env.model.prefetches);
-    $display("%s: %0d fetches refused at the end of a table, %0d fetched lines with errors dropped",
-             name, env.model.end_refusals, env.model.spec_errors_dropped);
-    if (env.model.end_refusals == 0) fail("no lookup reached the last line of a table");
-    $display("%s %s", name, (errors == before_errors) ? "passed" : "failed");
+    $display("%s: %0d lookups, %0d hits, %0d faults, %0d misses, %0d walks, %0d invalidates", name,
+             env.lookups, env.hits, env.faults, env.misses, env.walks_issued, env.invalidates);
+    $display("%s: %0d flushes, %0d retried blocks checked against the pin rule", name, env.flushes,
+             env.retries_checked);
+    if (env.retries_checked == 0) fail("no retry was checked");
+    $display("%s %s", name, (errors == errors_before) ? "passed" : "failed");
   endtask
 
   initial begin
     xif.rst_n = 1'b0;
     env = new(xif);
     env.idle_inputs();
-    env.build_tables();
+
+    test_capacity();
+    test_parked();
+    test_inv_at_return();
+    test_partial_line();
+
+    for (int i = 0; i < NUM_RANDOM_SEQS; i++) begin
+      env.make_table(i, (i == 0) ? 1 : $urandom_range(2, 120), 92, 6);
+    end
 
     // heavy traffic, few slots free
     env.reset_dut(3);
-    test_random(30000, "test 1 random lookups");
+    test_random(30000, "test random heavy");
 
     // reset in the middle of walks, then invalidates in quick succession
     env.inv_per_mille = 20;
@@ -861,14 +1096,14 @@ module tb_xlate;
     env.traffic_on = 1;
     env.run_cycles(500);
     env.reset_dut(2);
-    test_random(20000, "test 2 frequent invalidates");
+    test_random(20000, "test random invalidates");
 
     // light traffic, where next-line fetches have free slots
     env.inv_per_mille = 1;
     env.latency_max = 30;
     env.lookup_pct = 25;
     env.reset_dut(2);
-    test_random(20000, "test 3 light traffic");
+    test_random(20000, "test random light");
 
     if (errors == 0) begin
       $display("PASS tb_xlate");
