@@ -921,12 +921,12 @@ A gather whose word is accepted after the ``XLATE_INV`` access has completed use
 Block-table translator
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The translator caches 64 block-table entries, tagged by sequence id and logical block. We keep them as 8 lines of 8 entries, because a walk always brings in a whole 64-byte line. A line is tagged by the sequence id and ``b >> 3``, and any line can hold any tag. Each entry holds the frame number, the K and V scales and a fault flag.
+The translator caches 64 block-table entries. Each entry holds its own sequence id, logical block, valid bit, frame number, K and V scales and a fault flag, and any entry can hold any tag. Two entries never hold the same tag.
 
 Lookups
 ^^^^^^^
 
-The gather unit can look up one block every cycle, and the response comes in the next cycle with one of three results:
+The gather unit can look up one block every cycle. The translator registers the request and compares it with all 64 tags in the next cycle, and the response comes in that cycle with one of three results:
 
 .. list-table::
    :header-rows: 1
@@ -935,43 +935,53 @@ The gather unit can look up one block every cycle, and the response comes in the
      - When
      - Carries
    * - ``XL_HIT``
-     - the line is cached and the entry is valid
+     - the entry is cached and was valid in memory
      - frame, K scale, V scale
    * - ``XL_FAULT``
-     - the line is cached and the entry was invalid in memory, or the walk that read the line got an error response
+     - the entry is cached as a fault, because it was invalid in memory or the walk that read it got an error response
      - nothing
    * - ``XL_MISS``
-     - the line is not cached
+     - the entry is not cached
      - walk number
 
-A gather that misses is parked and looks up the same block again after ``walk_done`` names its walk. The walk named by a miss is chosen in this order:
+A gather that misses is parked and looks up the same blocks again after ``walk_done`` names its walk. The walk named by a miss is chosen in this order:
 
-1. a walk of the same line that is in flight and not cancelled by an invalidate, which the lookup joins,
+1. a walk of the same table line that is in flight, not cancelled by an invalidate and not finishing in this cycle, which the lookup joins,
 2. the lowest-numbered free walk of the four, which starts a walk of the line,
-3. with all four busy, the oldest walk still waiting for data, and no walk is started. The retry after its done then finds a free walk.
+3. with all four busy, the oldest walk that has not finished, and no walk is started. The retry after its done then finds a free walk.
 
 ``walk_done`` of a walk comes at least one cycle after every response that names the walk, so the gather never sees a done in the cycle of the miss it belongs to. A walk number is not reused before its done.
 
 Walks
 ^^^^^
 
-A walk of the line holding block ``b`` of a table with base ``base`` reads one 64-byte line at byte address ``64 * (base + (b >> 3))``, with one AR of ``64 / GB`` beats and ``ARID = WALK_ID_BASE + w``. Walks go to the scheduler in the order they start. On the last R beat the translator installs all 8 entries of the line. A valid entry is installed with its frame and scales, and an invalid one as a fault. If any beat of the walk had a response other than OKAY, the whole line is installed as faults. ``walk_done`` follows two cycles after the last beat, and lookups from the cycle after the last beat hit the new line.
+A walk of the line holding block ``b`` of a table with base ``base`` reads one 64-byte line at byte address ``64 * (base + (b >> 3))``, with one AR of ``64 / GB`` beats and ``ARID = WALK_ID_BASE + w``. Walks go to the scheduler in the order they start.
 
-When a lookup hits a line for the first time after its install, the translator also starts a walk of the next line of the same table (line ``(b >> 3) + 1``), if that line holds an entry of the gather's sequence, is neither cached nor being walked, and at least two walks are free. The last entry is that of block ``(len - 1) >> 4``, where ``len`` is the sequence length of the gather that looked up. A prefetch therefore never takes the last free walk from a demand miss, and never reads past the last entry. A line gets one chance of a prefetch, taken or not.
+After the last R beat the walk installs the entries of the line, one a cycle in order of their position in the line, each into its own cache entry. An entry goes in if it is valid in memory and its block is not past the last block of the sequence, or if a miss that named the walk asked for it. An entry that was asked for and is invalid in memory goes in as a fault. If any beat of the walk had a response other than OKAY, only the entries that were asked for go in, all as faults. An entry whose tag is already cached is written in place. When several walks have their data, they install one at a time, the lowest-numbered first.
 
-A prefetch that gets an error response installs nothing, unless a lookup joined it before its last beat. No fault is cached for a line that no gather asked for, and a gather that later needs the line walks it itself and sees the error then.
+``walk_done`` is high for one cycle, two cycles after the last entry of the walk went in, and a lookup taken in that cycle or later sees every entry of the walk. A walk that installs nothing pulses ``walk_done`` at least three cycles after its last beat.
+
+When a lookup hits an entry for the first time after its install, the translator also starts a walk of the next line of the same table (line ``(b >> 3) + 1``), if that line holds an entry of the gather's sequence, no entry of it is cached, it is not being walked, and at least two walks are free. The last entry is that of block ``(len - 1) >> 4``, where ``len`` is the sequence length of the gather that looked up. A prefetch therefore never takes the last free walk from a demand miss, and never reads past the last entry. Because no miss has asked for any of its entries, a prefetch that gets an error response installs nothing, unless a lookup joined it before its install. A gather that later needs the line walks it itself and sees the error then.
 
 Replacement
 ^^^^^^^^^^^
 
-An install takes the lowest-numbered line that is not valid. With every line valid it takes the victim of a 7-bit tree pseudo-LRU, using the tree as it stood at the start of the cycle. The tree is updated on every hit and then on every install, each time to point away from the line touched.
+An entry that is not valid is taken first, the lowest-numbered first. Otherwise the install takes a victim among the entries that are not pinned, were not hit in this or the previous cycle, and were not installed by the same walk. Entries that have been hit since their install go before entries that have not, and within each group the entry with the largest age goes first, then the lowest-numbered. Every entry has an age from 0 to 7. It is set to 0 by a hit and by an install, and every 16th lookup after reset adds one to every other entry's age, up to 7.
+
+A miss pins entries for its gather:
+
+- the entry it misses on, once the walk that the miss joined or started has installed it,
+- the entry hit by the previous lookup, if that lookup was taken in the previous cycle with the same context and sequence and the block before,
+- the entry hit by the next lookup, if that lookup is taken in the next cycle with the same context and sequence and the block after.
+
+The pins of a miss are released by the first lookup of the last pinned block with the same context and sequence that is taken in the cycle of ``walk_done`` of the named walk or later, by an invalidate of the sequence and by a flush of the context. Note that this lookup may come from another gather of the same context. A miss that follows a miss of the previous cycle on the block before, with the same context and sequence, pins nothing, because its gather stopped at the earlier block. A pinned entry is never replaced. The translator holds the pins of 16 misses, two entries each, so at most 32 entries are pinned and an install always finds a victim. The gather unit sends the blocks of one gather in consecutive cycles and parks at most five gathers of at most two blocks, so it never needs more than ten.
 
 Invalidate
 ^^^^^^^^^^
 
-``XLATE_INV`` with sequence id ``s`` removes every cached line of ``s`` in one cycle. Every walk of ``s`` in flight is cancelled. It still completes on AXI and still pulses ``walk_done``, but installs nothing, so the gathers waiting on it look up again and walk again. A lookup in the cycle of the invalidate is ordered after it. A walk of ``s`` that completes in that cycle installs nothing, and a walk started by a lookup in that cycle is not cancelled.
+``XLATE_INV`` with sequence id ``s`` removes every cached entry of ``s`` in one cycle. Every walk of ``s`` in flight, including one that is installing, is cancelled. It still completes on AXI and still pulses ``walk_done``, but installs nothing more, so the gathers waiting on it look up again and walk again. A walk of ``s`` whose last beat comes in the cycle of the invalidate installs nothing. A lookup taken in the cycle of the invalidate or later is ordered after it, and a lookup taken earlier is ordered before it, even where its walk starts after the invalidate.
 
-Software must invalidate a sequence after any change to its block table, including entries appended past the old end, and after a block-table fault before it resumes the context. A line cached as faulting, from an invalid entry or a walk that got an error response, faults again until it is invalidated. The next-line fetch may already have cached a line of the table that was read before the change.
+Software must invalidate a sequence after any change to its block table, including entries appended past the old end, and after a block-table fault before it resumes the context. An entry cached as a fault, from an invalid entry or a walk that got an error response, faults again until it is invalidated. The next-line fetch may already have cached entries of the table that were read before the change.
 
 Counters
 ^^^^^^^^
@@ -1285,7 +1295,6 @@ Departures from the architecture
 We kept to the architecture except in these points, each of which the microarchitecture document describes in full.
 
 - A gather that misses in the translator waits in a parking buffer of the gather unit rather than in the load queue. The load queue then needs no replay path, and other gathers pass the miss.
-- The translator holds 8 lines of 8 entries with one tag a line, rather than 64 separately tagged entries. A walk installs a whole line anyway, so a lookup compares 8 tags instead of 64.
 - The translator caches invalid entries and failed walks as faults, so that the gathers waiting on the walk see the fault when they look up again. Software invalidates the sequence after correcting the table, as the translator section says.
 - The next-line fetch starts only when two walks are free, so that it never takes the last walk from a demand miss.
 - The issue unit keeps no scoreboard. The MAC array and the ALU read the register file's written bits for the next group of each stream slot, and a scatter waits until every group of its source is written.

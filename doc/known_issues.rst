@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.862 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel, and 0.862 after the kernel's register plan was tuned. The run keeps 44.4 read tags in use on average, where about 45 are needed, the MAC array is busy in 0.84 of cycles and the ALU in 0.40, and no KV read is lost to a bank conflict. Decode waits for free physical registers in 0.74 of cycles. Every ALU result takes a free register from decode until its context commits in order, which is often behind a ``PV`` waiting on memory, so the 32 free registers of the large build run out before the gathers do. The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.833.
+- ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.862 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel, 0.862 after the kernel's register plan was tuned, and 0.885 with the translator of 64 separately tagged entries (``make top-large-attn_perf``, seed 1, 132 walks, translation stalls in 0.016 of cycles against 0.144 before). The figures that follow are of the 0.862 run. The run keeps 44.4 read tags in use on average, where about 45 are needed, the MAC array is busy in 0.84 of cycles and the ALU in 0.40, and no KV read is lost to a bank conflict. Decode waits for free physical registers in 0.74 of cycles. Every ALU result takes a free register from decode until its context commits in order, which is often behind a ``PV`` waiting on memory, so the 32 free registers of the large build run out before the gathers do. The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.833.
 - ``unit-valu-large`` and ``unit-valu-small`` fail their stream check only (seed 1). Twelve independent full-length ``VADD`` instructions of one context must write their 192 groups within 213 cycles of the first send, and take 214 (large) and 218 (small). From the first write on they run at about 0.95 groups a cycle. The stream slots look up the written bits a cycle before the first pick, and a beat whose two sources both sit in the bank of the previous beat's second-source read waits a cycle, because the second source is read one cycle behind the first.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle, so the test-plan case is not reached. ``cmt_grant_same_cycle`` of the test plan is not written. It needs the gather unit's testbench, where a grant and the commit of the same gather can be put in one cycle, and that testbench was not extended.
 - Timing at 360 MHz is not met. ``make synth`` of the whole large build, run on the design before the execution streams, misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state, a path the top now starts at the R port register) with a layout estimate of +9.9 ps, and units synthesized alone miss by up to 873 ps (``make synth-units-large``, see the microarchitecture's Timing section). Neither has been rerun on the present design. Unit runs during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts), the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers) and the issue unit -109 ps, as synthesis estimates of the layout.
@@ -27,6 +27,8 @@ Weaknesses and open points
 - The MAC array holds a refused KV request and stops its pick, but no test reaches that path, because the register file always grants the KV read and an assertion fails on a refusal.
 - The formal proof of the scheduler's credit-aware WFQ mode covers three of the eight classes with weights that are powers of two from 1 to 128 (k-induction), and two classes with every weight (k-induction). Its table mode is proved to a depth of 14 cycles only. The read-tag proof covers the tag table and pending counts at four tags and eight registers. The scheduler's proofs take most of the time of ``make formal``.
 - The protocol models (``make model``) were not rerun after the execution-stream changes to the read path.
+- The translator's pins are released by the first lookup of the pinned block by the same context after the walk's done, and that lookup may come from another gather of the context than the parked one, for example the ``V`` gather of a block whose ``K`` gather is parked. The parked gather then loses its protection until it retries. The entry was hit in that lookup, so it is among the last to be replaced, but the rule that no parked gather loses an entry before its retry holds only for gathers of different contexts. The translator cannot tell the gathers of one context apart at its ports.
+- The translator's pins of a two-block gather rely on the gather unit sending both blocks in consecutive cycles and leaving a cycle between gathers. A gather unit that sends them further apart gets only the pin of the block that missed.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.

@@ -601,29 +601,47 @@ Every ``GATHER`` and ``LOAD`` taken on ``gi`` ends exactly once: when its last b
 Block-table translator
 ----------------------
 
-The translator (``elk_xlate``) caches block-table entries for the gather unit and walks the block table on a miss. Its lookup results, walk choice, next-line fetch, replacement and invalidate rules are visible at the ports and are given in the specification, section Block-table translator. Here we describe how it is built.
-
-The architecture asks for 64 separately tagged entries. We keep them as 8 lines of 8 entries instead, because a walk always brings in a whole 64-byte line of the table. A line is tagged by the sequence id and ``b >> 3``, and any line can hold any tag. All lines are flops.
+The translator (``elk_xlate``) caches block-table entries for the gather unit and walks the block table on a miss. Its lookup results, walk choice, next-line fetch, replacement, pins and invalidate rules are visible at the ports and are given in the specification, section Block-table translator. Here we describe how it is built. All state is in flops.
 
 .. list-table::
    :header-rows: 1
 
    * - State
      - Contents
-   * - line, 8 of them
-     - valid, fresh (not yet hit since install), sequence id, line index, 8 entries of fault flag, frame number, K scale and V scale
-   * - replacement
-     - 7-bit tree pseudo-LRU
+   * - entry, 64 of them
+     - valid, fresh (not hit since install), age (3 bits), sequence id, logical block, fault flag, frame number, K scale and V scale
    * - walk slot, 4 of them
-     - state (``WALK_FREE``, ``WALK_ISSUE``, ``WALK_DATA``, ``WALK_FINISH``), sequence id, line index, address, cancelled and error flags, beat count, a 64-byte line buffer, and an age row against the other slots
+     - state (``WALK_FREE``, ``WALK_ISSUE``, ``WALK_DATA``, ``WALK_INSTALL``, ``WALK_FINISH``), sequence id, line index, address, last entry of the sequence in the line, cancelled and error flags, asked-for and taken masks of 8 bits, beat count, a 64-byte line buffer, and an age row against the other slots
+   * - pin record, 16 of them
+     - context, sequence id, release block, named walk, done seen, the missed entry (none, waiting for the install, or its entry number) and one more entry number
+   * - lookup register
+     - the request, the last block of its sequence, and whether its context was flushed as it was taken
    * - AR order
      - FIFO of walk numbers, so walks go to the scheduler in the order they start
 
-A lookup compares the line tags in the cycle the request is taken and registers the response for the next cycle. A miss joins a walk or allocates a slot in the same cycle, and the fresh bit of a line triggers the next-line fetch on its first hit. R beats with an ``RID`` at or above ``WALK_ID_BASE`` go to the translator and fill the walk's line buffer. The last beat installs the line unless the walk has been cancelled, the slot moves to ``WALK_FINISH``, and ``walk_done`` follows. An invalidate compares the sequence id against all 8 line tags and all 4 walk slots in one cycle.
+Lookup
+~~~~~~
 
-The architecture lets the next-line fetch take any free walk. We start it only when at least two walks are free, so that it never takes the last free walk from a demand miss. It also needs the next line to hold an entry of the sequence, which the translator judges from ``req_last_block_i``, the last logical block of the gather's sequence. The gather unit does not drive that input yet, and the top level ties it to all ones, so at the top level the fetch is bounded only by the largest table. ``req_ready_o`` and ``rready_o`` rise one cycle after reset.
+``req_i`` goes into the lookup register without any logic behind it. In the next cycle the registered request is compared with the 64 tags and with the tags of the next line, and the hit entry is selected by an AND-OR of the one-hot hit vector onto ``rsp_o``. The response is therefore not registered at the output, and it keeps the one-cycle timing that the gather unit expects. The join, walk allocation, next-line fetch and pin records are decided in the same cycle from the registered request, so the walk address is formed from a register. The miss-response fields (``XL_MISS`` and the walk number) come from the walk slots in the same way.
 
-Each walk slot has a flag that marks a next-line fetch. A lookup that joins the walk clears it. A flagged walk whose beats carried an error installs nothing, so its error never becomes a cached fault that a later gather would see without having asked for the line.
+Install
+~~~~~~~
+
+R beats with an ``RID`` at or above ``WALK_ID_BASE`` fill the walk's line buffer, and the last beat moves the slot to ``WALK_INSTALL``. One slot at a time is selected for install, the lowest-numbered first. Each cycle the selection stage takes the lowest entry of the line that is still to go in (valid and inside the sequence, or asked for by a miss, and not yet taken) and registers its tag and decoded contents. In the next cycle the install stage compares that tag with the 64 tags, writes the entry in place on a match and otherwise into the victim, and updates the pins that wait for it. A slot finishes when nothing is left to take and the install stage no longer holds its entry. A lookup that joins a slot in ``WALK_INSTALL`` sets its asked-for bit and clears its taken bit, so an entry asked for late still goes in before the done. An invalidate cancels the slot, and the install stage drops an entry of the invalidated sequence in the cycle of the invalidate.
+
+The victim is chosen from registered state and the hit vector of the lookup in the same cycle. The hit vector keeps the entry that a pin is about to take from being replaced in the cycle it is pinned, and the mask of entries of the installing walk keeps a line from evicting its own entries.
+
+Replacement
+~~~~~~~~~~~
+
+The architecture leaves the policy open. A tree pseudo-LRU over 64 entries lost to streaming gathers, because the entries of a fetched line that had not been used yet were the oldest by the tree and were evicted before their use. The policy of the specification takes used entries first, the most idle first, so a line fetched ahead stays until its gather reaches it. ``top-large-attn_perf`` made 284 walks with the tree and makes 132 with this policy, where every table line of the run is 128 walks. The age is counted in lookups rather than cycles so that it needs no wide counters.
+
+Pins
+~~~~
+
+A pin record is written by a miss and extended by a hit of the next block in the next cycle. The record of a miss that joined or started a walk waits for that walk to install the entry and then holds its entry number. The pinned mask of 64 bits is the OR of the decoded entry numbers of every record. A lookup matches the records by context, sequence and block, and releases the lowest that matches once the named walk has pulsed its done. A flush of the context or an invalidate of the sequence drops a record. The translator takes ``flush_valid_i`` and ``flush_ctx_i`` for this, which are the commit unit's flush at the top, and a record is not written for a lookup whose context was flushed in the cycle it was taken or compared, since the gather unit drops that gather.
+
+The architecture lets the next-line fetch take any free walk. We start it only when at least two walks are free, so that it never takes the last free walk from a demand miss. ``req_ready_o`` and ``rready_o`` rise one cycle after reset.
 
 Memory QoS scheduler
 --------------------
@@ -1151,8 +1169,6 @@ Departures from the architecture
      - Section
    * - A gather that misses in the translator waits in a four-entry parking buffer of the gather unit, not in the load queue.
      - Gather unit, Intake and translation
-   * - The translator holds 8 lines of 8 entries, tagged per line, rather than 64 separately tagged entries.
-     - Block-table translator
    * - The next-line fetch starts only when at least two walks are free, not one.
      - Block-table translator
    * - A combining line waits for the older reads of its whole context, made exact with store generations, rather than only for overlapping reads. The architecture left this choice open.
@@ -1161,7 +1177,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count.
+The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The ``elk_xlate`` row is the present translator of 64 separately tagged entries, synthesized alone by the same commands as ``make synth-units-large`` and ``make synth-units-small`` run them, and the sums include it. The translator of 8 tagged lines it replaced was 15,997 cells in the large build and 23,474 in the small.
 
 .. list-table::
    :header-rows: 1
@@ -1191,11 +1207,11 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 25,375
      - 124,706
      - 26,466
-   * - ``elk_xlate``
-     - 23,474
-     - 6,333
-     - 15,997
-     - 4,373
+   * - ``elk_xlate`` (present design)
+     - 43,838
+     - 8,799
+     - 41,518
+     - 8,809
    * - ``elk_gather``
      - 24,570
      - 5,306
@@ -1232,10 +1248,10 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 271
      - 48
    * - Sum of units
-     - 1,272,861
-     - 214,412
-     - 623,940 without the MAC array
-     - 124,969 without the MAC array
+     - 1,293,225
+     - 216,878
+     - 649,461 without the MAC array
+     - 129,405 without the MAC array
 
 Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Everything else is in flops.
 
@@ -1264,8 +1280,8 @@ Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Eve
    * - Scheduler class queues (``slot_q``)
      - 7,808 bits
      - flops
-   * - Issue queues, reorder buffer, translator lines, command queues, scatter lines
-     - 16 entries each, 64 entries, 8 lines of 64 bytes, 16 x 64 bits a context, 8 lines of 64 bytes
+   * - Issue queues, reorder buffer, translator entries, command queues, scatter lines
+     - 16 entries each, 64 entries, 64 entries of 86 bits, 16 x 64 bits a context, 8 lines of 64 bytes
      - flops
 
 RTL causes
@@ -1280,7 +1296,7 @@ The small build is as large as it is for these reasons, each a case for the owne
 Timing
 ------
 
-The synthesis and layout figures of this section and of Cell count were measured on the design before the execution streams, that is, with one in-order queue in each of the MAC array and the ALU, a scoreboard in the issue unit and the register file's written bits on its read path. They have not been rerun on the present design. Unit runs made during the redesign gave the issue unit -109 ps (dispatch through the store rule), the gather unit -799 ps (``rid_i`` to the beat counts, a path that starts at the R port register at the top), the register file +83 ps, the scheduler +66 ps and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), all as synthesis estimates of the layout. The ALU has not been synthesized since its stream slots were added.
+The synthesis and layout figures of this section and of Cell count were measured on the design before the execution streams, that is, with one in-order queue in each of the MAC array and the ALU, a scoreboard in the issue unit and the register file's written bits on its read path. They have not been rerun on the present design. Unit runs made during the redesign gave the issue unit -109 ps (dispatch through the store rule), the gather unit -799 ps (``rid_i`` to the beat counts, a path that starts at the R port register at the top), the register file +83 ps, the scheduler +66 ps and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), all as synthesis estimates of the layout. The ALU has not been synthesized since its stream slots were added. The ``elk_xlate`` row is of the present translator, synthesized alone as ``make synth-units-large`` and ``make synth-units-small`` do. Its worst path leaves the lookup register, selects the walk slot through the tag compare and ends at the walk address of the new slot.
 
 Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the period outside the block at each port (``make synth-units-large`` and ``make synth-units-small``). Two slacks are given. The first is taken under an ideal clock, with wires by fan-out and before any repair. The second is the synthesis estimate of the layout, with wires, the clock tree and port buffers, which trades spare time for area and so sits near zero on a unit that meets the clock. Both move by up to about 250 ps with small changes of the settings, so a figure that close to zero decides nothing. A path straight through a unit from an input to an output gets only a fifth of the period here, and many failures are such paths.
 
@@ -1317,12 +1333,12 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - -186
      - +4
      - ``safe_inum_i`` to the scoreboard ready bits, and ``cmt_inum_i`` into the load queue
-   * - ``elk_xlate``
-     - -213
-     - +18
-     - -237
-     - +9
-     - ``req_i`` to the walk address
+   * - ``elk_xlate`` (present design)
+     - -102
+     - +10
+     - -105
+     - +5
+     - the registered request through the tag compare and the walk choice to ``walk_addr_q``
    * - ``elk_gather``
      - -873
      - +29
@@ -1374,7 +1390,6 @@ The paths below fail in the unit runs above. Each is a case for the unit's owner
 - Memory QoS scheduler, ``cmt_i`` to ``grant_o``: -440 ps ideal and -397 ps estimated on the large build, the worst miss of the estimate. A commit matches every class queue, and the match feeds eligibility and the pick in the same cycle. Suggested fix: register the commit match per queue entry, so that eligibility reads a flop, and take the high-priority accounting (``hp_sent_q``) one cycle later.
 - Gather unit, ``m_axi_rid_i`` to ``arrived_q``: -873 ps ideal on the large build. The R beat's ID selects one of 64 tags and its class in the cycle the beat arrives, and the same class goes on to the per-class beat counters of the front end and to the scheduler's credit return (``beat_ret_class_o``). In the whole small build this input reaches ``count_q`` of the counters, its worst path (-684 ps ideal, ``make pnr``'s synthesis). Suggested fix: register ``rid``, ``rlast`` and the valid at the port and look the tag up one cycle later, and count beats from a registered class.
 - Front end, performance counters: -226 ps ideal. Each counter adds its step to 64 bits in one cycle, behind an input that arrives at 40% of the period. Suggested fix: register the event inputs before the adders, or split each counter into two 32-bit halves with a registered carry.
-- Translator, ``req_i`` to the walk address: -213 ps ideal. The walk address is formed from the request fields in the cycle they arrive. Suggested fix: register the request before the address add.
 - Issue, ``safe_inum_i`` and ``cmt_inum_i`` into the scoreboard and the load queue: -186 ps ideal. Instruction-number compares of every entry hang on inputs that arrive late. Suggested fix: register both numbers at the issue unit, once it is checked that a ``safe_inum`` one cycle late is still safe across a flush.
 - Scatter unit, W data to ``m_axi_wdata_o``: the output takes ``data_q`` of the line at the head of the W queue through the beat select with no register, so the output budget also carries the launch clock's tree. It is the worst path of the small layout at every repair after clock tree synthesis (``make pnr``). Suggested fix: a W output register.
 - Register file, read addresses to ``cnt_rd_o``: -209 ps estimated on the large build. The count of granted reads leaves the unit combinationally from the addresses, through the written-bit lookup and the bank arbiters, so the path has a fifth of the period. Suggested fix: register ``cnt_rd_o``, which only feeds a performance counter.
