@@ -407,9 +407,10 @@ module elk_xlate
   end
 
   // PINS
-  // A miss pins the entry it waits for and the entry of the block before it in the same run of
-  // lookups, until its context looks the block up again after the walk's done. Replacement
-  // never takes a pinned entry, so a parked gather cannot lose its entries before it retries.
+  // A miss pins the entry it waits for and the entries hit next to it in the same run of
+  // lookups, until its context looks the last of them up again after the walk's done.
+  // Replacement never takes a pinned entry, so a parked gather keeps its entries until it
+  // retries.
   logic [NUM_PINS-1:0] pin_valid_q;
   logic [NUM_PINS-1:0][CTX_W-1:0] pin_ctx_q;
   logic [NUM_PINS-1:0][SEQ_ID_W-1:0] pin_seq_q;
