@@ -184,14 +184,15 @@ module elk_gather_fv
   assign grant_valid_o = grant_valid;
 
   // ENVIRONMENT AGAINST THE UNIT
-  // Memory owes the beats that the tag has not received, and each register counts the busy
-  // tags that write it.
+  // Memory owes the beats that the tag has not received, less a beat held in the R register, and
+  // each register counts the busy tags that write it.
   logic env_sane;
 
   always_comb begin
     env_sane = 1'b1;
     for (int unsigned t = 0; t < NUM_TAGS; t++) begin
-      env_sane &= mem_owed_q[t] == (u_tags.busy_q[t] ? u_tags.beats_q[t] - u_tags.rcv_q[t] : '0);
+      env_sane &= mem_owed_q[t] + BC_W'(u_tags.beat_q && u_tags.rtag == TAG_W'(t)) ==
+                  (u_tags.busy_q[t] ? u_tags.beats_q[t] - u_tags.rcv_q[t] : '0);
     end
     for (int unsigned p = 0; p < NUM_PREGS; p++) begin
       logic [2:0] holders;

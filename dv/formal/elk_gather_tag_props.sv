@@ -48,8 +48,8 @@ module elk_gather_tag_props
   logic [NUM_TAGS-1:0]           in_pipe;  // drain read in flight
   logic [NUM_TAGS-1:0]           in_write;
 
-  // Per tag: counts in order, drain reads in flight equal to those issued and not yet out, and
-  // every drain entry carries the register of its tag.
+  // Per tag: counts in order, drain reads in flight equal to those issued and not yet out, a
+  // registered beat owed to its tag, and every drain entry carries the register of its tag.
   logic [NUM_TAGS-1:0]           counts_sane;
   logic                          stages_sane;
 
@@ -67,6 +67,8 @@ module elk_gather_tag_props
            owed_q[t] == beats_i[t] - rcv_i[t] && iss_i[t] <= rcv_i[t] && out_i[t] <= iss_i[t] &&
            reads == iss_i[t] - out_i[t] && (discard_i[t] || held_q[t] == rcv_i[t] - iss_i[t])) :
           (owed_q[t] == '0 && reads == '0);
+      counts_sane[t] &= !(beat_in_i && rtag_i == TAG_W'(t)) ||
+                        (in_use_q[t] && rcv_i[t] < beats_i[t]);
     end
   end
 

@@ -111,19 +111,48 @@ module elk_gather_tags
   assign grant_discard = flush_valid_i && (flush_ctx_i == grant_i.burst.ctx) && !grant_committed;
 
   // R BEATS
-  logic              rready_q;
-  logic [ TAG_W-1:0] rtag;
-  logic              beat_in;
-  logic              beat_last;
-  logic              beat_err;
-  logic [BEAT_W-1:0] beat_idx;
+  // A beat is registered here and looked up in the tag table one cycle later, because the ID
+  // arrives late and a lookup of 64 tags does not fit behind it. Whether an error is reported is
+  // still decided in the cycle of the beat, from the discard mark of that cycle.
+  logic               rready_q;
+  logic               beat_q;
+  logic [  TAG_W-1:0] rtag;
+  logic               rlast_q;
+  logic               rerr_q;
+  logic [GROUP_W-1:0] rdata_q;
+  logic               beat_in;
+  logic               beat_last;
+  logic               beat_err;
+  logic [ BEAT_W-1:0] beat_idx;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_q  <= 1'b0;
+      rtag    <= '0;
+      rlast_q <= 1'b0;
+      rerr_q  <= 1'b0;
+    end else begin
+      beat_q <= rvalid_i && rready_q;
+      if (rvalid_i && rready_q) begin
+        rtag    <= TAG_W'(rid_i);
+        rlast_q <= rlast_i;
+        rerr_q  <= rresp_i[1] && !discard_now[TAG_W'(rid_i)];
+      end
+    end
+  end
+
+  // Beat data, read only with beat_q
+  always_ff @(posedge clk_i) begin
+    if (rvalid_i && rready_q) begin
+      rdata_q <= rdata_i;
+    end
+  end
 
   assign rready_o  = rready_q;
-  assign rtag      = TAG_W'(rid_i);
-  assign beat_in   = rvalid_i && rready_q;
+  assign beat_in   = beat_q;
   assign beat_idx  = BEAT_W'(rcv_q[rtag]);
   assign beat_last = (rcv_q[rtag] + BC_W'(1)) == beats_q[rtag];
-  assign beat_err  = rresp_i[1];
+  assign beat_err  = rerr_q;
 
   // DRAIN SELECTION
   // Round robin over tags with a beat in the buffer that is not yet drained.
@@ -133,9 +162,9 @@ module elk_gather_tags
   logic [   TAG_W-1:0] drain_tag;
 
   always_comb begin
-    logic found_hi;
+    logic             found_hi;
     logic [TAG_W-1:0] pick_hi;
-    logic found_lo;
+    logic             found_lo;
     logic [TAG_W-1:0] pick_lo;
     found_hi = 1'b0;
     pick_hi  = '0;
@@ -208,7 +237,7 @@ module elk_gather_tags
       .rdata_o(rrob_rdata),
       .we_i   (beat_in && !discard_now[rtag]),
       .waddr_i(ROW_W'({rtag, beat_idx})),
-      .wdata_i(rdata_i)
+      .wdata_i(rdata_q)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -367,25 +396,25 @@ module elk_gather_tags
   // EVENTS AND CREDITS
   // The fabric credit of a beat goes back a cycle after the beat, to keep the tag lookup of the
   // R beat away from the scheduler's credit adders.
-  logic              beat_ret_q;
+  logic               beat_ret_q;
   logic [CLASS_W-1:0] beat_ret_class_q;
-  logic              err_q;
-  logic [ CTX_W-1:0] err_ctx_q;
-  logic [ADDR_W-1:0] err_info_q;
+  logic               err_q;
+  logic [  CTX_W-1:0] err_ctx_q;
+  logic [ ADDR_W-1:0] err_info_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       beat_ret_q       <= 1'b0;
       beat_ret_class_q <= '0;
-      err_q          <= 1'b0;
-      err_ctx_q      <= '0;
-      err_info_q     <= '0;
+      err_q            <= 1'b0;
+      err_ctx_q        <= '0;
+      err_info_q       <= '0;
     end else begin
       beat_ret_q       <= beat_in;
       beat_ret_class_q <= cls_q[rtag];
-      err_q          <= beat_in && beat_err && !discard_now[rtag];
-      err_ctx_q      <= ctx_q[rtag];
-      err_info_q     <= addr_q[rtag];
+      err_q            <= beat_in && beat_err;
+      err_ctx_q        <= ctx_q[rtag];
+      err_info_q       <= addr_q[rtag];
     end
   end
 
@@ -413,9 +442,11 @@ module elk_gather_tags
   // ASSERTIONS
   `ELK_ASSERT(GrantFreeTag, grant_valid_i |-> tag_avail_o && !busy_q[grant_i.tag])
   `ELK_ASSERT(GrantOfferedTag, grant_valid_i |-> grant_i.tag == tag_free_id_o)
-  `ELK_ASSERT(BeatOwnTag, beat_in |-> rid_i < AXI_ID_W'(NUM_TAGS) && busy_q[rtag])
+  `ELK_ASSERT(BeatOwnTag,
+              rvalid_i && rready_o |-> rid_i < AXI_ID_W'(NUM_TAGS) && busy_q[TAG_W'(rid_i)])
+  `ELK_ASSERT(BeatBusyTag, beat_in |-> busy_q[rtag])
   `ELK_ASSERT(BeatExpected, beat_in |-> rcv_q[rtag] < beats_q[rtag])
-  `ELK_ASSERT(LastMatches, beat_in |-> rlast_i == beat_last)
+  `ELK_ASSERT(LastMatches, beat_in |-> rlast_q == beat_last)
   `ELK_ASSERT(NoGrantOnRelease, grant_valid_i && rel_found |-> grant_i.tag != rel_tag)
   `ELK_ASSERT(DrainInOrder, take_drain |-> iss_q[drain_tag] < rcv_q[drain_tag])
   `ELK_ASSERT(ReadyOutOfReset, rready_o |=> rready_o)
