@@ -13,14 +13,14 @@ module elk_gather_xlt
     /* verilator lint_on UNUSEDSIGNAL */
     output logic     gi_ready_o,
 
-    output logic                     xl_req_valid_o,
-    output elk_xl_req_t              xl_req_o,
+    output logic                      xl_req_valid_o,
+    output elk_xl_req_t               xl_req_o,
     output logic        [BLOCK_W-1:0] xl_req_last_block_o,
-    input  logic                     xl_req_ready_i,
-    input  logic                     xl_rsp_valid_i,
-    input  elk_xl_rsp_t              xl_rsp_i,
-    input  logic                     walk_done_valid_i,
-    input  logic        [WALK_W-1:0] walk_done_i,
+    input  logic                      xl_req_ready_i,
+    input  logic                      xl_rsp_valid_i,
+    input  elk_xl_rsp_t               xl_rsp_i,
+    input  logic                      walk_done_valid_i,
+    input  logic        [ WALK_W-1:0] walk_done_i,
 
     output logic         job_valid_o,
     output elk_gjob_t    job_o,
@@ -151,162 +151,250 @@ module elk_gather_xlt
     end
   end
 
-  // TRANSLATION STAGE
-  logic                       xt_valid_q;
-  elk_gjob_t                  xt_job_q;
-  elk_gblocks_t               xt_blocks_q;
-  logic         [  BLK_W-1:0] req_cnt_q;
-  logic         [  BLK_W-1:0] rsp_cnt_q;
-  logic                       stop_q;
-  logic                       miss_q;
-  logic                       fault_q;
-  logic         [BLOCK_W-1:0] fault_blk_q;
-  logic         [ WALK_W-1:0] walk_q;
-  logic                       walk_seen_q;
-  logic                       drop_q;
-  logic                       req_hold_q;  // request offered and not yet taken
+  // TRANSLATION SLOTS
+  // Gathers wait in a queue of slots, oldest at the head. The oldest slot that has not sent all
+  // its lookups sends one a cycle, responses go to the oldest slot that still waits for one, and
+  // the head leaves once all its responses are in. A gather of one block that hits thus takes a
+  // slot for three cycles, and four slots let one gather a cycle through.
+  localparam int unsigned SLOTS = 4;
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
 
-  logic                       needs_xl;
-  logic                       outstanding;
-  logic                       resolved;
-  logic                       to_bg;
-  logic                       to_park;
-  logic                       restart;
-  logic                       release_now;
-  logic                       xt_free;
-  logic                       load_park;
-  logic                       load_gi;
-  logic                       flush_xt;
-  logic                       rsp_take;
-  logic         [BLOCK_W-1:0] first_blk;
+  logic         [ SLOTS-1:0]              slot_valid_q;
+  elk_gjob_t    [ SLOTS-1:0]              job_q;
+  elk_gblocks_t [ SLOTS-1:0]              blocks_q;
+  logic         [ SLOTS-1:0][  BLK_W-1:0] req_cnt_q;
+  logic         [ SLOTS-1:0][  BLK_W-1:0] rsp_cnt_q;
+  logic         [ SLOTS-1:0]              sent_q;  // no more lookups to send
+  logic         [ SLOTS-1:0]              stop_q;
+  logic         [ SLOTS-1:0]              miss_q;
+  logic         [ SLOTS-1:0]              fault_q;
+  logic         [ SLOTS-1:0][BLOCK_W-1:0] fault_blk_q;
+  logic         [ SLOTS-1:0][ WALK_W-1:0] walk_q;
+  logic         [ SLOTS-1:0]              walk_seen_q;
+  logic         [ SLOTS-1:0]              drop_q;
+  logic         [SLOT_W-1:0]              head_q;
+  logic         [SLOT_W-1:0]              tail_q;
+  logic         [  SLOT_W:0]              count_q;
+  logic                                   req_hold_q;  // lookup offered and not yet taken
 
-  assign needs_xl = (xt_job_q.op != GJ_LOAD) && (xt_job_q.trap == TRAP_NONE);
-  assign outstanding = (req_cnt_q != rsp_cnt_q);
-  assign first_blk = xt_job_q.t0[TOKEN_W-1:4];
-  assign resolved    = xt_valid_q && !outstanding && !req_hold_q &&
-                       (drop_q || !needs_xl || stop_q || rsp_cnt_q == xt_job_q.nblocks);
-  assign flush_xt = flush_valid_i && (flush_ctx_i == xt_job_q.ctx);
-
-  // A request once offered stays until taken, even if an earlier block missed meanwhile.
-  assign xl_req_valid_o = req_hold_q || (xt_valid_q && needs_xl && !drop_q && !stop_q &&
-                                         (req_cnt_q != xt_job_q.nblocks));
-  assign xl_req_o = '{ctx: xt_job_q.ctx, seq_id: xt_job_q.seq_id, bt_base: xt_job_q.bt_base,
-                      block: first_blk + BLOCK_W'(req_cnt_q)};
-  assign xl_req_last_block_o = xt_job_q.last_block;
-
-  // A response is matched to the oldest request still open, since the translator answers in order.
-  assign rsp_take = xl_rsp_valid_i && xt_valid_q && outstanding;
+  // Slot order
+  logic         [ SLOTS-1:0]              needs_xl;
+  logic         [ SLOTS-1:0]              outstanding;
+  logic                                   req_found;
+  logic         [SLOT_W-1:0]              req_slot;
+  logic                                   rsp_found;
+  logic         [SLOT_W-1:0]              rsp_slot;
 
   always_comb begin
-    job_o = xt_job_q;
-    if (fault_q) begin
-      job_o.trap = TRAP_BT_FAULT;
-      job_o.info = ADDR_W'(fault_blk_q);
+    req_found = 1'b0;
+    req_slot  = '0;
+    rsp_found = 1'b0;
+    rsp_slot  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      needs_xl[s]    = (job_q[s].op != GJ_LOAD) && (job_q[s].trap == TRAP_NONE);
+      outstanding[s] = slot_valid_q[s] && (req_cnt_q[s] != rsp_cnt_q[s]);
+    end
+    for (int k = SLOTS - 1; k >= 0; k--) begin
+      logic [SLOT_W-1:0] s;
+      s = head_q + SLOT_W'(k);
+      if (slot_valid_q[s] && !sent_q[s]) begin
+        req_found = 1'b1;
+        req_slot  = s;
+      end
+      if (outstanding[s]) begin
+        rsp_found = 1'b1;
+        rsp_slot  = s;
+      end
     end
   end
-  assign blocks_o = xt_blocks_q;
-  assign job_valid_o = resolved && !drop_q && !miss_q && !flush_xt;
-  assign to_bg = job_valid_o && job_ready_i;
-  assign restart = resolved && !drop_q && miss_q && walk_seen_q && !flush_xt;
-  assign to_park = resolved && !drop_q && miss_q && !walk_seen_q && !flush_xt && park_free_valid;
-  assign release_now = to_bg || to_park || (resolved && (drop_q || flush_xt));
-  // The intake ready leaves the flush out to meet timing. A job flushed in this stage is still
-  // released, and the stage stays empty for that cycle.
-  assign xt_free = !xt_valid_q || (resolved && (drop_q || (miss_q ? (!walk_seen_q &&
-                                   park_free_valid) : job_ready_i)));
-  assign load_park = xt_free && park_pick_valid;
-  assign gi_ready_o = xt_free && !park_pick_valid;
-  assign load_gi = gi_valid_i && gi_ready_o && !(flush_valid_i && flush_ctx_i == gi_i.dec.ctx);
 
-  logic      load_job_valid;
+  // LOOKUPS
+  // A lookup once offered stays until taken, even if an earlier block missed meanwhile.
+  /* verilator lint_off UNUSEDSIGNAL */
+  elk_gjob_t               req_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic      [BLOCK_W-1:0] req_first_blk;
+  logic                    req_more;
+  logic                    req_take;
+  logic                    req_done;
+
+  assign req_job = job_q[req_slot];
+  assign req_first_blk = req_job.t0[TOKEN_W-1:4];
+  assign req_more      = req_found && needs_xl[req_slot] && !drop_q[req_slot] && !stop_q[req_slot] &&
+                         (req_cnt_q[req_slot] != req_job.nblocks);
+  assign xl_req_valid_o = req_hold_q || req_more;
+  assign xl_req_o = '{
+          ctx: req_job.ctx,
+          seq_id: req_job.seq_id,
+          bt_base: req_job.bt_base,
+          block: req_first_blk + BLOCK_W'(req_cnt_q[req_slot])
+      };
+  assign xl_req_last_block_o = req_job.last_block;
+  assign req_take = xl_req_valid_o && xl_req_ready_i;
+  assign req_done = req_found && (req_take ? (req_cnt_q[req_slot] + BLK_W'(1) == req_job.nblocks) :
+                                             !xl_req_valid_o);
+
+  // RESPONSES
+  // The translator answers in order, so a response belongs to the oldest slot still waiting.
+  /* verilator lint_off UNUSEDSIGNAL */
+  elk_gjob_t               rsp_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    rsp_take;
+  logic                    rsp_use;
+  logic      [BLOCK_W-1:0] rsp_block;
+
+  assign rsp_job   = job_q[rsp_slot];
+  assign rsp_take  = xl_rsp_valid_i && rsp_found;
+  assign rsp_use   = rsp_take && !stop_q[rsp_slot] && !drop_q[rsp_slot];
+  assign rsp_block = rsp_job.t0[TOKEN_W-1:4] + BLOCK_W'(rsp_cnt_q[rsp_slot]);
+
+  // HEAD
+  elk_gjob_t head_job;
+  logic      resolved;
+  logic      flush_head;
+  logic      to_bg;
+  logic      to_park;
+  logic      restart_ready;  // head found its walk finished, flush aside
+  logic      restart;
+  logic      release_now;
+
+  assign head_job   = job_q[head_q];
+  assign resolved   = slot_valid_q[head_q] && sent_q[head_q] && !outstanding[head_q];
+  assign flush_head = flush_valid_i && (flush_ctx_i == head_job.ctx);
+
+  always_comb begin
+    job_o = head_job;
+    if (fault_q[head_q]) begin
+      job_o.trap = TRAP_BT_FAULT;
+      job_o.info = ADDR_W'(fault_blk_q[head_q]);
+    end
+  end
+  assign blocks_o = blocks_q[head_q];
+  assign job_valid_o = resolved && !drop_q[head_q] && !miss_q[head_q] && !flush_head;
+  assign to_bg = job_valid_o && job_ready_i;
+  assign restart_ready = resolved && !drop_q[head_q] && miss_q[head_q] && walk_seen_q[head_q];
+  assign restart = restart_ready && !flush_head;
+  assign to_park       = resolved && !drop_q[head_q] && miss_q[head_q] && !walk_seen_q[head_q] &&
+                         !flush_head && park_free_valid;
+  assign release_now = to_bg || to_park || restart || (resolved && (drop_q[head_q] || flush_head));
+
+  // INTAKE
+  // A gather whose walk has finished goes back to the tail and looks up all its blocks again. The
+  // intake ready leaves the flush out to meet timing.
+  logic      slot_room;
+  logic      load_restart;
+  logic      load_park;
+  logic      load_gi;
+  logic      load_valid;
   elk_gjob_t load_job;
 
+  assign slot_room    = (count_q != (SLOT_W + 1)'(SLOTS)) && !restart_ready;
+  assign load_restart = restart;
+  assign load_park    = slot_room && park_pick_valid;
+  assign gi_ready_o   = slot_room && !park_pick_valid;
+  assign load_gi      = gi_valid_i && gi_ready_o && !(flush_valid_i && flush_ctx_i == gi_i.dec.ctx);
+
   always_comb begin
-    load_job_valid = 1'b0;
-    load_job       = in_job;
-    if (load_park) begin
-      load_job       = park_job_q[park_pick];
-      load_job_valid = !(flush_valid_i && flush_ctx_i == load_job.ctx);
+    load_valid = 1'b0;
+    load_job   = in_job;
+    if (load_restart) begin
+      load_job   = head_job;
+      load_valid = 1'b1;
+    end else if (load_park) begin
+      load_job   = park_job_q[park_pick];
+      load_valid = !(flush_valid_i && flush_ctx_i == load_job.ctx);
     end else if (load_gi) begin
-      load_job_valid = 1'b1;
+      load_valid = 1'b1;
     end
   end
 
+  // SLOT UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      xt_valid_q  <= 1'b0;
-      xt_job_q    <= '0;
-      req_cnt_q   <= '0;
-      rsp_cnt_q   <= '0;
-      stop_q      <= 1'b0;
-      miss_q      <= 1'b0;
-      fault_q     <= 1'b0;
-      fault_blk_q <= '0;
-      walk_q      <= '0;
-      walk_seen_q <= 1'b0;
-      drop_q      <= 1'b0;
-      req_hold_q  <= 1'b0;
+      slot_valid_q <= '0;
+      job_q        <= '0;
+      req_cnt_q    <= '0;
+      rsp_cnt_q    <= '0;
+      sent_q       <= '0;
+      stop_q       <= '0;
+      miss_q       <= '0;
+      fault_q      <= '0;
+      fault_blk_q  <= '0;
+      walk_q       <= '0;
+      walk_seen_q  <= '0;
+      drop_q       <= '0;
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      req_hold_q   <= 1'b0;
     end else begin
       req_hold_q <= xl_req_valid_o && !xl_req_ready_i;
-      if (xl_req_valid_o && xl_req_ready_i) begin
-        req_cnt_q <= req_cnt_q + BLK_W'(1);
+      if (req_take) begin
+        req_cnt_q[req_slot] <= req_cnt_q[req_slot] + BLK_W'(1);
       end
+      if (req_done) begin
+        sent_q[req_slot] <= 1'b1;
+      end
+
       if (rsp_take) begin
-        rsp_cnt_q <= rsp_cnt_q + BLK_W'(1);
-        if (!stop_q && !drop_q) begin
-          unique case (xl_rsp_i.status)
-            XL_HIT: ;
-            XL_MISS: begin
-              stop_q      <= 1'b1;
-              miss_q      <= 1'b1;
-              walk_q      <= xl_rsp_i.walk;
-              walk_seen_q <= done_now[xl_rsp_i.walk] || (|done_hist_q[xl_rsp_i.walk]);
-            end
-            default: begin
-              stop_q      <= 1'b1;
-              fault_q     <= 1'b1;
-              fault_blk_q <= first_blk + BLOCK_W'(rsp_cnt_q);
-            end
-          endcase
+        rsp_cnt_q[rsp_slot] <= rsp_cnt_q[rsp_slot] + BLK_W'(1);
+      end
+      if (rsp_use) begin
+        unique case (xl_rsp_i.status)
+          XL_HIT: ;
+          XL_MISS: begin
+            stop_q[rsp_slot]      <= 1'b1;
+            miss_q[rsp_slot]      <= 1'b1;
+            walk_q[rsp_slot]      <= xl_rsp_i.walk;
+            walk_seen_q[rsp_slot] <= done_now[xl_rsp_i.walk] || (|done_hist_q[xl_rsp_i.walk]);
+          end
+          default: begin
+            stop_q[rsp_slot]      <= 1'b1;
+            fault_q[rsp_slot]     <= 1'b1;
+            fault_blk_q[rsp_slot] <= rsp_block;
+          end
+        endcase
+      end
+
+      for (int s = 0; s < SLOTS; s++) begin
+        if (slot_valid_q[s] && miss_q[s] && done_now[walk_q[s]]) begin
+          walk_seen_q[s] <= 1'b1;
+        end
+        if (slot_valid_q[s] && flush_valid_i && flush_ctx_i == job_q[s].ctx) begin
+          drop_q[s] <= 1'b1;
         end
       end
-      if (miss_q && done_now[walk_q]) begin
-        walk_seen_q <= 1'b1;
-      end
-      if (xt_valid_q && flush_xt) begin
-        drop_q <= 1'b1;
+
+      if (release_now) begin
+        slot_valid_q[head_q] <= 1'b0;
+        head_q               <= head_q + SLOT_W'(1);
       end
 
-      if (restart) begin
-        req_cnt_q   <= '0;
-        rsp_cnt_q   <= '0;
-        stop_q      <= 1'b0;
-        miss_q      <= 1'b0;
-        walk_seen_q <= 1'b0;
-      end else if (release_now) begin
-        xt_valid_q <= 1'b0;
+      if (load_valid) begin
+        slot_valid_q[tail_q] <= 1'b1;
+        job_q[tail_q]        <= load_job;
+        req_cnt_q[tail_q]    <= '0;
+        rsp_cnt_q[tail_q]    <= '0;
+        sent_q[tail_q]       <= (load_job.op == GJ_LOAD) || (load_job.trap != TRAP_NONE);
+        stop_q[tail_q]       <= 1'b0;
+        miss_q[tail_q]       <= 1'b0;
+        fault_q[tail_q]      <= 1'b0;
+        walk_seen_q[tail_q]  <= 1'b0;
+        drop_q[tail_q]       <= 1'b0;
+        tail_q               <= tail_q + SLOT_W'(1);
       end
 
-      if (xt_free && load_job_valid) begin
-        xt_valid_q  <= 1'b1;
-        xt_job_q    <= load_job;
-        req_cnt_q   <= '0;
-        rsp_cnt_q   <= '0;
-        stop_q      <= 1'b0;
-        miss_q      <= 1'b0;
-        fault_q     <= 1'b0;
-        walk_seen_q <= 1'b0;
-        drop_q      <= 1'b0;
-      end
+      count_q <= count_q + (SLOT_W + 1)'(load_valid) - (SLOT_W + 1)'(release_now);
     end
   end
 
   // Block bases and scales are data, so they are not reset.
   always_ff @(posedge clk_i) begin
-    if (rsp_take && !stop_q && xl_rsp_i.status == XL_HIT) begin
-      xt_blocks_q.base[rsp_cnt_q]  <= (ADDR_W'(xl_rsp_i.frame) << xt_job_q.page_shift) +
-                                      xt_job_q.offset;
-      xt_blocks_q.scale[rsp_cnt_q] <= xt_job_q.v_sel ? xl_rsp_i.v_scale : xl_rsp_i.k_scale;
+    if (rsp_take && !stop_q[rsp_slot] && xl_rsp_i.status == XL_HIT) begin
+      blocks_q[rsp_slot].base[rsp_cnt_q[rsp_slot]]  <= (ADDR_W'(xl_rsp_i.frame) <<
+                                                        rsp_job.page_shift) + rsp_job.offset;
+      blocks_q[rsp_slot].scale[rsp_cnt_q[rsp_slot]] <= rsp_job.v_sel ? xl_rsp_i.v_scale :
+                                                                       xl_rsp_i.k_scale;
     end
   end
 
@@ -335,9 +423,9 @@ module elk_gather_xlt
       end
       if (to_park) begin
         park_valid_q[park_free] <= 1'b1;
-        park_ready_q[park_free] <= done_now[walk_q];
-        park_walk_q[park_free]  <= walk_q;
-        park_job_q[park_free]   <= xt_job_q;
+        park_ready_q[park_free] <= done_now[walk_q[head_q]];
+        park_walk_q[park_free]  <= walk_q[head_q];
+        park_job_q[park_free]   <= head_job;
       end
     end
   end
@@ -345,8 +433,8 @@ module elk_gather_xlt
   // DROPPED READS
   always_comb begin
     read_end_o = '0;
-    if (resolved && (drop_q || flush_xt) && (xt_job_q.op != GJ_SGATHER)) begin
-      read_end_o[xt_job_q.cls] = 3'd1;
+    if (resolved && (drop_q[head_q] || flush_head) && (head_job.op != GJ_SGATHER)) begin
+      read_end_o[head_job.cls] = 3'd1;
     end
     for (int i = 0; i < PARK_SLOTS; i++) begin
       if (park_valid_q[i] && flush_valid_i && (park_job_q[i].ctx == flush_ctx_i) &&
@@ -357,17 +445,22 @@ module elk_gather_xlt
   end
 
   // STATUS
-  assign stall_o = (xt_valid_q && miss_q && !walk_seen_q) || (|(park_valid_q & ~park_ready_q));
-  assign idle_o  = !xt_valid_q && (park_valid_q == '0);
+  assign stall_o = (slot_valid_q[head_q] && miss_q[head_q] && !walk_seen_q[head_q]) ||
+                   (|(park_valid_q & ~park_ready_q));
+  assign idle_o = (count_q == '0) && (park_valid_q == '0);
 
   // ASSERTIONS
   `ELK_ASSERT_HS(XlReqHs, xl_req_valid_o, xl_req_ready_i, xl_req_o)
-  `ELK_ASSERT(RspExpected, xl_rsp_valid_i |-> xt_valid_q && outstanding)
+  `ELK_ASSERT(RspExpected, xl_rsp_valid_i |-> rsp_found)
+  `ELK_ASSERT(SlotsCounted, count_q == (SLOT_W + 1)'($countones(slot_valid_q)))
+  `ELK_ASSERT(HoldKeepsSlot, req_hold_q |-> req_found && !sent_q[req_slot])
   `ELK_ASSERT(ParkNotWhenFull, to_park |-> park_free_valid)
   `ELK_ASSERT_KNOWN(GiReadyKnown, gi_ready_o)
   `ELK_ASSERT_KNOWN(XlReqValidKnown, xl_req_valid_o)
   `ELK_COVER(CoverPark, to_park)
   `ELK_COVER(CoverRestart, restart)
-  `ELK_COVER(CoverParkFull, resolved && miss_q && !walk_seen_q && !park_free_valid)
+  `ELK_COVER(CoverParkFull, resolved && miss_q[head_q] && !walk_seen_q[head_q] && !park_free_valid)
+  `ELK_COVER(CoverSlotsFull, count_q == (SLOT_W + 1)'(SLOTS))
+  `ELK_COVER(CoverTwoWaiting, rsp_found && rsp_slot != head_q)
 
 endmodule
