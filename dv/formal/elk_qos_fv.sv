@@ -136,8 +136,9 @@ module elk_qos_fv
   end
 
   // READ TAGS
-  // Tags are counted per class, and each class may hold every tag. A beat returns while the
-  // class owes beats, and a tag is freed while the beats still owed fit in its other tags.
+  // Tags are counted per class, and the classes together hold at most every tag. A beat returns
+  // while the class owes beats, and a tag is freed while the beats still owed fit in its other
+  // tags.
   localparam int unsigned USED_W = TAG_W + 1;
   localparam int unsigned FLIGHT_W = TAG_W + BEAT_W + 1;
 
@@ -155,6 +156,7 @@ module elk_qos_fv
   logic       [NUM_CLASSES-1:0][FLIGHT_W-1:0] owed_d;
   logic                                       tag_room;
   logic                                       pool_sane;
+  logic       [  USED_W+2:0]                  total_held;  // wide enough for every class full
 
   assign tag_avail = tag_offer_i && tag_room;
   assign beat_ret_valid = beat_valid_i && (owed_q[beat_class_i] != '0);
@@ -165,8 +167,8 @@ module elk_qos_fv
   always_comb begin
     held_d    = held_q;
     owed_d    = owed_q;
-    tag_room  = 1'b1;
-    pool_sane = 1'b1;
+    pool_sane  = 1'b1;
+    total_held = '0;
     if (beat_ret_valid) begin
       owed_d[beat_class_i] -= FLIGHT_W'(1);
     end
@@ -178,10 +180,13 @@ module elk_qos_fv
       owed_d[grant.burst.cls] += FLIGHT_W'(grant.burst.beats_m1) + FLIGHT_W'(1);
     end
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      tag_room &= held_q[c] < USED_W'(NUM_TAGS);
+      total_held += (USED_W + 3)'(held_q[c]);
       pool_sane &= (held_q[c] <= USED_W'(NUM_TAGS)) &&
                    (owed_q[c] <= FLIGHT_W'(held_q[c]) * FLIGHT_W'(BURST_BEATS));
     end
+    tag_room = total_held < (USED_W + 3)'(NUM_TAGS);
+    pool_sane &= (total_held <= (USED_W + 3)'(NUM_TAGS)) &&
+                 ((USED_W + 3)'(u_qos.tags_held_q) == total_held);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -303,7 +308,7 @@ module elk_qos_fv
   );
 
   assign grant_valid_o = grant_valid;
-  assign elig_o        = u_qos.elig;
+  assign elig_o        = u_qos.elig_kept;
 
   // POOL AGAINST THE SCHEDULER'S COUNTERS
   // Classes that are never offered a burst keep empty queues, which leaves only the active
@@ -384,12 +389,15 @@ bind elk_qos elk_qos_props #(
     .head_live_i     (head_live),
     .head_valid_i    (head_valid),
     .head_i          (head),
-    .elig_i          (elig),
+    .next_live_i     (next_live),
+    .next_i          (next),
+    .elig_i          (elig_kept),
     .contend_i       (contend),
     .weighted_i      (weighted_q),
     .pick_i          (pick_fire),
     .pick_sel_i      (sel),
     .pick_pending_i  (pick_valid_q),
+    .pick_waiting_i  (waiting_q),
     .pick_class_i    (pick_class_q),
     .cancel_i        (cancel),
     .stride_i        (stride_q),

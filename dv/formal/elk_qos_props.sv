@@ -30,12 +30,15 @@ module elk_qos_props
     input logic         [NUM_CLASSES-1:0]               head_live_i,
     input logic         [NUM_CLASSES-1:0]               head_valid_i,
     input elk_burst_t   [NUM_CLASSES-1:0]               head_i,
+    input logic         [NUM_CLASSES-1:0]               next_live_i,
+    input elk_burst_t   [NUM_CLASSES-1:0]               next_i,
     input logic         [NUM_CLASSES-1:0]               elig_i,
     input logic         [NUM_CLASSES-1:0]               contend_i,
     input logic         [NUM_CLASSES-1:0]               weighted_i,
     input logic                                         pick_i,
     input logic         [NUM_CLASSES-1:0]               pick_sel_i,
     input logic                                         pick_pending_i,
+    input logic         [NUM_CLASSES-1:0]               pick_waiting_i,
     input logic         [    CLASS_W-1:0]               pick_class_i,
     input logic                                         cancel_i,
     input logic         [NUM_CLASSES-1:0][STRIDE_W-1:0] stride_i,
@@ -119,7 +122,15 @@ module elk_qos_props
   end
 
   // ELIGIBILITY AND COST
+  // The head is within the class's credits when it can be granted. A class is eligible on its
+  // head, or, while a pick of the class waits for a grant that is not cancelled, on the burst
+  // behind the head with the waiting burst counted.
   logic [NUM_CLASSES-1:0][  BEAT_W:0] head_beats;
+  logic [NUM_CLASSES-1:0][  BEAT_W:0] next_beats;
+  logic [NUM_CLASSES-1:0][  BEAT_W:0] cand_beats;
+  logic [NUM_CLASSES-1:0]             in_flight;  // class of the pick waiting for its grant
+  logic [NUM_CLASSES-1:0]             waiting;
+  logic [NUM_CLASSES-1:0]             head_ok;
   logic [NUM_CLASSES-1:0]             spec_elig;
   logic [NUM_CLASSES-1:0][VTAG_W-1:0] cost;
   logic                               stride_fits;  // weights 0 and 1 have the largest, 2^16
@@ -129,12 +140,20 @@ module elk_qos_props
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       stride_fits &= stride_i[c] <= STRIDE_W'(1 << 16);
       stride_fits &= (stride_i[c] & STRIDE_W'(GRID_MASK)) == '0;
+      in_flight[c] = pick_pending_i && pick_class_i == CLASS_W'(c);
+      waiting[c] = in_flight[c] && !cancel_i;
       head_beats[c] = {1'b0, head_i[c].beats_m1} + (BEAT_W + 1)'(1);
-      spec_elig[c] = head_live_i[c] && (held_q[c] < COUNT_W'(quota_q[c])) &&
-                     (16'(owed_q[c]) + 16'(head_beats[c]) <= credit_q[c]);
+      next_beats[c] = {1'b0, next_i[c].beats_m1} + (BEAT_W + 1)'(1);
+      cand_beats[c] = waiting[c] ? next_beats[c] : head_beats[c];
+      head_ok[c] = head_live_i[c] && (held_q[c] < COUNT_W'(quota_q[c])) &&
+                   (16'(owed_q[c]) + 16'(head_beats[c]) <= credit_q[c]);
+      spec_elig[c] = waiting[c] ?
+          (next_live_i[c] && (held_q[c] + COUNT_W'(1) < COUNT_W'(quota_q[c])) &&
+           (16'(owed_q[c]) + 16'(head_beats[c]) + 16'(next_beats[c]) <= credit_q[c])) :
+          head_ok[c];
       cost[c] = '0;
       for (int unsigned b = 0; b <= BEAT_W; b++) begin
-        if (head_beats[c][b]) begin
+        if (cand_beats[c][b]) begin
           cost[c] += VTAG_W'(stride_i[c]) << b;
         end
       end
@@ -344,7 +363,7 @@ module elk_qos_props
   assign tbl_wr = reg_wr && (reg_req_i.addr[11:8] == 4'h1 || reg_req_i.addr[11:8] == 4'h2);
   assign tbl_wr_level = reg_req_i.addr[8];
   assign tbl_wr_index = reg_req_i.addr[7:2];
-  assign pick_bytes = SPENT_W'(head_beats[pick_class]) * SPENT_W'(GROUP_BYTES);
+  assign pick_bytes = SPENT_W'(cand_beats[pick_class]) * SPENT_W'(GROUP_BYTES);
 
   always_comb begin
     low_listed = '0;
@@ -416,7 +435,7 @@ module elk_qos_props
   assume property (@(posedge clk_i) !rst_ni || !(mark_in && mark_enq_q));
 
   grant_within_credit :
-  assert property (@(posedge clk_i) !rst_ni || !grant_valid_i || spec_elig[grant_class]);
+  assert property (@(posedge clk_i) !rst_ni || !grant_valid_i || head_ok[grant_class]);
   grant_within_quota :
   assert property (@(posedge clk_i) !rst_ni || !grant_valid_i || held_q[grant_class] < COUNT_W'(quota_q[grant_class]));
   grant_within_fabric_credit :
@@ -433,10 +452,12 @@ module elk_qos_props
   assert property (@(posedge clk_i) !rst_ni || mode_i || !pick_i || least[pick_class]);
   pick_one_class :
   assert property (@(posedge clk_i) !rst_ni || !pick_i || (pick_sel_i != '0 && (pick_sel_i & (pick_sel_i - 1'b1)) == '0));
-  pick_while_free :
-  assert property (@(posedge clk_i) !rst_ni || !pick_i || !pick_pending_i);
+  pick_behind_grant :
+  assert property (@(posedge clk_i) !rst_ni || !pick_i || !pick_pending_i || grant_valid_i);
+  waiting_class :
+  assert property (@(posedge clk_i) !rst_ni || pick_waiting_i == in_flight);
   contend_as_specified :
-  assert property (@(posedge clk_i) !rst_ni || contend_i == spec_contend);
+  assert property (@(posedge clk_i) !rst_ni || cancel_i || contend_i == spec_contend);
   eligible_as_specified :
   assert property (@(posedge clk_i) !rst_ni || elig_i == spec_elig);
   grant_once :
@@ -495,7 +516,7 @@ module elk_qos_props
     $error("mark_unique");
   end
   grant_within_credit :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_i |-> spec_elig[grant_class])
+  assert property (@(posedge clk_i) disable iff (!rst_ni) grant_valid_i |-> head_ok[grant_class])
   else begin
     failures++;
     $error("grant_within_credit");
@@ -548,14 +569,20 @@ module elk_qos_props
     failures++;
     $error("pick_one_class");
   end
-  pick_while_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_i |-> !pick_pending_i)
+  pick_behind_grant :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_i && pick_pending_i |-> grant_valid_i)
   else begin
     failures++;
-    $error("pick_while_free");
+    $error("pick_behind_grant");
+  end
+  waiting_class :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pick_waiting_i == in_flight)
+  else begin
+    failures++;
+    $error("waiting_class");
   end
   contend_as_specified :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) contend_i == spec_contend)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cancel_i |-> contend_i == spec_contend)
   else begin
     failures++;
     $error("contend_as_specified");

@@ -54,7 +54,7 @@ module elk_qos
   localparam int unsigned BYTES_W = $clog2(BURST_BYTES + 1);
   localparam int unsigned TBL_ENTRIES = 64;
   localparam int unsigned TBL_IDX_W = 6;
-  localparam int unsigned AR_DEPTH = 2;
+  localparam int unsigned AR_DEPTH = 3;
   localparam logic [STRIDE_W-1:0] STRIDE_ONE = STRIDE_W'(65536);
   localparam logic [2:0] AR_SIZE = 3'($clog2(GROUP_BYTES));
   localparam logic [7:0] WALK_LEN = 8'(WALK_BEATS - 1);
@@ -138,6 +138,9 @@ module elk_qos
   logic       [NUM_CLASSES-1:0]                   head_live;
   logic       [NUM_CLASSES-1:0]                   head_valid;
   elk_burst_t [NUM_CLASSES-1:0]                   head;
+  logic       [NUM_CLASSES-1:0]                   next_live;
+  logic       [NUM_CLASSES-1:0]                   next_valid;
+  elk_burst_t [NUM_CLASSES-1:0]                   next;
   logic       [NUM_CLASSES-1:0]                   queue_full;
   logic       [NUM_CLASSES-1:0][CLASS_FREE_W-1:0] queue_free;
   logic       [NUM_CLASSES-1:0]                   queue_empty;
@@ -165,6 +168,9 @@ module elk_qos
         .head_live_o  (head_live[c]),
         .head_valid_o (head_valid[c]),
         .head_o       (head[c]),
+        .next_live_o  (next_live[c]),
+        .next_valid_o (next_valid[c]),
+        .next_o       (next[c]),
         .full_o       (queue_full[c]),
         .free_o       (queue_free[c]),
         .empty_o      (queue_empty[c])
@@ -179,21 +185,31 @@ module elk_qos
 
   // ELIGIBILITY
   // Taken from registered state only. A head removed by a flush in this cycle can still be
-  // picked, and its grant is then cancelled in the next cycle.
-  logic [NUM_CLASSES-1:0][  USED_W-1:0] used_q;
-  logic [NUM_CLASSES-1:0][FLIGHT_W-1:0] flight_q;
-  logic [NUM_CLASSES-1:0][    BEAT_W:0] head_beats;
-  logic [NUM_CLASSES-1:0]               slot_ok;
-  logic [NUM_CLASSES-1:0]               fabric_ok;
-  logic [NUM_CLASSES-1:0]               elig;
-  logic [NUM_CLASSES-1:0]               contend;  // eligible, and weight 0 only if no other is
+  // picked, and its grant is then cancelled in the next cycle. The class of a pick that waits for
+  // its grant is judged on the burst behind its head, with the waiting burst's tag and beats
+  // counted, so that a pick can be made in every cycle.
+  logic       [NUM_CLASSES-1:0][  USED_W-1:0] used_q;
+  logic       [NUM_CLASSES-1:0][FLIGHT_W-1:0] flight_q;
+  logic       [NUM_CLASSES-1:0]               waiting_q;  // class of the pick in flight
+  logic       [       BEAT_W:0]               pick_beats;
+  logic       [NUM_CLASSES-1:0]               cand_live;
+  elk_burst_t [NUM_CLASSES-1:0]               cand;
+  logic       [NUM_CLASSES-1:0][    BEAT_W:0] cand_beats;
+  logic       [NUM_CLASSES-1:0]               slot_ok;
+  logic       [NUM_CLASSES-1:0]               fabric_ok;
+  logic       [NUM_CLASSES-1:0]               elig;
+  logic       [NUM_CLASSES-1:0]               contend;  // weight 0 only if alone
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      head_beats[c] = {1'b0, head[c].beats_m1} + (BEAT_W + 1)'(1);
-      slot_ok[c] = (8'(used_q[c]) < quota_q[c]);
-      fabric_ok[c] = (CREDIT_W'(flight_q[c]) + CREDIT_W'(head_beats[c]) <= credit_q[c]);
-      elig[c] = head_live[c] && slot_ok[c] && fabric_ok[c];
+      cand_live[c] = waiting_q[c] ? next_live[c] : head_live[c];
+      cand[c] = waiting_q[c] ? next[c] : head[c];
+      cand_beats[c] = {1'b0, cand[c].beats_m1} + (BEAT_W + 1)'(1);
+      slot_ok[c] = waiting_q[c] ? (8'(used_q[c]) + 8'd1 < quota_q[c]) :
+                                  (8'(used_q[c]) < quota_q[c]);
+      fabric_ok[c] = (CREDIT_W'(flight_q[c]) + (waiting_q[c] ? CREDIT_W'(pick_beats) : '0) +
+                      CREDIT_W'(cand_beats[c]) <= credit_q[c]);
+      elig[c] = cand_live[c] && slot_ok[c] && fabric_ok[c];
     end
     contend = (|(elig & weighted_q)) ? (elig & weighted_q) : elig;
   end
@@ -209,11 +225,16 @@ module elk_qos
   logic       [  VTAG_W-1:0] saved_vtime0_q;
   logic       [AR_DEPTH-1:0] ar_used_q;  // one bit per occupied AR buffer entry, filled from bit 0
   logic                      ar_room;
+  logic                      ar_spare;  // room for two grants
+  logic       [  USED_W-1:0] tags_held_q;  // of all classes
+  logic                      tag_ok;
   logic                      pick_ok;
   logic                      grant_ok;
   logic                      cancel;
+  logic                      pick_within;  // within quota and credit
 
-  assign ar_room = !ar_used_q[AR_DEPTH-1];
+  assign ar_room  = !ar_used_q[AR_DEPTH-1];
+  assign ar_spare = !ar_used_q[AR_DEPTH-2];
 
   // WFQ FINISH TAGS
   // A class that is not eligible is marked stale and, in the first cycle it is eligible again,
@@ -238,7 +259,7 @@ module elk_qos
 
   always_comb begin
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      unique case (head[c].beats_m1)
+      unique case (cand[c].beats_m1)
         2'd0: cost[c] = VTAG_W'(stride_q[c]);
         2'd1: cost[c] = VTAG_W'(stride_q[c]) << 1;
         2'd2: cost[c] = VTAG_W'(stride_q[c]) + (VTAG_W'(stride_q[c]) << 1);
@@ -296,7 +317,6 @@ module elk_qos
       .rd_weight_o (tbl_rd_weight),
       .hp_limit_i  (hp_limit_q),
       .elig_i      (elig),
-      .step_i      (!pick_valid_q),
       .pick_valid_o(tbl_pick_valid),
       .pick_class_o(tbl_pick_class),
       .pick_i      (pick_fire && mode_q),
@@ -305,8 +325,10 @@ module elk_qos
   );
 
   // PICK
-  // One pick is in flight at most. The read-tag unit offers a single free tag, so a second pick
-  // could not be sure of one. A pick every other cycle is twice the rate that R can drain.
+  // A pick can be made while the previous one waits for its grant. It then needs a second free
+  // tag, counted here from grants and slot returns because the read-tag unit offers one tag, and
+  // a second free AR entry. A pick made in the cycle of a cancel is dropped, because the charge
+  // given back by the cancel was taken before the pick.
   logic                         sel_valid;
   logic       [NUM_CLASSES-1:0] sel;
   elk_burst_t                   sel_burst;
@@ -334,22 +356,24 @@ module elk_qos
     sel_weighted = 1'b0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       if (sel[c]) begin
-        sel_burst |= head[c];
+        sel_burst |= cand[c];
         sel_finish |= finish[c];
         sel_start |= start_eff[c];
-        sel_live |= head_valid[c];
+        sel_live |= waiting_q[c] ? next_valid[c] : head_valid[c];
         sel_weighted |= weighted_q[c];
       end
     end
   end
 
-  assign pick_ok = run_q && !pick_valid_q && !hold_i && tag_avail_i && ar_room;
+  assign tag_ok = tag_avail_i && (!pick_valid_q || (tags_held_q < USED_W'(NUM_TAGS - 1)));
+  assign pick_ok = run_q && !cancel && !hold_i && tag_ok && (pick_valid_q ? ar_spare : ar_room);
   assign pick_fire = pick_ok && sel_valid;
   assign pick_bytes = BYTES_W'({1'b0, sel_burst.beats_m1} + 1) * BYTES_W'(GROUP_BYTES);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pick_valid_q <= 1'b0;
+      waiting_q <= '0;
       pick_class_q <= '0;
       pick_live_q <= 1'b0;
       pick_table_q <= 1'b0;
@@ -358,6 +382,7 @@ module elk_qos
       saved_vtime0_q <= '0;
     end else begin
       pick_valid_q <= pick_fire;
+      waiting_q <= pick_fire ? sel : '0;
       if (pick_fire) begin
         pick_class_q <= sel_burst.cls;
         pick_live_q <= sel_live;
@@ -379,11 +404,10 @@ module elk_qos
   // GRANT
   // The pick is checked again against this cycle's counters, removals, tag, hold and AR room,
   // and dropped without effect if any fails. Walks take AR first.
-  logic       [BEAT_W:0] pick_beats;
-  logic                  pick_committed;
-  logic                  pick_killed;
-  logic                  walk_take;
-  elk_burst_t            grant_burst;
+  logic       pick_committed;
+  logic       pick_killed;
+  logic       walk_take;
+  elk_burst_t grant_burst;
 
   assign pick_beats = {1'b0, pick_burst_q.beats_m1} + (BEAT_W + 1)'(1);
   assign pick_committed = pick_burst_q.committed ||
@@ -393,11 +417,11 @@ module elk_qos
   assign walk_take = run_q && walk_valid_i && ar_room;
   assign walk_ready_o = run_q && ar_room;
 
-  assign grant_ok = pick_live_q && !pick_killed &&
-                    (8'(used_q[pick_class_q]) < quota_q[pick_class_q]) &&
-                    (CREDIT_W'(flight_q[pick_class_q]) + CREDIT_W'(pick_beats) <=
-                     credit_q[pick_class_q]) &&
-                    tag_avail_i && !hold_i && ar_room && !walk_valid_i;
+  assign pick_within = (8'(used_q[pick_class_q]) < quota_q[pick_class_q]) &&
+                       (CREDIT_W'(flight_q[pick_class_q]) + CREDIT_W'(pick_beats) <=
+                        credit_q[pick_class_q]);
+  assign grant_ok = pick_live_q && !pick_killed && pick_within && tag_avail_i && !hold_i &&
+                    ar_room && !walk_valid_i;
   assign grant_valid_o = pick_valid_q && grant_ok;
   assign cancel = pick_valid_q && !grant_ok;
 
@@ -414,6 +438,23 @@ module elk_qos
   end
 
   // WFQ STATE
+  // In the cycle of a cancel the class of the cancelled pick is judged on its head again, since
+  // its burst stays queued, so a head removed in the pick cycle still leaves the class stale.
+  logic [NUM_CLASSES-1:0] elig_kept;
+  logic [       BEAT_W:0] kept_beats;
+
+  assign kept_beats = {1'b0, head[pick_class_q].beats_m1} + (BEAT_W + 1)'(1);
+
+  always_comb begin
+    elig_kept = elig;
+    if (cancel) begin
+      elig_kept[pick_class_q] = head_live[pick_class_q] &&
+                                (8'(used_q[pick_class_q]) < quota_q[pick_class_q]) &&
+                                (CREDIT_W'(flight_q[pick_class_q]) + CREDIT_W'(kept_beats) <=
+                                 credit_q[pick_class_q]);
+    end
+  end
+
   always_comb begin
     tier_change = '0;
     if (reg_wr_ctrl && reg_group == 3'd0) begin
@@ -452,7 +493,7 @@ module elk_qos
         end else if (pick_fire && sel[c]) begin
           start_q[c] <= finish[c];
           stale_q[c] <= 1'b0;
-        end else if (!elig[c]) begin
+        end else if (!elig_kept[c]) begin
           start_q[c] <= start_now[c];
           stale_q[c] <= 1'b1;
         end else if (stale_now[c]) begin
@@ -471,9 +512,11 @@ module elk_qos
   // CREDIT COUNTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      used_q   <= '0;
-      flight_q <= '0;
+      used_q      <= '0;
+      flight_q    <= '0;
+      tags_held_q <= '0;
     end else begin
+      tags_held_q <= tags_held_q + USED_W'(grant_valid_o) - USED_W'(slot_ret_valid_i);
       for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
         used_q[c] <= used_q[c] + USED_W'(pop[c])
                    - USED_W'(slot_ret_valid_i && (slot_ret_class_i == CLASS_W'(c)));
@@ -484,8 +527,9 @@ module elk_qos
   end
 
   // AR BUFFER
-  // Two entries, so a grant or walk is taken whenever one is free in the registered state and
-  // never waits on ARREADY in the same cycle.
+  // Three entries, so a grant or walk is taken whenever one is free in the registered state and
+  // never waits on ARREADY in the same cycle, and a grant a cycle can go on while AR accepts one
+  // a cycle.
   typedef struct packed {
     logic [AXI_ID_W-1:0] id;
     logic [ADDR_W-1:0]   addr;
@@ -532,13 +576,20 @@ module elk_qos
 
   // Entry 0 is the head. Payload only, read while its used bit is set.
   always_ff @(posedge clk_i) begin
-    if (ar_pop) begin
-      ar_q[0] <= (ar_push && !ar_used_q[1]) ? ar_in : ar_q[1];
-    end else if (ar_push && !ar_used_q[0]) begin
-      ar_q[0] <= ar_in;
-    end
-    if (ar_push && ar_used_q[0] && !ar_pop) begin
-      ar_q[1] <= ar_in;
+    for (int unsigned i = 0; i < AR_DEPTH; i++) begin
+      logic last;  // entry i is the last occupied one
+      logic free;  // entry i is the first free one
+      last = ar_used_q[i] && ((i == AR_DEPTH - 1) || !ar_used_q[(i+1)%AR_DEPTH]);
+      free = !ar_used_q[i] && ((i == 0) || ar_used_q[(i+AR_DEPTH-1)%AR_DEPTH]);
+      if (ar_pop) begin
+        if (ar_push && last) begin
+          ar_q[i] <= ar_in;
+        end else if (i < AR_DEPTH - 1) begin
+          ar_q[i] <= ar_q[(i+1)%AR_DEPTH];
+        end
+      end else if (ar_push && free) begin
+        ar_q[i] <= ar_in;
+      end
     end
   end
 
@@ -602,7 +653,7 @@ module elk_qos
       bq_valid_i && !bq_ready_o && !(flush_valid_i && bq_i.ctx == flush_ctx_i) |=> bq_valid_i && $stable
       (bq_i))
   `ELK_ASSERT_HS(walk_hold, walk_valid_i, walk_ready_o, walk_i)
-  `ELK_ASSERT(ar_fifo_shape, ar_used_q != 2'b10)
+  `ELK_ASSERT(ar_fifo_shape, ar_used_q inside {3'b000, 3'b001, 3'b011, 3'b111})
   `ELK_ASSERT(ar_no_overflow, ar_push |-> ar_room)
   `ELK_ASSERT(one_ar_push, !(walk_take && grant_valid_o))
   `ELK_ASSERT(grant_after_pick, grant_valid_o |-> $past(pick_fire))
@@ -612,7 +663,9 @@ module elk_qos
       grant_valid_o |-> head_valid[pick_class_q] && (head[pick_class_q].addr == pick_burst_q.addr))
   `ELK_ASSERT(grant_class, grant_valid_o |-> pick_class_q == grant_o.burst.cls)
   `ELK_ASSERT(pick_one_class, pick_fire |-> $onehot(sel) && ((sel & elig) == sel))
-  `ELK_ASSERT(pick_alternates, pick_valid_q |-> !pick_fire)
+  `ELK_ASSERT(pick_behind_grant, pick_fire && pick_valid_q |-> grant_valid_o)
+  `ELK_ASSERT(waiting_matches, waiting_q == (pick_valid_q ? NUM_CLASSES'(1) << pick_class_q : '0))
+  `ELK_ASSERT(tags_held_sum, tags_held_q <= USED_W'(NUM_TAGS))
   `ELK_ASSERT(wfq_one_winner, !mode_q |-> $onehot0(wfq_win))
   `ELK_ASSERT(wfq_work_conserving, !mode_q && (|elig) |-> (|wfq_win))
   `ELK_ASSERT(wfq_zero_weight_last,
@@ -625,7 +678,9 @@ module elk_qos
   `ELK_COVER(cover_table_grant, mode_q && grant_valid_o)
   `ELK_COVER(cover_restamp, !mode_q && (|(stale_q & contend)))
   `ELK_COVER(cover_cancel, cancel)
-  `ELK_COVER(cover_ar_full, ar_used_q[1] && !arready_i)
+  `ELK_COVER(cover_ar_full, ar_used_q[AR_DEPTH-1] && !arready_i)
+  `ELK_COVER(cover_back_to_back, pick_fire && pick_valid_q)
+  `ELK_COVER(cover_same_class_twice, pick_fire && pick_valid_q && sel[pick_class_q])
 
   for (genvar c = 0; c < NUM_CLASSES; c++) begin : g_credit_check
     `ELK_ASSERT(slot_return_owed,

@@ -18,6 +18,9 @@ module elk_qos_queue
     output logic                    head_live_o,
     output logic                    head_valid_o,
     output elk_burst_t              head_o,
+    output logic                    next_live_o,
+    output logic                    next_valid_o,
+    output elk_burst_t              next_o,
     output logic                    full_o,
     output logic       [FREE_W-1:0] free_o,
     output logic                    empty_o
@@ -73,6 +76,19 @@ module elk_qos_queue
   always_comb begin
     head_o = slot_q[head_q];
     head_o.committed = committed_q[head_q] || cmt_hit[head_q];
+  end
+
+  // SECOND ENTRY
+  // The burst behind the head, which the pick takes while the head waits for its grant.
+  logic [PTR_W-1:0] next_q;
+
+  assign next_q       = head_q + PTR_W'(1);
+  assign next_live_o  = (count_q > CNT_W'(1)) && live_q[next_q];
+  assign next_valid_o = next_live_o && !kill[next_q];
+
+  always_comb begin
+    next_o = slot_q[next_q];
+    next_o.committed = committed_q[next_q] || cmt_hit[next_q];
   end
 
   // NEXT STATE

@@ -19,7 +19,6 @@ module elk_qos_table
     output logic [                7:0] rd_weight_o,
     input  logic [                7:0] hp_limit_i,
     input  logic [    NUM_CLASSES-1:0] elig_i,
-    input  logic                       step_i,
     output logic                       pick_valid_o,
     output logic [        CLASS_W-1:0] pick_class_o,
     input  logic                       pick_i,
@@ -100,7 +99,7 @@ module elk_qos_table
   assign serve[LOW] = !serve[HIGH] && any[LOW];
   assign level = serve[HIGH];
 
-  assign pick_valid_o = enable_i && step_i && ((serve[HIGH] && ok[HIGH]) || (serve[LOW] && ok[LOW]));
+  assign pick_valid_o = enable_i && ((serve[HIGH] && ok[HIGH]) || (serve[LOW] && ok[LOW]));
   assign pick_class_o = cur_class_q[level];
 
   // NEXT ENTRY SEARCH
@@ -161,13 +160,14 @@ module elk_qos_table
 
   always_comb begin
     for (int unsigned l = 0; l < LEVELS; l++) begin
-      advance[l] = enable_i && step_i && serve[l] && !ok[l] && next_fresh_q[l];
+      advance[l] = enable_i && serve[l] && !ok[l] && next_fresh_q[l];
     end
   end
 
   // STATE UPDATE
   // A pick is charged at once. A cancelled pick gives back its bytes and the high-priority
-  // count, and the table does not move while a pick waits for its grant.
+  // count. The table neither moves nor takes a pick in the cycle of a cancel, so a cancel always
+  // restores the entry its pick charged.
   logic                saved_level_q;
   logic [REMAIN_W-1:0] saved_remain_q;
   logic [    HP_W-1:0] saved_hp_q;
@@ -218,7 +218,6 @@ module elk_qos_table
   `ELK_ASSERT(pick_offered, pick_i |-> pick_valid_o)
   `ELK_ASSERT(pick_eligible, pick_valid_o |-> elig_i[pick_class_o])
   `ELK_ASSERT(one_level, !(serve[HIGH] && serve[LOW]))
-  `ELK_ASSERT(no_move_while_waiting, !step_i |-> (advance == '0) && !pick_i)
   `ELK_ASSERT(cancel_after_pick, cancel_i && enable_i |-> $past(pick_i))
   `ELK_ASSERT(high_within_limit,
               pick_i && level && any[LOW] |-> hp_limit_i == 8'hff || hp_sent_q < hp_budget)

@@ -46,7 +46,7 @@ module tb_qos;
 
   localparam int unsigned QUEUE_DEPTH = CLASS_Q_DEPTH;
   localparam int unsigned ROOM = MAX_GATHER_BURSTS;
-  localparam int unsigned AR_DEPTH = 2;
+  localparam int unsigned AR_DEPTH = 3;
   localparam int unsigned VTAG_BITS = 26;
   localparam longint unsigned VTAG_MASK = (64'd1 << VTAG_BITS) - 1;
   localparam int unsigned TABLE_ENTRIES = 64;
@@ -261,10 +261,32 @@ module tb_qos;
       return (used[c] < quota[c]) && (flight[c] + queue[c][0].burst.beats_m1 + 1 <= credit[c]);
     endfunction
 
+    // The class of a pick waiting for its grant is judged on the burst behind its head, with the
+    // waiting burst counted.
+    function bit waiting(int c);
+      return pick_pending() && pick_class == c;
+    endfunction
+
+    function int cand_index(int c);
+      return waiting(c) ? 1 : 0;
+    endfunction
+
     function void eligible(output bit elig[NUM_CLASSES]);
       for (int c = 0; c < NUM_CLASSES; c++) begin
-        elig[c] = queue[c].size() != 0 && queue[c][0].live && credit_ok(c);
+        if (waiting(c)) begin
+          elig[c] = queue[c].size() > 1 && queue[c][1].live && (used[c] + 1 < quota[c]) &&
+                    (flight[c] + queue[c][0].burst.beats_m1 + queue[c][1].burst.beats_m1 + 2 <=
+                     credit[c]);
+        end else begin
+          elig[c] = queue[c].size() != 0 && queue[c][0].live && credit_ok(c);
+        end
       end
+    endfunction
+
+    function int unsigned tags_used();
+      int unsigned n = 0;
+      for (int c = 0; c < NUM_CLASSES; c++) n += used[c];
+      return n;
     endfunction
 
     // Classes of weight 0 contend only when no class with a weight is eligible.
@@ -282,7 +304,7 @@ module tb_qos;
 
     function longint unsigned finish(int c);
       longint unsigned base = !stale[c] ? start[c] : (weight[c] != 0) ? vtime : vtime0;
-      return (base + stride[c] * (queue[c][0].burst.beats_m1 + 1)) & VTAG_MASK;
+      return (base + stride[c] * (queue[c][cand_index(c)].burst.beats_m1 + 1)) & VTAG_MASK;
     endfunction
 
     // a is served before b: finish tags compared modulo 2^26, ties to the lower class
@@ -406,6 +428,11 @@ module tb_qos;
           msgs.push_back($sformatf("pick of class %0d not granted", pick_class));
         end
         cancel = !s.grant_valid;
+        // A cancelled pick leaves its burst at the head, and its class is judged on it again.
+        if (cancel && !pick_unsure) begin
+          elig[pick_class] = queue[pick_class].size() != 0 && queue[pick_class][0].live &&
+                             credit_ok(pick_class);
+        end
       end else if (s.grant_valid) begin
         // A table pick, or one made while the model could not see the scheduler's state.
         if (!(mode || mode_prev) || !elig_prev[gcls] || !grant_passes(s, gcls)) begin
@@ -457,7 +484,11 @@ module tb_qos;
       end
 
       // pick stage
-      can_pick = !s.first && !busy && !s.hold && s.tag_avail && s.ar_count < AR_DEPTH;
+      // A pick can follow a pick that is granted in the same cycle, given a second free tag and
+      // a second free AR entry.
+      can_pick = !s.first && !cancel && !s.hold && s.tag_avail &&
+                 (busy ? (tags_used() + 1 < NUM_TAGS && s.ar_count + 1 < AR_DEPTH) :
+                         s.ar_count < AR_DEPTH);
       pick = -1;
       if (!mode) begin
         pick = can_pick ? wfq_pick(contend) : -1;
