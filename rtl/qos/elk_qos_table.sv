@@ -160,7 +160,7 @@ module elk_qos_table
 
   always_comb begin
     for (int unsigned l = 0; l < LEVELS; l++) begin
-      advance[l] = enable_i && serve[l] && !ok[l] && next_fresh_q[l];
+      advance[l] = enable_i && serve[l] && !ok[l] && next_fresh_q[l] && !cancel_i;
     end
   end
 
