@@ -8,7 +8,7 @@ The proof engines take a clocked assertion of one expression only. Every propert
 Scheduler
 ---------
 
-The proof takes the small build (16 read tags, 8 classes, class queues of 16 bursts, 26-bit tags) and the scheduler as it is, with its pick and grant stages and the AR buffer. Its environment offers bursts to classes 0 to 2 only, so the other five queues stay empty and the finish-tag arithmetic concerns three classes. Tags are returned by a per-class model: a beat returns while its class owes beats, and a tag is freed once the beats still owed fit in the class's other tags. Commits, flushes, walks, ``ARREADY``, ``hold_i`` and register writes of weight, quota and credit are free.
+The proof takes the small build (16 read tags, 8 classes, class queues of 16 bursts, 26-bit tags) and the scheduler as it is, with its pick and grant stages and the AR buffer. Its environment offers bursts to classes 0 to 2 only, so the other five queues stay empty and the finish-tag arithmetic concerns three classes. Tags are returned by a per-class model: a beat returns while its class owes beats, and a tag is freed once the beats still owed fit in the class's other tags. The classes together hold at most the 16 read tags, as the read-tag unit allows, and a tag is offered only while one is free. Commits, flushes, walks, ``ARREADY``, ``hold_i`` and register writes of weight, quota and credit are free.
 
 The checker reads the scheduler's tags as they stand after a cancelled pick has given back its charge, since those are the tags the specification describes.
 
@@ -19,15 +19,15 @@ The checker reads the scheduler's tags as they stand after a cancelled pick has 
    * - Property
      - Statement
    * - ``grant_within_credit``
-     - A granted class is eligible by the rule of the specification (section Class queues and eligibility), recomputed from the register writes and the grants and returns seen at the ports.
+     - The head burst of a granted class is within the rule of the specification (section Class queues and eligibility), recomputed from the register writes and the grants and returns seen at the ports.
    * - ``grant_within_quota``, ``grant_within_fabric_credit``
      - No grant takes a class past its quota of read tags or its credit of beats in flight, counted from the ports. A quota of 1 and a credit of one burst are among the values the environment writes.
    * - ``eligible_as_specified``, ``contend_as_specified``
-     - The scheduler's eligibility equals that rule in every cycle, and a class of weight 0 contends exactly when no weighted class is eligible.
+     - The scheduler's eligibility equals that rule in every cycle, including the class of a waiting pick, which is judged on the burst behind its head unless the pick is cancelled. A class of weight 0 contends exactly when no weighted class is eligible, outside the cycle of a cancel, in which no pick is made.
    * - ``grant_takes_head``, ``grant_of_pick``
      - The granted burst is the live head of its class queue and was picked in the cycle before.
-   * - ``pick_while_free``, ``pick_one_class``
-     - A pick names one class and is made only while no other pick waits for its grant.
+   * - ``pick_behind_grant``, ``pick_one_class``, ``waiting_class``
+     - A pick names one class. A pick made while another waits for its grant comes in the cycle that grant is made, and the one-hot class that selects the second queue entry is that of the waiting pick.
    * - ``no_grant_on_hold``
      - Nothing is picked or granted while ``hold_i`` is high.
    * - ``grant_once``
@@ -35,9 +35,9 @@ The checker reads the scheduler's tags as they stand after a cancelled pick has 
    * - ``tags_counted``, ``beats_counted``
      - The scheduler's tag and beat counters equal the grants less the returns, so they never wrap or go negative.
    * - ``restamp_on_return``
-     - In the first eligible cycle after an ineligible one, the finish tag is the virtual time of the class's tier plus the cost of the head burst.
+     - In the first eligible cycle after an ineligible one, the finish tag is the virtual time of the class's tier plus the cost of the burst the class is judged on.
    * - ``finish_near_vtime``
-     - The finish tag of every eligible class lies between the virtual time and the virtual time plus the cost of its head burst.
+     - The finish tag of every eligible class lies between the virtual time and the virtual time plus the cost of the burst it is judged on.
    * - ``service_within_share``
      - From the cycle a class becomes eligible, the cost picked for it and not cancelled never exceeds the advance of the virtual time since then. A class that was blocked thus carries no service forward.
    * - ``pick_first_finish``, ``pick_least_ahead``
@@ -72,7 +72,7 @@ The testbench runs 30,000 cycles with one reset in mid-traffic. Before the reset
 Read tags
 ---------
 
-The proof takes ``elk_gather_tags`` and ``elk_gather_preg`` with a build package of its own: the small build with 4 read tags and 8 physical registers, which keeps the per-register counts small enough to state exactly. The environment grants the offered tag whenever it asks for one. Memory answers any granted tag in any order, the beats of one tag in order and with random errors. Zero and scale writes, commits and flushes are free. Only grants and releases reach the register counts, each grant with its own accept, so the pending bit of a register is set exactly while one of its bursts holds a tag.
+The proof takes ``elk_gather_tags`` and ``elk_gather_preg`` with a build package of its own: the small build with 4 read tags and 8 physical registers, which keeps the per-register counts small enough to state exactly. The environment grants the offered tag whenever it asks for one. Memory answers any granted tag in any order, the beats of one tag in order and with random errors. The unit registers each beat before it looks up the tag, and the environment's count of beats owed takes a registered beat as already sent. Zero and scale writes, commits and flushes are free. Only grants and releases reach the register counts, each grant with its own accept, so the pending bit of a register is set exactly while one of its bursts holds a tag.
 
 .. list-table::
    :header-rows: 1
@@ -109,7 +109,7 @@ The commands below run from the repository root, because the proof scripts name 
    * - Command
      - Result and time
    * - ``sby -f dv/formal/elk_qos.sby -d build/formal/qos``
-     - PASS, 10 minutes
+     - PASS, 8 minutes of solver time (48 minutes on a shared, loaded machine)
    * - ``sby -f dv/formal/elk_qos_weights.sby -d build/formal/qos_weights``
      - PASS, 11 minutes
    * - ``sby -f dv/formal/elk_qos_table.sby -d build/formal/qos_table``

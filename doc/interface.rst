@@ -1100,22 +1100,32 @@ A class is eligible in a cycle when all of the following hold at the start of th
 
 A class whose ``QOS_QUOTA`` is 0, or whose ``QOS_CREDIT`` is below the beats of its head burst, is never eligible, and its gathers wait until software raises the register. A tag or beat returned in a cycle counts from the next cycle.
 
+While a pick of a class waits for its grant (see Pick and grant), the head burst of that class is the one being granted, and the class is judged on the burst behind it instead:
+
+- that burst is queued and has not been removed by a flush,
+- the read tags held by the class, plus one, are fewer than ``QOS_QUOTA``,
+- the beats in flight of the class, plus the beats of the waiting burst and of that burst, are at most ``QOS_CREDIT``.
+
+Its finish tag in byte-metered mode is then also taken with the beats of that burst. In the cycle in which that pick is cancelled, the class is judged on its head burst again, with the counters as they stand.
+
 A flush of a context removes every queued burst of that context whose gather has not committed. A commit of a ``GATHER`` or ``LOAD`` in the same cycle counts first, so its bursts are kept. A removed burst is never granted, including in the flush cycle. Removed bursts leave the head of their queue one a cycle. Bursts of committed gathers are never removed.
 
 Pick and grant
 ~~~~~~~~~~~~~~
 
-A burst is picked in one cycle and granted in the next. A pick is made in a cycle when all of the following hold:
+A burst is picked in one cycle and granted in the next, and a burst can be picked and another granted in the same cycle. A pick is made in a cycle when all of the following hold:
 
 - the block has been out of reset for more than one cycle,
-- no earlier pick is waiting for its grant,
 - ``hold_i`` is low and ``tag_avail_i`` is high,
 - the AR buffer has a free entry at the start of the cycle,
-- the arbitration mode names a class.
+- the arbitration mode names a class,
+- if an earlier pick is waiting for its grant, that pick is granted in this cycle, the AR buffer has two free entries at the start of the cycle, and the read tags held by all classes together are at least two fewer than the number of read tags (64 in the large build, 16 in the small).
 
-The class is charged at the pick, with its finish tag in byte-metered mode and with its table bytes in table mode. In the next cycle the pick is granted if its burst is still at the head of the queue and is not removed in that cycle, the class is within ``QOS_QUOTA`` and ``QOS_CREDIT`` for it as its counters stand at the start of that cycle, ``tag_avail_i`` is high, ``hold_i`` is low, the AR buffer has a free entry and no walk is offered. Otherwise the pick is cancelled. A cancelled pick gives its charge back and has no other effect, and the next pick can be made in the cycle after. At most one burst is granted every two cycles.
+The class is charged at the pick, with its finish tag in byte-metered mode and with its table bytes in table mode. In the next cycle the pick is granted if its burst is at the head of the queue and is not removed in that cycle, the class is within ``QOS_QUOTA`` and ``QOS_CREDIT`` for it as its counters stand at the start of that cycle, ``tag_avail_i`` is high, ``hold_i`` is low, the AR buffer has a free entry and no walk is offered. Otherwise the pick is cancelled. A cancelled pick gives its charge back and has no other effect, and no pick is made in the cycle of a cancel. A burst can therefore be granted in every cycle.
 
-A granted burst takes ``tag_free_id_i`` as its ``ARID`` and enters the AR buffer, which holds two entries and sends them in order. ``ARVALID`` is high while the buffer holds an entry, so a burst appears on AR from the cycle after its grant. ``walk_ready_o`` is high when the buffer has a free entry at the start of the cycle. A walk that is offered takes the free entry ahead of any grant and needs no tag or credit. Neither a grant nor ``walk_ready_o`` depends on ``ARREADY`` in the same cycle.
+The read tags held by all classes are counted from grants and ``slot_ret``, since ``tag_avail_i`` tells of one free tag only. The count equals the busy tags of the read-tag unit.
+
+A granted burst takes ``tag_free_id_i`` as its ``ARID`` and enters the AR buffer, which holds three entries and sends them in order. ``ARVALID`` is high while the buffer holds an entry, so a burst appears on AR from the cycle after its grant. ``walk_ready_o`` is high when the buffer has a free entry at the start of the cycle. A walk that is offered takes the free entry ahead of any grant and needs no tag or credit. Neither a grant nor ``walk_ready_o`` depends on ``ARREADY`` in the same cycle.
 
 While ``hold_i`` is high nothing is picked or granted. Queued bursts, walks and AR are unaffected.
 

@@ -535,18 +535,18 @@ The gather unit (``elk_gather``) is a pipeline of five parts: intake and transla
 Intake and translation
 ~~~~~~~~~~~~~~~~~~~~~~
 
-- ``gi`` takes one uop a cycle whenever the translation stage is free or leaving. The stage holds one gather. ``gi_ready_o`` is low in reset and in the first cycle after it.
-- ``gi_ready_o`` does not depend on a flush, which kept it off the flush path. A gather flushed in the stage is released all the same, and the stage stays empty for that cycle. The generation stage below offers its job ready the same way.
+- Gathers wait for translation in a queue of four slots, oldest at the head. ``gi`` takes one uop a cycle while a slot is free at the start of the cycle. ``gi_ready_o`` is low in reset and in the first cycle after it.
+- ``gi_ready_o`` depends on neither a flush nor the generation stage's ready, which keeps it off both paths. A gather flushed in a slot is marked dropped, finishes its lookups and leaves from the head. The generation stage below offers its job ready the same way.
 - A ``GATHER`` or ``SGATHER`` with ``t0 + nt`` above the sequence length is completed with ``TRAP_BOUNDS`` (information ``t0``) and is never translated.
-- The stage sends one ``xl_req`` a cycle for each logical block from ``t0 >> 4`` to ``(t0 + nt - 1) >> 4``. Responses are matched to requests in order, since the translator answers a fixed time after each request. A request once offered is held until it is taken.
+- The oldest slot that has lookups left sends one ``xl_req`` a cycle for each logical block from ``t0 >> 4`` to ``(t0 + nt - 1) >> 4``, so the next gather starts its lookups while the one before waits for its responses. Responses are matched to requests in order, since the translator answers a fixed time after each request, and a response belongs to the oldest slot with a lookup outstanding. A request once offered is held until it is taken.
 - The first response that is not a hit stops the requests. A fault then completes the gather with ``TRAP_BT_FAULT`` and the number of that block, which is the lowest faulting block because every lower block hit.
-- A miss parks the whole gather in a parking buffer of four entries, with the walk number. A parked gather becomes ready when ``walk_done`` names its walk, or when that walk finished in the two cycles before the miss response arrived (a miss that joined a walk about to end). A ready parked gather takes the translation stage ahead of new uops and translates all its blocks again. If the parking buffer is full, the gather waits for its walk in the translation stage, which then stops intake.
+- A miss parks the whole gather in a parking buffer of four entries, with the walk number. A parked gather becomes ready when ``walk_done`` names its walk, or when that walk finished in the two cycles before the miss response arrived (a miss that joined a walk about to end). A ready parked gather takes a slot ahead of new uops and translates all its blocks again. A gather at the head whose walk has already finished goes straight back to the tail. If the parking buffer is full, the gather waits for its walk at the head, and the gathers behind it wait too.
 - ``LOAD`` is not translated. Its address is bits 33:0 of the word times 64.
-- ``cnt_xl_stall_o`` is high in a cycle in which some gather waits for a walk, parked and not ready or waiting in the stage.
+- ``cnt_xl_stall_o`` is high in a cycle in which some gather waits for a walk, parked and not ready or waiting at the head.
 
 The parking buffer is a departure from the architecture, which parks a gather that misses in the load queue. The load queue has already handed the gather over by then, and keeping it in the gather unit needs no return path into the issue logic. Other gathers keep going while up to four wait for walks.
 
-The stage takes one gather at a time. With a translator that answers in one cycle, a gather of one block leaves the stage three cycles after it enters and a gather of two blocks four cycles after. That keeps up with one beat a cycle only because each gather reads at least four beats.
+With a translator that answers in the next cycle, a gather of one block that hits holds its slot for three cycles: one for the lookup, one for the response, and one at the head. Four slots therefore pass one such gather a cycle, and a gather of ``n`` blocks takes ``n`` cycles of lookups. The block addresses are formed from the response as it arrives, ``frame << page_shift`` plus the K or V offset, which is the longest path of the unit.
 
 Burst generation
 ~~~~~~~~~~~~~~~~
@@ -574,8 +574,9 @@ A read tag is also a slot of four beats in the read reorder buffer (``elk_ram_1r
 
 - ``tag_free_id_o`` is the lowest free tag, taken from the registered busy bits. A tag granted in one cycle is no longer offered in the next. ``tag_avail_o`` is low in reset.
 - On ``grant_valid`` the tag table takes register, group, beats, ctx, rob, class, address and the committed bit (the burst's bit, or a commit of the same ctx and rob in that cycle). A grant in the cycle of a flush of its uncommitted context is marked discard at once.
-- Beat ``i`` of a tag is written to row ``4 * tag + i`` in the cycle it arrives. A beat of a discarded tag is counted and not written. ``beat_ret`` returns one fabric credit for each beat received, discarded or not, from a register one cycle after the beat.
-- An R beat with ``RRESP[1]`` set reports ``rd_err`` one cycle later with the tag's context and the burst address, unless the tag is discarded. Its data is drained like any other beat.
+- An R beat is registered on arrival, and the tag table is read with the registered ``RID`` in the next cycle. The ID reaches the unit late in the cycle, and a 64-way lookup with the beat count update behind it does not fit.
+- Beat ``i`` of a tag is written to row ``4 * tag + i`` in the cycle after it arrives. A beat of a tag discarded by then is counted and not written. ``beat_ret`` returns one fabric credit for each beat received, discarded or not, from a register two cycles after the beat, with the class read from the table by the registered ID.
+- An R beat with ``RRESP[1]`` set reports ``rd_err`` two cycles later with the tag's context and the burst address, unless the tag was discarded in the cycle of the beat. Its data is drained like any other beat.
 - ``RREADY`` is a register that rises one cycle after reset ends and stays high.
 
 The drain picks, round-robin, a tag with a received beat that is not yet drained and not discarded. It reads the row in the next cycle and writes the register file two cycles after the read. The pick uses only registered state, to keep it off the critical path. A commit or flush therefore reaches the drain through the kill checks of the later stages. Zero and scale writes share the port and alternate with the drain when both wait. The drain checks the tag's discard mark in each stage as it reads the beat, so beats of a squashed gather that arrived before the flush and still wait in the buffer are dropped with the rest. A write is dropped if its tag has been discarded by then, or if a flush of its uncommitted context comes in the cycle of the write.
@@ -638,44 +639,47 @@ The scheduler (``elk_qos``) decides which queued burst goes on AR next. Its regi
      - Contents
    * - class queues
      - ``elk_qos_queue``, one per class
-     - 16 bursts each, a registered count of free entries for ``class_free_o``, commit marking and flush removal matched by ctx and rob
+     - 16 bursts each, the head and the entry behind it, a registered count of free entries for ``class_free_o``, commit marking and flush removal matched by ctx and rob
    * - strides
      - ``elk_qos_stride_rom``
      - constant table generated by ``rtl/qos/gen_stride_table.py``, read when a weight is written, so the pick has no divider
    * - credits
      - ``elk_qos``
-     - per class, tags held (``slot_ret`` returns one) and beats in flight (``beat_ret`` returns one)
+     - per class, tags held (``slot_ret`` returns one) and beats in flight (``beat_ret`` returns one), and the tags held by all classes
    * - WFQ tags
      - ``elk_qos``
      - virtual times of the weighted classes and of the classes of weight 0, start tag and stale flag per class, 26 bits
    * - pick register
      - ``elk_qos``
-     - class, burst, whether it was live and picked in table mode, and the start tag and virtual times before the pick
+     - class (also one-hot, for the second-entry select), burst, whether it was live and picked in table mode, and the start tag and virtual times before the pick
    * - table mode
      - ``elk_qos_table``
      - high and low tables of 64 entries, current entry and bytes left of each level, registered candidates and search result, high-priority byte count, and what the pick in flight charged
    * - AR buffer
      - ``elk_qos``
-     - two entries of ``ARID``, ``ARADDR``, ``ARLEN`` and ``ARQOS``, of walks and granted bursts
+     - three entries of ``ARID``, ``ARADDR``, ``ARLEN`` and ``ARQOS``, of walks and granted bursts
 
 Pipeline
 ~~~~~~~~
 
 The scheduler works in two stages:
 
-- Pick. Eligibility comes from the live bit at the head of each queue and the credit counters, all registers. Classes of weight 0 are masked off while a weighted class is eligible. In byte-metered mode every contending class computes its finish tag. The cost of a head burst of one to four beats is the stride shifted and added, with no multiplier. The winner is picked by a matrix of 28 pairwise comparisons, each a subtraction modulo 2^26 whose sign bit orders the two tags, with ties to the lower class. In table mode ``elk_qos_table`` names the class instead. The pick needs an empty pick register, ``tag_avail``, low ``hold_i`` and a free AR buffer entry. It writes the pick register and charges the class at once.
+- Pick. Eligibility comes from the live bit at the head of each queue and the credit counters, all registers. For the class of a pick that waits for its grant, the second entry of the queue and the counters plus the waiting burst are used, selected by a one-hot register of that class. Classes of weight 0 are masked off while a weighted class is eligible. In byte-metered mode every contending class computes its finish tag. The cost of a head burst of one to four beats is the stride shifted and added, with no multiplier. The winner is picked by a matrix of 28 pairwise comparisons, each a subtraction modulo 2^26 whose sign bit orders the two tags, with ties to the lower class. In table mode ``elk_qos_table`` names the class instead. The pick needs ``tag_avail``, low ``hold_i``, no cancel in the grant stage and a free AR buffer entry, or two free entries and two free tags while a pick waits. It writes the pick register and charges the class at once.
 - Grant. The picked burst is checked against the counters, the flush and commit of this cycle, ``tag_avail``, ``hold_i``, the AR buffer and an offered walk. It then pops its queue, counts its tag and beats, and enters the AR buffer. A failed check cancels the pick, which restores the start tag and virtual times saved in the pick register, or the table's bytes left and high-priority count.
 
-Only one pick is in flight, so the pick stage is idle in the grant cycle and a grant comes at most every other cycle. The read-tag unit offers one free tag at a time, so a second pick in flight could not know it would get one. A grant every other cycle is twice what R can drain at four-beat bursts. Because nothing else is in the pipeline when a pick is made, the counters that the pick reads already hold every earlier grant.
+A pick is made in the cycle its predecessor is granted, so a grant can come every cycle. The read-tag unit offers one free tag, so the scheduler keeps its own count of the tags held by all classes (``tags_held_q``, up at a grant and down at ``slot_ret``), which equals the busy tags of that unit, and a pick behind a waiting one needs two free. The AR buffer has three entries, so that a grant a cycle keeps going while ``ARREADY`` is high in every cycle. The counters that the pick reads hold every earlier grant but the one in the grant stage, and that one is added for its own class.
 
-The table search is split in two registered steps. The entries whose class is eligible are registered first as a 64-bit candidate vector per level, and the first candidate after the current index is found from it and registered in the second. A result is used only if the current index has not moved since, so a level moves at most every other cycle. The table does not move while a pick waits for its grant, so a cancelled pick always restores the entry it charged.
+A cancel gives back the charge of its pick, which the pick in the same cycle has already built on. That pick is dropped, so the registered state holds at most one charge not yet granted and a cancel restores exactly what its pick took.
+
+The table search is split in two registered steps. The entries whose class is eligible are registered first as a 64-bit candidate vector per level, and the first candidate after the current index is found from it and registered in the second. A result is used only if the current index has not moved since, so a level moves at most every other cycle. A level can move in the cycle its pick is granted, but the table neither moves nor picks in the cycle of a cancel, so a cancelled pick always restores the entry it charged.
 
 What is seen late, and why it is safe:
 
 - A tag or beat returned in cycle ``t`` is seen by the pick in ``t + 1``, and a cancelled pick can delay a grant by two cycles. Both only delay service.
+- The waiting class is judged on its second entry even in the cycle its pick is cancelled. It can then be marked stale and restamped from the virtual time, as any class that stops being eligible.
 - A burst removed by a flush in the pick cycle can still be picked, because the pick reads the registered live bit. The grant stage compares the flush with the picked burst and cancels it.
 - A write that lowers ``QOS_QUOTA`` or ``QOS_CREDIT`` in the pick cycle is caught by the grant check, which reads the registers as written.
-- Used-up credit is never seen late. The only grant that the pick's counters miss is its own, and the check before the grant reads the counters of that cycle.
+- Used-up credit is never seen late. The only grants that the pick's counters miss are its own and the one in the grant stage, which the pick adds for its class, and the check before the grant reads the counters of that cycle.
 
 No grant and no ``walk_ready_o`` depends on ``ARREADY`` in the same cycle, because the AR buffer's room is taken from its registered occupancy. An offered walk takes the buffer entry ahead of a grant, and the grant is then cancelled. Register reads are registered, which gives the front end's second wait state on the QoS window.
 
@@ -1161,7 +1165,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count.
+The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. The gather unit and the scheduler were run again on the present design, and their rows give those runs. Their figures before the changes of Timing are in the table there. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count.
 
 .. list-table::
    :header-rows: 1
@@ -1197,15 +1201,15 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 15,997
      - 4,373
    * - ``elk_gather``
-     - 24,570
-     - 5,306
-     - 61,951
-     - 12,430
+     - 27,008
+     - 6,113
+     - 64,293
+     - 13,467
    * - ``elk_qos``
-     - 50,616
-     - 11,489
-     - 52,055
-     - 11,775
+     - 56,347
+     - 11,979
+     - 57,885
+     - 12,267
    * - ``elk_scatter``
      - 40,093
      - 9,272
@@ -1232,10 +1236,10 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 271
      - 48
    * - Sum of units
-     - 1,272,861
-     - 214,412
-     - 623,940 without the MAC array
-     - 124,969 without the MAC array
+     - 1,281,030
+     - 215,709
+     - 632,112 without the MAC array
+     - 126,498 without the MAC array
 
 Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Everything else is in flops.
 
@@ -1280,7 +1284,7 @@ The small build is as large as it is for these reasons, each a case for the owne
 Timing
 ------
 
-The synthesis and layout figures of this section and of Cell count were measured on the design before the execution streams, that is, with one in-order queue in each of the MAC array and the ALU, a scoreboard in the issue unit and the register file's written bits on its read path. They have not been rerun on the present design. Unit runs made during the redesign gave the issue unit -109 ps (dispatch through the store rule), the gather unit -799 ps (``rid_i`` to the beat counts, a path that starts at the R port register at the top), the register file +83 ps, the scheduler +66 ps and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), all as synthesis estimates of the layout. The ALU has not been synthesized since its stream slots were added.
+The synthesis and layout figures of this section and of Cell count were measured on the design before the execution streams, that is, with one in-order queue in each of the MAC array and the ALU, a scoreboard in the issue unit and the register file's written bits on its read path. They have not been rerun on the present design, except for the gather unit and the scheduler, whose rows give the present design (see Gather unit and scheduler below). Unit runs made during the redesign gave the issue unit -109 ps (dispatch through the store rule), the register file +83 ps and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), all as synthesis estimates of the layout. The ALU has not been synthesized since its stream slots were added.
 
 Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the period outside the block at each port (``make synth-units-large`` and ``make synth-units-small``). Two slacks are given. The first is taken under an ideal clock, with wires by fan-out and before any repair. The second is the synthesis estimate of the layout, with wires, the clock tree and port buffers, which trades spare time for area and so sits near zero on a unit that meets the clock. Both move by up to about 250 ps with small changes of the settings, so a figure that close to zero decides nothing. A path straight through a unit from an input to an output gets only a fifth of the period here, and many failures are such paths.
 
@@ -1324,17 +1328,17 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - +9
      - ``req_i`` to the walk address
    * - ``elk_gather``
-     - -873
-     - +29
-     - -140
-     - +27
-     - ``rid_i`` through the tag lookup to ``arrived_q`` and to ``beat_ret_class_o``
+     - -89
+     - +30
+     - -174
+     - +19
+     - ``xl_rsp_i`` through the block address add to ``blocks_q`` of the translation slots
    * - ``elk_qos``
-     - -440
-     - -397
-     - -395
-     - -383
-     - ``cmt_i`` through the class queues and the pick to ``grant_o``; the table's ``hp_sent_q``, -163
+     - -50
+     - +52
+     - -78
+     - +35
+     - a queue's ``head_q`` through the pick to ``pick_class_q``; on the small build to the table's ``hp_sent_q``
    * - ``elk_scatter``
      - -209
      - 0
@@ -1366,13 +1370,58 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - +335
      - none of note
 
+Gather unit and scheduler
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Both units were synthesized alone on the present design before and after the changes of this section (the runs of ``make synth-units-large`` and ``make synth-units-small`` for these two units). The target of a unit alone is a layout estimate of at least 0 ps with no path worse than -278 ps under the ideal clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit and build
+     - Cells before
+     - Ideal before (ps)
+     - Estimate before (ps)
+     - Cells after
+     - Ideal after (ps)
+     - Estimate after (ps)
+   * - ``elk_gather`` large
+     - 56,452
+     - -483
+     - +43
+     - 64,293
+     - -89
+     - +30
+   * - ``elk_gather`` small
+     - 22,002
+     - -118
+     - +27
+     - 27,008
+     - -174
+     - +19
+   * - ``elk_qos`` large
+     - 53,329
+     - +2
+     - +66
+     - 57,885
+     - -50
+     - +52
+   * - ``elk_qos`` small
+     - 51,565
+     - -8
+     - +32
+     - 56,347
+     - -78
+     - +35
+
+- Gather unit, ``rid_i`` to the beat counts ``rcv_q``: -483 ps ideal on the large build before. The ID selected one of 64 tags, and the beat count, the buffer row and the class for the credit return followed in the same cycle. The R beat is now registered in the read-tag unit and looked up a cycle later, and ``beat_ret_class_o`` comes from a register fed by that lookup. The path is gone (+98 ps after).
+- Gather unit, ``xl_rsp_i`` to the block addresses: -100 ps (large) and -118 ps (small) before, -89 ps and -174 ps after. The frame is shifted and the offset added in the cycle the response arrives, now into one of four slots. Within the target, and in the whole block the response comes from the translator's register. Registering the response would take the path away at one more cycle of translation.
+- Scheduler: the paths from ``cmt_i`` to ``grant_o`` (-440 ps) and into ``hp_sent_q`` (-163 ps) that earlier runs reported were not seen on the present design, whose worst path before the changes was +2 ps (large) and -8 ps (small). The pick in every cycle (Memory QoS scheduler, Pipeline) adds the second-entry select and a cancel term to the pick. The worst paths after are ``head_q`` through the finish tags and the pick to ``pick_class_q`` and ``pick_burst_q`` (-50 ps, large), and into the table's ``hp_sent_q`` (-78 ps) and from ``cmt_valid_i`` through the cancel to ``cur_remain_q`` (-66 ps) on the small build. All are within the target, so the commit match and the high-priority count were left in their cycle.
+
 Failing paths
 ~~~~~~~~~~~~~
 
 The paths below fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
-
-- Memory QoS scheduler, ``cmt_i`` to ``grant_o``: -440 ps ideal and -397 ps estimated on the large build, the worst miss of the estimate. A commit matches every class queue, and the match feeds eligibility and the pick in the same cycle. Suggested fix: register the commit match per queue entry, so that eligibility reads a flop, and take the high-priority accounting (``hp_sent_q``) one cycle later.
-- Gather unit, ``m_axi_rid_i`` to ``arrived_q``: -873 ps ideal on the large build. The R beat's ID selects one of 64 tags and its class in the cycle the beat arrives, and the same class goes on to the per-class beat counters of the front end and to the scheduler's credit return (``beat_ret_class_o``). In the whole small build this input reaches ``count_q`` of the counters, its worst path (-684 ps ideal, ``make pnr``'s synthesis). Suggested fix: register ``rid``, ``rlast`` and the valid at the port and look the tag up one cycle later, and count beats from a registered class.
 - Front end, performance counters: -226 ps ideal. Each counter adds its step to 64 bits in one cycle, behind an input that arrives at 40% of the period. Suggested fix: register the event inputs before the adders, or split each counter into two 32-bit halves with a registered carry.
 - Translator, ``req_i`` to the walk address: -213 ps ideal. The walk address is formed from the request fields in the cycle they arrive. Suggested fix: register the request before the address add.
 - Issue, ``safe_inum_i`` and ``cmt_inum_i`` into the scoreboard and the load queue: -186 ps ideal. Instruction-number compares of every entry hang on inputs that arrive late. Suggested fix: register both numbers at the issue unit, once it is checked that a ``safe_inum`` one cycle late is still safe across a flush.
