@@ -111,9 +111,9 @@ The commands below run from the repository root, because the proof scripts name 
    * - ``sby -f dv/formal/elk_qos.sby -d build/formal/qos``
      - PASS, 8 minutes of solver time (48 minutes on a shared, loaded machine)
    * - ``sby -f dv/formal/elk_qos_weights.sby -d build/formal/qos_weights``
-     - PASS, 11 minutes
+     - PASS, 10 minutes of solver time (43 minutes on the same machine)
    * - ``sby -f dv/formal/elk_qos_table.sby -d build/formal/qos_table``
-     - PASS to depth 14, 4 minutes
+     - PASS to depth 14, 5 minutes of solver time (17 minutes on the same machine)
    * - ``sby -f dv/formal/elk_gather.sby -d build/formal/gather``
      - PASS, under 10 seconds
    * - the simulator on ``dv/formal/tb_qos_fv.f``, top ``tb_qos_fv``
