@@ -66,12 +66,32 @@ module elk_perf_counters
   end
 
   // COUNTERS
-  // Every event is registered before it reaches an adder, so no input port feeds a 64-bit
-  // carry chain in the same cycle. A clear also drops the events in flight.
+  // Every event is registered before it reaches an adder, so no input port feeds a carry chain
+  // in the same cycle. A clear also drops the events in flight. Only the low segment adds the
+  // step. Each higher segment is incremented beside it and taken when the carry reaches it,
+  // which keeps the path to one 16-bit add.
+  localparam int unsigned SEG_W = 16;
+  localparam int unsigned NUM_SEGS = 64 / SEG_W;
+
   for (genvar slot = 0; slot < COUNTER_SLOTS; slot++) begin : g_slot
     if (counter_mapped(slot)) begin : g_counter
       logic [STEP_W-1:0] step_q;
       logic [      63:0] count_q;
+      logic [      63:0] count_d;
+      logic [   SEG_W:0] low_sum;
+
+      assign low_sum = {1'b0, count_q[SEG_W-1:0]} + (SEG_W + 1)'(step_q);
+
+      always_comb begin
+        logic carry;
+        count_d[SEG_W-1:0] = low_sum[SEG_W-1:0];
+        carry = low_sum[SEG_W];
+        for (int seg = 1; seg < NUM_SEGS; seg++) begin
+          count_d[seg*SEG_W+:SEG_W] = carry ? count_q[seg*SEG_W+:SEG_W] + SEG_W'(1) :
+                                              count_q[seg*SEG_W+:SEG_W];
+          carry = carry && (&count_q[seg*SEG_W+:SEG_W]);
+        end
+      end
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -79,7 +99,7 @@ module elk_perf_counters
           count_q <= '0;
         end else begin
           step_q  <= clear_i ? '0 : step[slot];
-          count_q <= clear_i ? 64'd0 : count_q + 64'(step_q);
+          count_q <= clear_i ? 64'd0 : count_d;
         end
       end
 
@@ -90,6 +110,7 @@ module elk_perf_counters
   end
 
   // ASSERTIONS
+  `ELK_ASSERT_INIT(a_step_fits, STEP_W < SEG_W)
   `ELK_ASSERT_KNOWN(a_events_known, {rbeat_i, rbusy_i, macs_i, vrf_rd_i, walk_i, xl_stall_i,
                                      tags_used_i, mac_busy_i, alu_busy_i, mac_wait_i, alu_wait_i,
                                      stall_rob_i, stall_preg_i, stall_iq_i, kv_conflict_i})
