@@ -127,7 +127,7 @@ module elk_commit
   logic unused_cpl_info;
 
   // SAFE NUMBER
-  logic [NUM_CTX-1:0][COUNT_W-1:0] first_hazard;
+  logic [NUM_CTX-1:0][INUM_W-1:0] first_hazard;
 
   assign cpl_valid = {cpl_alu_valid_i, cpl_mac_valid_i, cpl_store_valid_i, cpl_load_valid_i};
   assign cpl = {cpl_alu_i, cpl_mac_i, cpl_store_i, cpl_load_i};
@@ -446,32 +446,84 @@ module elk_commit
   // SAFE NUMBER
   // Entries of a context hold consecutive numbers from cmt_inum, so their low bits, taken from
   // cmt_inum upwards with wrap, give their age. The oldest entry that may still trap (an
-  // uncompleted load-queue instruction or a trapped one) bounds the safe number. It is
-  // registered, and lags by a cycle, which is conservative because it only grows between
-  // flushes.
+  // uncompleted load-queue instruction or a trapped one) bounds the safe number. The number of
+  // that entry is its own low bits under the high bits of cmt_inum, plus one if it wrapped.
+  //
+  // The tree is cut by a register after its third level, with the high bits and the end of the
+  // context taken in the same cycle, so the safe number lags the entries by two cycles. That is
+  // conservative, because it only grows between flushes. It can fall one behind cmt_inum when
+  // the context holds no hazard. In the cycle after a flush the cut still holds the flushed
+  // entries, so the number keeps the value the flush gave it.
+  localparam int unsigned CUT = 8;  // tree nodes held between the halves
+  localparam int unsigned HIGH_W = INUM_W - ROB_W;
+
+  logic [NUM_CTX-1:0] flushed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flushed_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        flushed_q[c] <= flush_valid_o && (flush_ctx_o == CTX_W'(c));
+      end
+    end
+  end
+
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_safe
     logic [ROB_W-1:0] base;
     logic [2*NUM_ROB-2:0][ROB_W+1:0] tree;  // {no hazard, wrapped, number}, leaves last
-    logic [ROB_W-1:0] distance;
+    logic [2*CUT-2:0][ROB_W+1:0] top;
+    logic [CUT-1:0][ROB_W+1:0] cut_q;
+    logic [HIGH_W-1:0] high_q;
+    logic [INUM_W-1:0] end_q;
+    logic [HIGH_W-1:0] high_next;
 
     assign base = cmt_inum_q[c][ROB_W-1:0];
 
     always_comb begin
+      tree = '1;
       for (int e = 0; e < NUM_ROB; e++) begin
         tree[NUM_ROB-1+e] = (busy_q[e] && hazard_q[e] && (entry_ctx_q[e] == CTX_W'(c))) ?
                             {1'b0, entry_num_q[e] < base, entry_num_q[e]} : '1;
       end
-      for (int n = NUM_ROB - 2; n >= 0; n--) begin
+      for (int n = NUM_ROB - 2; n >= CUT - 1; n--) begin
         tree[n] = (tree[2*n+1] < tree[2*n+2]) ? tree[2*n+1] : tree[2*n+2];
       end
-      distance = tree[0][ROB_W-1:0] - base;
-      first_hazard[c] = tree[0][ROB_W+1] ? count_q[c] : {1'b0, distance};
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        cut_q  <= '1;
+        high_q <= '0;
+        end_q  <= '0;
+      end else begin
+        cut_q  <= tree[CUT-1+:CUT];
+        high_q <= cmt_inum_q[c][INUM_W-1:ROB_W];
+        end_q  <= cmt_inum_q[c] + INUM_W'(count_q[c]);
+      end
+    end
+
+    assign high_next = high_q + HIGH_W'(1);
+
+    always_comb begin
+      top = '1;
+      for (int k = 0; k < CUT; k++) begin
+        top[CUT-1+k] = cut_q[k];
+      end
+      for (int n = CUT - 2; n >= 0; n--) begin
+        top[n] = (top[2*n+1] < top[2*n+2]) ? top[2*n+1] : top[2*n+2];
+      end
+      if (top[0][ROB_W+1]) begin
+        first_hazard[c] = end_q;
+      end else begin
+        first_hazard[c] = {top[0][ROB_W] ? high_next : high_q, top[0][ROB_W-1:0]};
+      end
     end
   end
 
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      safe_inum_d[c] = cmt_inum_q[c] + INUM_W'(first_hazard[c]);
+      safe_inum_d[c] = flushed_q[c] ? safe_inum_q[c] : first_hazard[c];
       if (flush_valid_o && (flush_ctx_o == CTX_W'(c))) begin
         safe_inum_d[c] = rec_q[c].inum;
       end
@@ -559,7 +611,7 @@ module elk_commit
   `ELK_ASSERT(a_no_words_after_flush, ren_valid_i && trapped_q[ren_ctx] |-> pending_q[ren_ctx])
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_check
-    `ELK_ASSERT(a_safe_ahead, $signed(safe_inum_q[c] - cmt_inum_q[c]) >= 0)
+    `ELK_ASSERT(a_safe_ahead, $signed(safe_inum_q[c] - cmt_inum_q[c]) >= -1)
     `ELK_ASSERT(a_trap_number,
                 head_trap[c] |-> (entry_num_q[head_q[c]] == cmt_inum_q[c][ROB_W-1:0]))
     `ELK_ASSERT(a_count_cap, count_q[c] <= COUNT_W'(NUM_ROB))
