@@ -1,6 +1,7 @@
 // Load, store and arithmetic issue queues, stream credits and class room.
 module elk_issue
   import elk_pkg::*;
+  import elk_issue_pkg::*;
 (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -40,7 +41,7 @@ module elk_issue
 
   `include "elk_assert.svh"
 
-  localparam int unsigned WINDOW_W = 8;  // covers the 64 numbers a context can hold
+  localparam int unsigned WINDOW_W = IQ_WINDOW_W;
   localparam int unsigned ALU_PORT = 0;
   localparam int unsigned MAC_PORT = 1;
   localparam int unsigned SLOT_DEPTH_MAX = (MAC_SLOT_DEPTH > ALU_SLOT_DEPTH) ?
@@ -68,7 +69,12 @@ module elk_issue
   // YOUNGEST STORE PER CONTEXT
   logic     [       NUM_CTX-1:0]             store_seen_q;
   logic     [       NUM_CTX-1:0][INUM_W-1:0] store_num_q;
+  logic     [       NUM_CTX-1:0]             store_open;
   logic                                      dsp_wait;
+
+  // COMMIT AND SAFE NUMBERS
+  logic     [       NUM_CTX-1:0][INUM_W-1:0] cmt_inum_q;
+  logic     [       NUM_CTX-1:0][INUM_W-1:0] safe_inum_q;
 
   // QUEUE PORTS
   logic                                      load_empty;
@@ -131,9 +137,27 @@ module elk_issue
     end
   end
 
-  assign dsp_wait = store_seen_q[dsp_ctx] && ($signed(
-      store_num_q[dsp_ctx] - cmt_inum_i[dsp_ctx]
-  ) >= 0) && ((dsp_i.dec.op == OP_GATHER) || (dsp_i.dec.op == OP_LOAD));
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      store_open[c] = store_seen_q[c] && ($signed(store_num_q[c] - cmt_inum_q[c]) >= 0);
+    end
+  end
+
+  assign dsp_wait = store_open[dsp_ctx] && is_read(dsp_i.dec.op);
+
+  // COMMIT AND SAFE NUMBERS
+  // Both numbers are registered before the entry compares and lag the commit unit by a cycle.
+  // Each only grows between flushes. A flushed context's first new uop is in a queue entry one
+  // cycle after the flush at the earliest, when the registers already hold the flushed values.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cmt_inum_q  <= '0;
+      safe_inum_q <= '0;
+    end else begin
+      cmt_inum_q  <= cmt_inum_i;
+      safe_inum_q <= safe_inum_i;
+    end
+  end
 
   // REGISTER CLEARS
   // The written bits of a new producer's registers are cleared in the register file two cycles
@@ -251,6 +275,7 @@ module elk_issue
 
   // LOAD QUEUE
   elk_issue_queue #(
+      .KIND     (IQ_LOAD),
       .NUM_PORTS(1),
       .NUM_SRC  (0),
       .MEM_CHECK(1'b1),
@@ -265,8 +290,8 @@ module elk_issue
       .ins_ready_o  (load_ready),
       .flush_valid_i(flush_valid_i),
       .flush_ctx_i  (flush_ctx_i),
-      .cmt_inum_i   (cmt_inum_i),
-      .safe_inum_i  (safe_inum_i),
+      .cmt_inum_i   (cmt_inum_q),
+      .safe_inum_i  (safe_inum_q),
       .class_room_i (class_ok),
       .reg_ready_i  (reg_written_i),
       .port_ok_i    ('1),
@@ -284,6 +309,7 @@ module elk_issue
 
   // STORE QUEUE
   elk_issue_queue #(
+      .KIND     (IQ_STORE),
       .NUM_PORTS(1),
       .NUM_SRC  (1),
       .ORDER_ALL(1'b1),
@@ -298,8 +324,8 @@ module elk_issue
       .ins_ready_o  (store_ready),
       .flush_valid_i(flush_valid_i),
       .flush_ctx_i  (flush_ctx_i),
-      .cmt_inum_i   (cmt_inum_i),
-      .safe_inum_i  (safe_inum_i),
+      .cmt_inum_i   (cmt_inum_q),
+      .safe_inum_i  (safe_inum_q),
       .class_room_i (class_ok),
       .reg_ready_i  (reg_written_i),
       .port_ok_i    ('1),
@@ -319,6 +345,7 @@ module elk_issue
   // Sources are not checked here: the MAC and ALU stream slots wait on the written bits. The
   // port registers have no ready, since a credit was spent when each one was loaded.
   elk_issue_queue #(
+      .KIND      (IQ_ARITH),
       .NUM_PORTS (2),
       .NUM_SRC   (0),
       .ORDER_ALL (1'b1),
@@ -334,8 +361,8 @@ module elk_issue
       .ins_ready_o  (arith_ready),
       .flush_valid_i(flush_valid_i),
       .flush_ctx_i  (flush_ctx_i),
-      .cmt_inum_i   (cmt_inum_i),
-      .safe_inum_i  (safe_inum_i),
+      .cmt_inum_i   (cmt_inum_q),
+      .safe_inum_i  (safe_inum_q),
       .class_room_i (class_ok),
       .reg_ready_i  (reg_written_i),
       .port_ok_i    (credit_ok),
@@ -361,12 +388,13 @@ module elk_issue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [1:0][NUM_CTX-1:0]             arith_seen_q;
-  logic [1:0][NUM_CTX-1:0][INUM_W-1:0] arith_last_q;
-  logic [NUM_CTX-1:0]                  st_seen_q;
-  logic [NUM_CTX-1:0][INUM_W-1:0]      st_last_q;
-  logic [1:0]                          arith_take;
-  logic                                store_take;
+  logic     [      1:0][NUM_CTX-1:0]               arith_seen_q;
+  logic     [      1:0][NUM_CTX-1:0][WINDOW_W-1:0] arith_last_q;
+  elk_uop_t                                        dispatched_q [NUM_ROB];
+  logic     [NUM_CTX-1:0]                          st_seen_q;
+  logic     [NUM_CTX-1:0][ INUM_W-1:0]             st_last_q;
+  logic     [      1:0]                            arith_take;
+  logic                                            store_take;
 
   assign arith_take = arith_valid;
   assign store_take = si_valid_o && si_ready_i;
@@ -387,7 +415,7 @@ module elk_issue
           for (int p = 0; p < 2; p++) begin
             if (arith_take[p] && (arith_out[p].dec.ctx == CTX_W'(c))) begin
               arith_seen_q[p][c] <= 1'b1;
-              arith_last_q[p][c] <= arith_out[p].dec.inum;
+              arith_last_q[p][c] <= arith_out[p].dec.inum[WINDOW_W-1:0];
             end
           end
           if (store_take && (si_o.dec.ctx == CTX_W'(c))) begin
@@ -396,6 +424,13 @@ module elk_issue
           end
         end
       end
+    end
+  end
+
+  // Whole uops by reorder-buffer entry, for the fields that the queue entries leave out.
+  always_ff @(posedge clk_i) begin
+    if (dsp_go) begin
+      dispatched_q[dsp_i.rob] <= dsp_i;
     end
   end
 
@@ -434,27 +469,32 @@ module elk_issue
       dsp_valid_i && (dsp_i.dec.queue == Q_LOAD) |-> !dsp_i.dec.src_a.valid && !dsp_i.dec.src_b.valid && !dsp_i.dec.src_c.valid)
   `ELK_ASSERT(a_mac_port, mi_valid_o |-> mi_o.dec.is_mac)
   `ELK_ASSERT(a_alu_port, ai_valid_o |-> !ai_o.dec.is_mac)
-  `ELK_ASSERT(a_scatter_written,
-              store_take && si_o.dec.src_a.valid |-> reg_written_i[si_o.psrc_a[0]])
-  `ELK_ASSERT(a_mac_clear_first,
-              mi_valid_o |-> !clear_pending(mi_o, vrf_clr_valid_q, vrf_clr_mask_q, vrf_clr_preg_q))
-  `ELK_ASSERT(a_alu_clear_first,
-              ai_valid_o |-> !clear_pending(ai_o, vrf_clr_valid_q, vrf_clr_mask_q, vrf_clr_preg_q))
+  `ELK_ASSERT(a_scatter_written, store_take && dispatched_q[si_o.rob].dec.src_a.valid |->
+                                 reg_written_i[si_o.psrc_a[0]])
+  `ELK_ASSERT(a_mac_clear_first, mi_valid_o |-> !clear_pending(
+              dispatched_q[mi_o.rob], vrf_clr_valid_q, vrf_clr_mask_q, vrf_clr_preg_q))
+  `ELK_ASSERT(a_alu_clear_first, ai_valid_o |-> !clear_pending(
+              dispatched_q[ai_o.rob], vrf_clr_valid_q, vrf_clr_mask_q, vrf_clr_preg_q))
   `ELK_ASSERT(a_mac_order, arith_take[MAC_PORT] && arith_seen_q[MAC_PORT][mi_o.dec.ctx] |-> $signed
-              (mi_o.dec.inum - arith_last_q[MAC_PORT][mi_o.dec.ctx]) > 0)
+              (WINDOW_W'(mi_o.dec.inum) - arith_last_q[MAC_PORT][mi_o.dec.ctx]) > 0)
   `ELK_ASSERT(a_alu_order, arith_take[ALU_PORT] && arith_seen_q[ALU_PORT][ai_o.dec.ctx] |-> $signed
-              (ai_o.dec.inum - arith_last_q[ALU_PORT][ai_o.dec.ctx]) > 0)
+              (WINDOW_W'(ai_o.dec.inum) - arith_last_q[ALU_PORT][ai_o.dec.ctx]) > 0)
+  `ELK_ASSERT(a_mac_fields, mi_valid_o |-> mi_o.pdst == dispatched_q[mi_o.rob].pdst)
+  `ELK_ASSERT(a_alu_fields, ai_valid_o |-> ai_o.psrc_b == dispatched_q[ai_o.rob].psrc_b)
+  `ELK_ASSERT(a_gather_fields, gi_valid_o |-> gi_o.dec.cfg.seq == dispatched_q[gi_o.rob].dec.cfg.seq)
+  `ELK_ASSERT(a_scatter_fields,
+              si_valid_o |-> si_o.dec.cfg.ring == dispatched_q[si_o.rob].dec.cfg.ring)
   `ELK_ASSERT(a_store_order, store_take && st_seen_q[si_o.dec.ctx] |-> $signed
                              (si_o.dec.inum - st_last_q[si_o.dec.ctx]) > 0)
   `ELK_ASSERT(
       a_lane_safe,
       mi_valid_o && ((mi_o.dec.op == OP_QLOAD) || (mi_o.dec.op == OP_PV) || (mi_o.dec.op == OP_RESCALE) || (mi_o.dec.op == OP_ACCCLR)) |-> $signed
-      (safe_inum_i[mi_o.dec.ctx] - mi_o.dec.inum) >= 0)
+      (WINDOW_W'(safe_inum_i[mi_o.dec.ctx]) - WINDOW_W'(mi_o.dec.inum)) >= 0)
   `ELK_ASSERT(a_class_room, read_in |-> class_ok[load_iss.dec.cfg.qos_class])
   `ELK_ASSERT(
       a_read_after_store,
       load_iss_valid && store_seen_q[load_iss.dec.ctx] && is_read(load_iss.dec.op) && ($signed
-      (store_num_q[load_iss.dec.ctx] - load_iss.dec.inum) < 0) |-> $signed
+      (WINDOW_W'(store_num_q[load_iss.dec.ctx]) - WINDOW_W'(load_iss.dec.inum)) < 0) |-> $signed
       (cmt_inum_i[load_iss.dec.ctx] - store_num_q[load_iss.dec.ctx]) > 0)
   `ELK_ASSERT(a_hold_quiet, hold_i |-> !gi_valid_o && !si_valid_o && !mi_valid_o && !ai_valid_o)
   `ELK_ASSERT(a_no_flushed_send,

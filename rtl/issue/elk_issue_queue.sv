@@ -1,13 +1,15 @@
 // Issue queue with age-matrix oldest-ready selection and one registered output per port.
 module elk_issue_queue
   import elk_pkg::*;
+  import elk_issue_pkg::*;
 #(
+    parameter elk_iq_kind_e KIND      = IQ_LOAD,  // fields kept in an entry
     parameter int unsigned NUM_PORTS  = 1,     // 2: port 1 takes dec.is_mac entries
     parameter int unsigned NUM_SRC    = 0,     // source registers checked: 0 or 1 (src_a)
     parameter bit          ORDER_ALL  = 1'b0,  // a context's entries of one port in program order
     parameter bit          SAFE_CHECK = 1'b0,  // lane-state instructions wait for safe_inum
     parameter bit          MEM_CHECK  = 1'b0,  // older stores and class room for reads
-    parameter int unsigned WINDOW_W   = 8
+    parameter int unsigned WINDOW_W   = IQ_WINDOW_W
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -41,13 +43,16 @@ module elk_issue_queue
   localparam int unsigned COUNT_W = IDX_W + 1;
   localparam int unsigned ROOM_W = 9;
   localparam int unsigned SRC_SLOTS = (NUM_SRC == 0) ? 1 : NUM_SRC;
+  localparam int unsigned ENTRY_W = (KIND == IQ_LOAD) ? IQ_LOAD_W :
+      (KIND == IQ_STORE) ? IQ_STORE_W : IQ_ARITH_W;
 
   // ENTRIES
   logic     [   IQ_DEPTH-1:0]                valid_q;
   logic     [   IQ_DEPTH-1:0]                valid_d;
   logic     [   IQ_DEPTH-1:0][ IQ_DEPTH-1:0] older_q;  // [j][i]: entry j is older than entry i
   logic     [   IQ_DEPTH-1:0][ IQ_DEPTH-1:0] older_d;
-  elk_uop_t [   IQ_DEPTH-1:0]                uop_q;
+  logic     [   IQ_DEPTH-1:0][  ENTRY_W-1:0] entry_q;
+  elk_uop_t [   IQ_DEPTH-1:0]                uop_q;  // entries with the fields not kept at zero
   logic     [   IQ_DEPTH-1:0][SRC_SLOTS-1:0] need_q;
   logic     [   IQ_DEPTH-1:0]                lane_q;  // changes MAC lane state
   logic     [   IQ_DEPTH-1:0]                read_q;  // issues read bursts
@@ -71,13 +76,14 @@ module elk_issue_queue
   logic     [  NUM_PORTS-1:0][ IQ_DEPTH-1:0] port_req;
   logic     [  NUM_PORTS-1:0][ IQ_DEPTH-1:0] port_sel;
   logic     [  NUM_PORTS-1:0][    IDX_W-1:0] port_idx;
-  elk_uop_t [  NUM_PORTS-1:0]                port_uop;
+  logic     [  NUM_PORTS-1:0][  ENTRY_W-1:0] port_entry;
   logic     [  NUM_PORTS-1:0]                port_load;
   logic     [  NUM_PORTS-1:0]                slot_valid_q;
-  elk_uop_t [  NUM_PORTS-1:0]                slot_q;
+  logic     [  NUM_PORTS-1:0][  ENTRY_W-1:0] slot_q;
   logic     [  NUM_PORTS-1:0]                slot_kill;
 
   // INSERTION
+  logic     [    ENTRY_W-1:0]                ins_entry;
   logic     [      IDX_W-1:0]                ins_idx;
   logic                                      ins_go;
   logic     [  SRC_SLOTS-1:0]                ins_need;
@@ -86,6 +92,38 @@ module elk_issue_queue
   // OCCUPANCY
   logic     [    NUM_CTX-1:0][  COUNT_W-1:0] ctx_count;
   logic     [    COUNT_W-1:0]                used_count;
+
+  // ENTRY FORMAT
+  // Uops enter and leave as elk_uop_t. Fields outside the queue's entry read as zero, and
+  // dec.queue is rebuilt from the queue.
+  if (KIND == IQ_LOAD) begin : g_load
+    assign ins_entry = iq_load_pack(ins_i);
+    for (genvar i = 0; i < IQ_DEPTH; i++) begin : g_view
+      assign uop_q[i] = iq_load_unpack(entry_q[i]);
+    end
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign out_o[p] = iq_load_unpack(slot_q[p]);
+      assign iss_o[p] = iq_load_unpack(port_entry[p]);
+    end
+  end else if (KIND == IQ_STORE) begin : g_store
+    assign ins_entry = iq_store_pack(ins_i);
+    for (genvar i = 0; i < IQ_DEPTH; i++) begin : g_view
+      assign uop_q[i] = iq_store_unpack(entry_q[i]);
+    end
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign out_o[p] = iq_store_unpack(slot_q[p]);
+      assign iss_o[p] = iq_store_unpack(port_entry[p]);
+    end
+  end else begin : g_arith
+    assign ins_entry = iq_arith_pack(ins_i);
+    for (genvar i = 0; i < IQ_DEPTH; i++) begin : g_view
+      assign uop_q[i] = iq_arith_unpack(entry_q[i]);
+    end
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      assign out_o[p] = iq_arith_unpack(slot_q[p]);
+      assign iss_o[p] = iq_arith_unpack(port_entry[p]);
+    end
+  end
 
   // FREE ENTRY
   always_comb begin
@@ -193,12 +231,12 @@ module elk_issue_queue
       for (int i = 0; i < IQ_DEPTH; i++) begin
         port_sel[p][i] = port_req[p][i] && ((port_req[p] & older_than[i]) == '0);
       end
-      // The selection is one-hot, so index and uop are OR-reduced rather than priority-encoded.
-      port_idx[p] = '0;
-      port_uop[p] = '0;
+      // The selection is one-hot, so index and entry are OR-reduced rather than priority-encoded.
+      port_idx[p]   = '0;
+      port_entry[p] = '0;
       for (int i = 0; i < IQ_DEPTH; i++) begin
         port_idx[p] |= {IDX_W{port_sel[p][i]}} & IDX_W'(i);
-        port_uop[p] |= {$bits(elk_uop_t){port_sel[p][i]}} & uop_q[i];
+        port_entry[p] |= {ENTRY_W{port_sel[p][i]}} & entry_q[i];
       end
     end
   end
@@ -209,18 +247,15 @@ module elk_issue_queue
   // A hold hides the offer and stops the pick, and the uop stays in the port register.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      slot_kill[p] = slot_valid_q[p] && flush_valid_i && (slot_q[p].dec.ctx == flush_ctx_i);
+      slot_kill[p] = slot_valid_q[p] && flush_valid_i && (out_o[p].dec.ctx == flush_ctx_i);
       out_valid_o[p] = slot_valid_q[p] && !slot_kill[p] && !hold_i;
       port_load[p] = !hold_i && (port_sel[p] != '0) &&
                      (!slot_valid_q[p] || slot_kill[p] || out_ready_i[p]);
       iss_valid_o[p] = port_load[p];
-      iss_o[p] = port_uop[p];
     end
   end
 
   assign slot_kill_o = slot_kill;
-
-  assign out_o = slot_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -239,7 +274,7 @@ module elk_issue_queue
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_load[p]) begin
-        slot_q[p] <= port_uop[p];
+        slot_q[p] <= port_entry[p];
       end
     end
   end
@@ -284,7 +319,7 @@ module elk_issue_queue
 
   always_ff @(posedge clk_i) begin
     if (ins_go) begin
-      uop_q[ins_idx] <= ins_i;
+      entry_q[ins_idx] <= ins_entry;
       need_q[ins_idx] <= ins_need;
       lane_q[ins_idx] <= (ins_i.dec.op == OP_QLOAD) || (ins_i.dec.op == OP_PV) ||
                          (ins_i.dec.op == OP_RESCALE) || (ins_i.dec.op == OP_ACCCLR);

@@ -96,6 +96,7 @@ module tb_issue;
   int spec_map[NUM_CTX][NUM_AREGS];
   int cmt_map[NUM_CTX][NUM_AREGS];
   int free_regs[$];
+  int free_robs[$];  // reorder-buffer entries, unique among the uops in flight
   bit written[NUM_PREGS];  // the register file's written bits, as this testbench keeps them
   logic [NUM_PREGS-1:0] rw_prev;
   int next_inum[NUM_CTX];
@@ -115,6 +116,7 @@ module tb_issue;
   bit hold_hist[$];  // hold by cycle, for the cycle in which a uop shown after a hold was picked
   bit class_ok_hist[$][NUM_CLASSES];
   logic [NUM_CTX-1:0][INUM_W-1:0] safe_prev;
+  logic [NUM_CTX-1:0][INUM_W-1:0] safe_prev2;  // the issue unit registers the number first
   logic [NUM_CTX-1:0][INUM_W-1:0] cmt_prev;
   bit clr_expected;
   logic [MAX_GROUP_REGS-1:0] clr_mask_expected;
@@ -166,11 +168,55 @@ module tb_issue;
     return (op == OP_GATHER) || (op == OP_LOAD);
   endfunction
 
+  // Ports other than the store port carry the low eight bits of the instruction number, which
+  // tell apart the 64 instructions a context can hold.
   function automatic int find_inst(input int c, input logic [INUM_W-1:0] inum);
     for (int i = 0; i < rob[c].size(); i++) begin
-      if (rob[c][i].uop.dec.inum == inum) return i;
+      if (rob[c][i].uop.dec.inum[7:0] == inum[7:0]) return i;
     end
     return -1;
+  endfunction
+
+  // The fields each port carries. The others are zero, and dec.queue names the port's queue.
+  function automatic elk_uop_t port_fields(input int p, input elk_uop_t u);
+    elk_uop_t v;
+    v = '0;
+    v.dec.ctx = u.dec.ctx;
+    v.dec.op = u.dec.op;
+    v.dec.queue = u.dec.queue;
+    v.rob = u.rob;
+    case (p)
+      P_GI: begin
+        v.dec.inum[7:0] = u.dec.inum[7:0];
+        v.dec.dst.n = u.dec.dst.n;
+        v.dec.word[33:0] = u.dec.word[33:0];
+        v.dec.cfg.fmt = u.dec.cfg.fmt;
+        v.dec.cfg.seq = u.dec.cfg.seq;
+        v.dec.cfg.geom = u.dec.cfg.geom;
+        v.dec.cfg.qos_class = u.dec.cfg.qos_class;
+        v.pdst = u.pdst;
+      end
+      P_SI: begin
+        v.dec.inum = u.dec.inum;
+        v.dec.word[35:32] = u.dec.word[35:32];
+        v.dec.cfg.vl = u.dec.cfg.vl;
+        v.dec.cfg.qos_class = u.dec.cfg.qos_class;
+        v.dec.cfg.ring = u.dec.cfg.ring;
+        v.psrc_a[0] = u.psrc_a[0];
+      end
+      default: begin
+        v.dec.inum[7:0] = u.dec.inum[7:0];
+        v.dec.is_mac = u.dec.is_mac;
+        v.dec.word[37:0] = u.dec.word[37:0];
+        v.dec.cfg.fmt = u.dec.cfg.fmt;
+        v.dec.cfg.vl = u.dec.cfg.vl;
+        v.psrc_a = u.psrc_a;
+        v.psrc_b = u.psrc_b;
+        v.psrc_c = u.psrc_c;
+        v.pdst = u.pdst;
+      end
+    endcase
+    return v;
   endfunction
 
   // RENAME OF ONE NEW WORD
@@ -190,8 +236,10 @@ module tb_issue;
     u.dec.ctx = CTX_W'(c);
     u.dec.inum = INUM_W'(next_inum[c]);
     u.dec.word = {$urandom(), $urandom()};
+    u.dec.cfg = $bits(elk_cfg_snap_t)'({$urandom(), $urandom(), $urandom(), $urandom(), $urandom(),
+                                        $urandom(), $urandom(), $urandom()});
     u.dec.cfg.qos_class = CLASS_W'($urandom_range(0, NUM_CLASSES - 1));
-    u.rob = ROB_W'($urandom());
+    u.rob = ROB_W'(free_robs.pop_front());
     n = $urandom_range(1, 4);
     r = $urandom_range(0, 99);
     if (r < 5) begin
@@ -300,6 +348,7 @@ module tb_issue;
 
   // COMMIT AND FLUSH
   function automatic void release_regs(input elk_uop_t u, input bit committing);
+    free_robs.push_back(int'(u.rob));
     if (u.dec.dst.valid) begin
       for (int k = 0; k < int'(u.dec.dst.n); k++) begin
         if (committing) begin
@@ -342,11 +391,11 @@ module tb_issue;
     end
     if ((x.port == P_SI) && x.uop.dec.src_a.valid && !rw_prev[x.uop.psrc_a[0]]) return 0;
     if (((x.port == P_MI) || (x.port == P_AI)) && (cred_prev[slot_port(x.port)][c] == 0)) return 0;
-    if ((x.port == P_MI) && lane_op(x.uop.dec.op) && ($signed(safe_prev[c] - x.uop.dec.inum) < 0))
+    if ((x.port == P_MI) && lane_op(x.uop.dec.op) && ($signed(safe_prev2[c] - x.uop.dec.inum) < 0))
       return 0;
     if ((x.port == P_GI) && read_op(x.uop.dec.op)) begin
       if (!class_ok_prev[x.uop.dec.cfg.qos_class]) return 0;
-      if (scatter_cmt_cycle[c] == prev) return 0;
+      if ((scatter_cmt_cycle[c] == prev) || (scatter_cmt_cycle[c] == prev - 1)) return 0;
       for (int j = 0; j < i; j++) begin
         if (rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) return 0;
       end
@@ -369,7 +418,7 @@ module tb_issue;
     x = rob[c][i];
     if (x.port != p)
       fail($sformatf("ctx %0d inum %0d on port %0d, expected %0d", c, x.uop.dec.inum, p, x.port));
-    if (port_uop[p] != x.uop)
+    if (port_uop[p] != port_fields(p, x.uop))
       fail($sformatf("ctx %0d inum %0d payload differs", c, x.uop.dec.inum));
     if (x.dsp_cycle >= cycle - 1)
       fail($sformatf("ctx %0d inum %0d issued too early", c, x.uop.dec.inum));
@@ -655,6 +704,7 @@ module tb_issue;
     bit flush_now;
     int flush_target;
 
+    safe_prev2 = safe_prev;
     safe_prev = safe_inum;
     cmt_prev = cmt_inum;
     rw_prev = reg_written;
@@ -803,6 +853,8 @@ module tb_issue;
     hold_left    = 0;
     gq_due.delete();
     free_regs.delete();
+    free_robs.delete();
+    for (int r = 0; r < NUM_ROB; r++) free_robs.push_back(r);
     for (int q = 0; q < 2; q++) begin
       for (int c = 0; c < NUM_CTX; c++) begin
         slot_free_at[q][c].delete();
@@ -895,6 +947,8 @@ module tb_issue;
     flush_ctx = '0;
     cmt_inum = '0;
     safe_inum = '0;
+    safe_prev = '0;
+    safe_prev2 = '0;
     gq_done_valid = 1'b0;
     gq_done_class = '0;
     mi_credit = '0;
