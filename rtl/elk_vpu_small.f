@@ -4,6 +4,7 @@ rtl/elk_pkg.sv
 rtl/elk_mem_pkg.sv
 rtl/frontend/elk_frontend_pkg.sv
 rtl/gather/elk_gather_pkg.sv
+rtl/issue/elk_issue_pkg.sv
 rtl/mac/elk_mac_pkg.sv
 rtl/scatter/elk_scatter_pkg.sv
 rtl/valu/elk_valu_pkg.sv
