@@ -71,8 +71,16 @@ module elk_scatter_axi
   logic [      WQ_W-1:0]             wq_count_q;
   logic [BEAT_CNT_W-1:0]             beat_q;
   logic                              w_last_beat;
-  logic                              w_fire;
+  logic                              w_load;
   logic [      LINE_W:0]             outstanding_q;
+
+  // W output register
+  logic                              w_valid_q;
+  logic [AXI_DATA_W-1:0]             w_data_q;
+  logic [AXI_STRB_W-1:0]             w_strb_q;
+  logic                              w_last_q;
+  logic [AXI_DATA_W-1:0]             beat_data;
+  logic [AXI_STRB_W-1:0]             beat_strb;
 
   assign aw_fire     = aw_q && awready_i;
   assign aw_load     = line_valid_i && (!aw_q || aw_fire);
@@ -90,22 +98,46 @@ module elk_scatter_axi
   assign awqos_o     = 4'(aw_cls_q);
 
   // W
+  // Beats leave through a register. A line's bytes stay in place until its B response, which
+  // comes only after the register has sent its last beat.
   assign w_line_o    = wq_q[wq_head_q];
-  assign wvalid_o    = (wq_count_q != '0);
   assign w_last_beat = (beat_q == BEAT_CNT_W'(LINE_BEATS - 1));
-  assign wlast_o     = w_last_beat;
-  assign w_fire      = wvalid_o && wready_i;
+  assign w_load      = (wq_count_q != '0) && (!w_valid_q || wready_i);
 
   always_comb begin
-    wdata_o = w_data_i[0+:AXI_DATA_W];
-    wstrb_o = w_mask_i[0+:AXI_STRB_W];
+    beat_data = w_data_i[0+:AXI_DATA_W];
+    beat_strb = w_mask_i[0+:AXI_STRB_W];
     for (int b = 0; b < LINE_BEATS; b++) begin
       if (beat_q == BEAT_CNT_W'(b)) begin
-        wdata_o = w_data_i[b*AXI_DATA_W+:AXI_DATA_W];
-        wstrb_o = w_mask_i[b*AXI_STRB_W+:AXI_STRB_W];
+        beat_data = w_data_i[b*AXI_DATA_W+:AXI_DATA_W];
+        beat_strb = w_mask_i[b*AXI_STRB_W+:AXI_STRB_W];
       end
     end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+      w_last_q  <= 1'b0;
+    end else if (w_load) begin
+      w_valid_q <= 1'b1;
+      w_last_q  <= w_last_beat;
+    end else if (wready_i) begin
+      w_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_data_q <= beat_data;
+      w_strb_q <= beat_strb;
+    end
+  end
+
+  assign wvalid_o = w_valid_q;
+  assign wdata_o  = w_data_q;
+  assign wstrb_o  = w_strb_q;
+  assign wlast_o  = w_last_q;
 
   // B
   logic bready_q;
@@ -141,7 +173,7 @@ module elk_scatter_axi
         wq_q[wq_tail_q] <= aw_line_q;
         wq_tail_q       <= wq_tail_q + LINE_W'(1);
       end
-      if (w_fire) begin
+      if (w_load) begin
         if (w_last_beat) begin
           beat_q    <= '0;
           wq_head_q <= wq_head_q + LINE_W'(1);
@@ -149,7 +181,7 @@ module elk_scatter_axi
           beat_q <= beat_q + BEAT_CNT_W'(1);
         end
       end
-      wq_count_q    <= wq_count_q + WQ_W'(aw_fire) - WQ_W'(w_fire && w_last_beat);
+      wq_count_q    <= wq_count_q + WQ_W'(aw_fire) - WQ_W'(w_load && w_last_beat);
       outstanding_q <= outstanding_q + (LINE_W + 1)'(aw_load) - (LINE_W + 1)'(b_valid_o);
     end
   end

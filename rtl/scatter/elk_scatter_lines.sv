@@ -91,9 +91,11 @@ module elk_scatter_lines
   logic                  p_alloc;
   logic [LINE_BYTES-1:0] p_mask_new;
 
+  // A line hit by last cycle's probe closes now and takes no more bytes.
   assign p_open     = open_valid_q[piece_i.ctx][piece_i.ring];
   assign p_open_idx = open_idx_q[piece_i.ctx][piece_i.ring];
-  assign p_match    = p_open && (laddr_q[p_open_idx] == piece_i.addr[ADDR_W-1:6]);
+  assign p_match    = p_open && !probe_lines_o[p_open_idx] &&
+                      (laddr_q[p_open_idx] == piece_i.addr[ADDR_W-1:6]);
 
   always_comb begin
     free_found = 1'b0;
@@ -113,18 +115,30 @@ module elk_scatter_lines
   assign p_mask_new    = p_merge ? (mask_q[p_open_idx] | piece_i.mask) : piece_i.mask;
 
   // PROBE
-  logic [  LADDR_W-1:0] probe_first;
-  logic [  LADDR_W-1:0] probe_last;
+  // A burst covers at most PROBE_SPAN lines after its first. Each line address, less each
+  // distance, is compared for equality with the burst's first line, which keeps the probe
+  // address out of any carry chain.
+  localparam int unsigned PROBE_SPAN = (LINE_BYTES - GROUP_BYTES + (1 << BEAT_W) * GROUP_BYTES - 1) /
+      LINE_BYTES;
+  localparam int unsigned SPAN_W = $clog2(PROBE_SPAN + 1);
+
+  logic [LADDR_W-1:0] probe_first;
+  logic [ SPAN_W-1:0] probe_span;
   logic [NUM_LINES-1:0] probe_hit;
 
   assign probe_first = probe_addr_i[ADDR_W-1:6];
-  assign probe_last  = LADDR_W'((probe_addr_i + ((ADDR_W'(probe_beats_m1_i) + ADDR_W'(1)) <<
-                                                 GB_SHIFT) - ADDR_W'(1)) >> 6);
+  assign probe_span  = SPAN_W'(({3'd0, probe_addr_i[5:0]} +
+                                (9'({1'b0, probe_beats_m1_i} + 1'b1) << GB_SHIFT) - 9'd1) >> 6);
 
   always_comb begin
     for (int i = 0; i < NUM_LINES; i++) begin
-      probe_hit[i] = probe_valid_i && busy[i] && (ctx_q[i] == probe_ctx_i) &&
-                     (laddr_q[i] >= probe_first) && (laddr_q[i] <= probe_last);
+      probe_hit[i] = 1'b0;
+      for (int k = 0; k <= PROBE_SPAN; k++) begin
+        if ((SPAN_W'(k) <= probe_span) && (laddr_q[i] - LADDR_W'(k) == probe_first)) begin
+          probe_hit[i] = 1'b1;
+        end
+      end
+      probe_hit[i] = probe_hit[i] && probe_valid_i && busy[i] && (ctx_q[i] == probe_ctx_i);
     end
   end
 
@@ -174,6 +188,9 @@ module elk_scatter_lines
   assign b_addr_o   = {laddr_q[b_line_i], 6'd0};
 
   // LINE UPDATE
+  // A probed line closes in the cycle after the probe, from the registered hits, so that the
+  // probe's address compare does not reach the line state. The merge of that cycle already
+  // leaves the line alone, so the line holds the same bytes as if it had closed at the probe.
   logic [NUM_LINES-1:0] close_now;
 
   always_comb begin
@@ -181,7 +198,7 @@ module elk_scatter_lines
       // Open lines are also closed when a store finds no free line, so the merge never waits
       // for the idle time.
       close_now[i] = (state_q[i] == LS_OPEN) &&
-                     (probe_hit[i] || close_ctx_i[ctx_q[i]] || quiesce_i ||
+                     (probe_lines_o[i] || close_ctx_i[ctx_q[i]] || quiesce_i ||
                       timer_q[i] == TIMER_W'(IDLE_CLOSE) ||
                       (p_alloc && p_open && p_open_idx == LINE_W'(i)) ||
                       (piece_valid_i && !p_match && !free_found));
@@ -284,8 +301,11 @@ module elk_scatter_lines
       end
     end
   end
+  `ELK_ASSERT(
+      ProbeSpan,
+      probe_valid_i |-> (((probe_addr_i + ((ADDR_W'(probe_beats_m1_i) + ADDR_W'(1)) << GB_SHIFT) - ADDR_W'(1)) >> 6) - ADDR_W'(probe_first)) == ADDR_W'(probe_span))
   `ELK_ASSERT_KNOWN(AwValidKnown, aw_valid_o)
-  `ELK_COVER(CoverProbeClose, |(probe_hit & close_now))
+  `ELK_COVER(CoverProbeClose, |(probe_lines_o & close_now))
   `ELK_COVER(CoverIdleClose, |close_now && !quiesce_i && !probe_valid_i)
   `ELK_COVER(CoverSameAddress, p_alloc && (p_same_addr != '0))
 

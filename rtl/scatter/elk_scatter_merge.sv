@@ -58,10 +58,12 @@ module elk_scatter_merge
   logic                   r_last_q;
   logic                   d_valid_q;
   logic [    GROUP_W-1:0] d_data_q;
-  logic [RING_SIZE_W-1:0] d_off_q;
+  logic [            5:0] d_off_q;  // byte in the line
   logic [    BYTES_W-1:0] d_len_q;
   logic                   d_last_q;
   logic                   d_second_q;  // the part past the first line is next
+  logic [     ADDR_W-1:0] d_addr_a_q;  // line of the first piece
+  logic [     ADDR_W-1:0] d_addr_b_q;  // line after it, wrapped in the ring
   logic                   d_two;
   logic                   d_finish;
   logic                   rd_issue;
@@ -71,7 +73,20 @@ module elk_scatter_merge
   assign rd_left = cur_q.bytes - (BYTES_W'(rd_grp_q) << GB_SHIFT);
   assign rd_len  = (rd_left > BYTES_W'(GROUP_BYTES)) ? BYTES_W'(GROUP_BYTES) : rd_left;
 
-  assign d_two    = ({1'b0, d_off_q[5:0]} + 7'(d_len_q)) > 7'(LINE_BYTES);
+  assign d_two    = ({1'b0, d_off_q} + 7'(d_len_q)) > 7'(LINE_BYTES);
+
+  // The line addresses of the pieces are formed a stage early, so that the pieces leave with
+  // their addresses in registers. Ring base and size are multiples of 64, so the ring end falls
+  // on a line boundary.
+  logic [RING_SIZE_W-1:0] r_line_a;
+  logic [RING_SIZE_W-1:0] r_line_b;
+  logic [  RING_SIZE_W:0] r_line_b_raw;
+
+  always_comb begin
+    r_line_a     = {r_off_q[RING_SIZE_W-1:6], 6'd0};
+    r_line_b_raw = {1'b0, r_line_a} + (RING_SIZE_W + 1)'(LINE_BYTES);
+    r_line_b     = (r_line_b_raw == {1'b0, cur_q.size}) ? '0 : RING_SIZE_W'(r_line_b_raw);
+  end
   assign d_finish = d_valid_q && piece_ready_i && (d_second_q || !d_two);
   assign rd_issue = rd_more && !r_valid_q && (!d_valid_q || d_finish);
 
@@ -97,6 +112,8 @@ module elk_scatter_merge
       d_len_q      <= '0;
       d_last_q     <= 1'b0;
       d_second_q   <= 1'b0;
+      d_addr_a_q   <= '0;
+      d_addr_b_q   <= '0;
     end else begin
       if (mq_pop_o) begin
         cur_valid_q  <= 1'b1;
@@ -126,10 +143,12 @@ module elk_scatter_merge
       end
       if (r_valid_q) begin
         d_valid_q  <= 1'b1;
-        d_off_q    <= r_off_q;
+        d_off_q    <= r_off_q[5:0];
         d_len_q    <= r_len_q;
         d_last_q   <= r_last_q;
         d_second_q <= 1'b0;
+        d_addr_a_q <= cur_q.base + ADDR_W'(r_line_a);
+        d_addr_b_q <= cur_q.base + ADDR_W'(r_line_b);
       end
     end
   end
@@ -141,20 +160,13 @@ module elk_scatter_merge
   end
 
   // PIECES
-  // Ring base and size are multiples of 64, so the ring end falls on a line boundary.
   logic [8*WIDE_BYTES-1:0] wide_data;
   logic [WIDE_BYTES-1:0]   wide_mask;
-  logic [RING_SIZE_W-1:0]  line_a;
-  logic [RING_SIZE_W-1:0]  line_b;
-  logic [RING_SIZE_W:0]    line_b_raw;
 
   always_comb begin
-    wide_data  = (8 * WIDE_BYTES)'(d_data_q) << {d_off_q[5:0], 3'b000};
-    wide_mask  = ((WIDE_BYTES)'(1) << d_len_q) - WIDE_BYTES'(1);
-    wide_mask  = wide_mask << d_off_q[5:0];
-    line_a     = {d_off_q[RING_SIZE_W-1:6], 6'd0};
-    line_b_raw = {1'b0, line_a} + (RING_SIZE_W + 1)'(LINE_BYTES);
-    line_b     = (line_b_raw == {1'b0, cur_q.size}) ? '0 : RING_SIZE_W'(line_b_raw);
+    wide_data = (8 * WIDE_BYTES)'(d_data_q) << {d_off_q, 3'b000};
+    wide_mask = ((WIDE_BYTES)'(1) << d_len_q) - WIDE_BYTES'(1);
+    wide_mask = wide_mask << d_off_q;
   end
 
   assign piece_valid_o = d_valid_q;
@@ -166,11 +178,11 @@ module elk_scatter_merge
     piece_o.gen    = cur_gen_q;
     piece_o.strict = cur_strict_q;
     if (d_second_q) begin
-      piece_o.addr = cur_q.base + ADDR_W'(line_b);
+      piece_o.addr = d_addr_b_q;
       piece_o.mask = wide_mask[WIDE_BYTES-1:LINE_BYTES];
       piece_o.data = wide_data[8*WIDE_BYTES-1:8*LINE_BYTES];
     end else begin
-      piece_o.addr = cur_q.base + ADDR_W'(line_a);
+      piece_o.addr = d_addr_a_q;
       piece_o.mask = wide_mask[LINE_BYTES-1:0];
       piece_o.data = wide_data[8*LINE_BYTES-1:0];
     end
@@ -183,7 +195,7 @@ module elk_scatter_merge
   `ELK_ASSERT(PieceLineAligned, piece_valid_o |-> piece_o.addr[5:0] == 6'd0)
   `ELK_ASSERT(OffsetInRing, cur_valid_q |-> rd_off_q < cur_q.size)
   `ELK_ASSERT_HS(PieceHs, piece_valid_o, piece_ready_i, piece_o)
-  `ELK_COVER(CoverRingWrap, piece_valid_o && d_second_q && line_b == '0)
+  `ELK_COVER(CoverRingWrap, piece_valid_o && d_second_q && d_addr_b_q == cur_q.base)
   `ELK_COVER(CoverTwoPieces, d_finish && d_second_q)
 
 endmodule

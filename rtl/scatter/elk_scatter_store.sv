@@ -108,7 +108,8 @@ module elk_scatter_store
         rec_free  = SID_W'(s);
       end
     end
-    // The first free entries, one per group, lowest first.
+    // The first free entries, one per group, lowest first. They are found for a whole
+    // register, so the search does not wait for the offered scatter's group count.
     left     = ~ebusy_q;
     in_entry = '0;
     in_mask  = '0;
@@ -116,10 +117,10 @@ module elk_scatter_store
       for (int e = STORE_ENTRIES - 1; e >= 0; e--) begin
         if (left[e]) in_entry[g] = STORE_ENTRY_W'(e);
       end
-      if (3'(g) < in_groups) begin
-        in_mask[in_entry[g]] = 1'b1;
-        left[in_entry[g]]    = 1'b0;
-      end
+      left[in_entry[g]] = 1'b0;
+    end
+    for (int g = 0; g < GROUPS_PER_REG; g++) begin
+      if (3'(g) < in_groups) in_mask[in_entry[g]] = 1'b1;
     end
   end
 
