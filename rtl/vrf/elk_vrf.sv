@@ -171,12 +171,18 @@ module elk_vrf
   assign max_gnt_o  = rd_grant[RD_AUX];
   assign sc_gnt_o   = rd_grant[RD_SCATTER];
 
-  always_comb begin
-    cnt_rd_o = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      cnt_rd_o += 3'(bank_re[bank]);
+  // The read count only feeds a performance counter, so it leaves a cycle late from a register.
+  logic [2:0] cnt_rd_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cnt_rd_q <= '0;
+    end else begin
+      cnt_rd_q <= 3'($countones(bank_re));
     end
   end
+
+  assign cnt_rd_o = cnt_rd_q;
 
   // WRITTEN BITS
   // Indexed by logical group. A write of this cycle sets its bit after a clear of the same
@@ -225,6 +231,39 @@ module elk_vrf
     end
   end
 
+  // BANK ACCESS REGISTERS
+  // Granted reads and writes reach the banks a cycle later from registers, which keeps the
+  // ports' address logic and the arbitration away from the macro pins. Both move together, so
+  // a bank sees the accesses in the order they were granted. Read data then leave without a
+  // register of their own, and the latency from grant to data stays VRF_RD_LAT.
+  logic [NUM_BANKS-1:0]              ram_re_q;
+  logic [NUM_BANKS-1:0][ PREG_W-1:0] ram_raddr_q;
+  logic [NUM_BANKS-1:0]              ram_we_q;
+  logic [NUM_BANKS-1:0][ PREG_W-1:0] ram_waddr_q;
+  logic [NUM_BANKS-1:0][GROUP_W-1:0] ram_wdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_re_q <= '0;
+      ram_we_q <= '0;
+    end else begin
+      ram_re_q <= bank_re;
+      ram_we_q <= bank_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      if (bank_re[bank]) begin
+        ram_raddr_q[bank] <= bank_raddr[bank];
+      end
+      if (bank_we[bank]) begin
+        ram_waddr_q[bank] <= bank_waddr[bank];
+        ram_wdata_q[bank] <= bank_wdata[bank];
+      end
+    end
+  end
+
   // BANKS
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     elk_ram_1r1w #(
@@ -232,28 +271,30 @@ module elk_vrf
         .WIDTH(GROUP_W)
     ) u_ram (
         .clk_i  (clk_i),
-        .re_i   (bank_re[bank]),
-        .raddr_i(bank_raddr[bank]),
+        .re_i   (ram_re_q[bank]),
+        .raddr_i(ram_raddr_q[bank]),
         .rdata_o(bank_rdata[bank]),
-        .we_i   (bank_we[bank]),
-        .waddr_i(bank_waddr[bank]),
-        .wdata_i(bank_wdata[bank])
+        .we_i   (ram_we_q[bank]),
+        .waddr_i(ram_waddr_q[bank]),
+        .wdata_i(ram_wdata_q[bank])
     );
   end
 
   // READ RETURN
-  // The bank output is registered once more per reader, so data leaves VRF_RD_LAT cycles
-  // after the grant.
+  // Each reader's data are taken from its bank in the cycle of its valid and held after it.
   logic [NUM_READERS-1:0]              ram_valid_q;
   logic [NUM_READERS-1:0][  GRP_W-1:0] ram_bank_q;
   logic [NUM_READERS-1:0]              out_valid_q;
-  logic [NUM_READERS-1:0][GROUP_W-1:0] out_data_q;
+  logic [NUM_READERS-1:0][  GRP_W-1:0] out_bank_q;
+  logic [NUM_READERS-1:0][GROUP_W-1:0] out_hold_q;
+  logic [NUM_READERS-1:0][GROUP_W-1:0] out_data;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ram_valid_q <= '0;
       ram_bank_q  <= '0;
       out_valid_q <= '0;
+      out_bank_q  <= '0;
     end else begin
       ram_valid_q <= rd_grant;
       out_valid_q <= ram_valid_q;
@@ -261,14 +302,23 @@ module elk_vrf
         if (rd_grant[reader]) begin
           ram_bank_q[reader] <= rd_bank[reader];
         end
+        if (ram_valid_q[reader]) begin
+          out_bank_q[reader] <= ram_bank_q[reader];
+        end
       end
+    end
+  end
+
+  always_comb begin
+    for (int reader = 0; reader < NUM_READERS; reader++) begin
+      out_data[reader] = out_valid_q[reader] ? bank_rdata[out_bank_q[reader]] : out_hold_q[reader];
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int reader = 0; reader < NUM_READERS; reader++) begin
-      if (ram_valid_q[reader]) begin
-        out_data_q[reader] <= bank_rdata[ram_bank_q[reader]];
+      if (out_valid_q[reader]) begin
+        out_hold_q[reader] <= out_data[reader];
       end
     end
   end
@@ -278,11 +328,11 @@ module elk_vrf
   assign ab_rvalid_o  = out_valid_q[RD_ALU_B];
   assign max_rvalid_o = out_valid_q[RD_AUX];
   assign sc_rvalid_o  = out_valid_q[RD_SCATTER];
-  assign mkv_rdata_o  = out_data_q[RD_KV];
-  assign aa_rdata_o   = out_data_q[RD_ALU_A];
-  assign ab_rdata_o   = out_data_q[RD_ALU_B];
-  assign max_rdata_o  = out_data_q[RD_AUX];
-  assign sc_rdata_o   = out_data_q[RD_SCATTER];
+  assign mkv_rdata_o  = out_data[RD_KV];
+  assign aa_rdata_o   = out_data[RD_ALU_A];
+  assign ab_rdata_o   = out_data[RD_ALU_B];
+  assign max_rdata_o  = out_data[RD_AUX];
+  assign sc_rdata_o   = out_data[RD_SCATTER];
 
   // ASSERTIONS
   `ELK_ASSERT_KNOWN(a_gw_valid_known, gw_valid_i)
@@ -300,7 +350,7 @@ module elk_vrf
     // A read and a write of one word in one cycle would return the old data. Readers wait
     // for the written bit, which is set only after the write.
     `ELK_ASSERT(a_no_read_during_write,
-                bank_re[bank] && bank_we[bank] |-> bank_raddr[bank] != bank_waddr[bank])
+            ram_re_q[bank] && ram_we_q[bank] |-> ram_raddr_q[bank] != ram_waddr_q[bank])
   end
 
   // Readers look up the written bits themselves, so a read of an unwritten group is their

@@ -126,6 +126,8 @@ module tb_vrf;
     return d;
   endfunction
 
+  int rd_count_prev = 0;
+
   // CHECK OF ONE CYCLE
   task automatic check_cycle();
     bit bank_rd_taken[BANKS];
@@ -171,7 +173,10 @@ module tb_vrf;
         rd_exp[r].push_back(e);
       end
     end
-    if (int'(cnt_rd) != exp_rd) fail($sformatf("read count %0d, expected %0d", cnt_rd, exp_rd));
+    // the count of granted reads leaves a cycle late
+    if (int'(cnt_rd) != rd_count_prev)
+      fail($sformatf("read count %0d, expected %0d", cnt_rd, rd_count_prev));
+    rd_count_prev = exp_rd;
     if (exp_gnt[0] && exp_gnt[1] && exp_gnt[2] && exp_gnt[3]) begin
       bit same;
       bit group0;
