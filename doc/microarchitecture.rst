@@ -323,6 +323,8 @@ The front end counts the decode stall causes itself. A cycle counts for a cause 
 
 The gather unit, the MAC array and the ALU do not drive their new counter outputs yet, and the top level ties those inputs to zero.
 
+Each event is registered before its counter. The registered step is added to the low 16 bits of the counter, and each higher 16-bit segment takes its increment, formed beside that add, when the carry reaches it. The longest path is one 16-bit add, and the counter is exact in every cycle.
+
 Rename
 ------
 
@@ -406,7 +408,11 @@ Safe instruction number
 
 Instructions that change MAC lane state (``QLOAD``, ``PV``, ``RESCALE``, ``ACCCLR``) may start only when no older instruction of their context can still trap. The contract allows ``safe_inum`` to equal ``cmt_inum``, which would make each such instruction wait until it is the oldest of its context. We drive a tighter value instead. ``safe_inum`` is ``cmt_inum`` plus the distance from the head to the oldest hazard entry of the context, or plus the context's entry count when it holds no hazard.
 
-For each context a minimum tree over the 64 entries finds that entry. Its key is the entry's six number bits with a wrap bit above them (set when the bits are below those of ``cmt_inum``), so no per-entry subtraction is needed, and one subtraction after the tree gives the distance. Only gathers and decode traps can trap after dispatch, since ring misalignment is found at decode. A lane-state instruction can therefore start as soon as every older gather of its context has completed. The value is registered and lags the entries by a cycle. This is safe because between flushes it can only grow, and a flush sets it to the trapping number directly. An assertion checks that a completion with a trap arrives only for a hazard entry, because a trap from an instruction that was not expected to trap would break lane-state precision.
+For each context a minimum tree over the 64 entries finds that entry. Its key is the entry's six number bits with a wrap bit above them (set when the bits are below those of ``cmt_inum``), so no per-entry subtraction is needed. The oldest hazard's number is its own six bits under the high bits of ``cmt_inum``, with one added to the high bits when it wrapped, and no add follows the tree. Only gathers and decode traps can trap after dispatch, since ring misalignment is found at decode. A lane-state instruction can therefore start as soon as every older gather of its context has completed.
+
+The tree is cut by a register after its third level (eight nodes a context). The high bits of ``cmt_inum`` and the context's end number (``cmt_inum`` plus its entry count) are registered in the same cycle, and ``safe_inum`` is registered after the second half, so it lags the entries by two cycles. This is safe because between flushes the value can only grow, and a flush sets it to the trapping number directly. In the cycle after a flush the cut still holds the flushed entries, so ``safe_inum`` keeps the flush value for that cycle. While a context holds no hazard, ``safe_inum`` can be one below ``cmt_inum`` for a cycle, when an instruction that was complete at allocation commits within two cycles. Issue then lets no lane-state instruction of the context start in that cycle, and the assertion ``a_safe_ahead`` allows exactly that lag.
+
+An assertion checks that a completion with a trap arrives only for a hazard entry, because a trap from an instruction that was not expected to trap would break lane-state precision.
 
 Traps and flushes
 ~~~~~~~~~~~~~~~~~
@@ -466,9 +472,33 @@ Issue (``elk_issue``) holds uops in three queues until their ordering rules let 
 
 MAC and ALU instructions do not wait for their sources. They go to the stream slots of the MAC array and the ALU, which read the written bits of the register file group by group (see Register file).
 
-Each port has an output register. In every cycle in which that register is empty or being taken, the oldest ready entry for the port moves into it and leaves the queue. This is the issue point. The uop offered to the unit never changes while it waits for ready. The selection is one-hot, and the index and the uop are OR-reduced from it. A flush drops the queue entries of the context and a uop of the context in an output register, whose valid falls in the flush cycle itself. ``iq_empty`` is high when all queues and output registers are empty.
+Each port has an output register. In every cycle in which that register is empty or being taken, the oldest ready entry for the port moves into it and leaves the queue. This is the issue point. The uop offered to the unit never changes while it waits for ready. The selection is one-hot, and the index and the entry are OR-reduced from it. A flush drops the queue entries of the context and a uop of the context in an output register, whose valid falls in the flush cycle itself. ``iq_empty`` is high when all queues and output registers are empty.
 
 Room is reported per context and queue as for the reorder buffer. A context has room when it holds at least ``ROOM_MARGIN`` entries fewer than ``cap_iq`` and the queue has ``ROOM_MARGIN`` entries free. ``dsp_ready`` refuses only when the target queue is full.
+
+Entries
+~~~~~~~
+
+An entry keeps only the fields that the unit behind its queue reads (``elk_issue_pkg``). The ports keep the type ``elk_uop_t``. Each port rebuilds it from the entry, with every other field at zero and ``dec.queue`` set to the queue's own value, so the units behind the ports are unchanged. A field that a unit starts to read must be added to its queue's entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 65 20
+
+   * - Queue
+     - Fields kept
+     - Bits (large build)
+   * - load
+     - ``dec.ctx``, ``dec.inum`` bits 7:0, ``dec.op``, ``dec.dst.n``, ``dec.word`` bits 33:0, ``dec.cfg.fmt``, ``dec.cfg.seq``, ``dec.cfg.geom``, ``dec.cfg.qos_class``, ``rob``, ``pdst``
+     - 180
+   * - store
+     - ``dec.ctx``, ``dec.inum``, ``dec.op``, ``dec.word`` bits 35:32, ``dec.cfg.vl``, ``dec.cfg.qos_class``, ``dec.cfg.ring``, ``rob``, ``psrc_a[0]``
+     - 165
+   * - arithmetic
+     - ``dec.ctx``, ``dec.inum`` bits 7:0, ``dec.op``, ``dec.is_mac``, ``dec.word`` bits 37:0, ``dec.cfg.fmt``, ``dec.cfg.vl``, ``rob``, ``psrc_a``, ``psrc_b``, ``psrc_c``, ``pdst``
+     - 183
+
+A whole uop is 481 bits. The queues compare instruction numbers in eight bits in any case (see Store rule), so the load and arithmetic entries keep only those. The store entry keeps the whole number, because the scatter unit tracks the commit order of fences with it. The source masks that the store queue checks are derived at insertion and kept beside the entry, as before. The assertions that need fields which no entry keeps, such as the source groups of a MAC or ALU instruction, read them from a simulation-only copy of each dispatched uop indexed by its reorder-buffer entry.
 
 Age matrix
 ~~~~~~~~~~
@@ -504,7 +534,9 @@ While ``hold_i`` is high (after retention, from the power controller) nothing is
 Store rule
 ~~~~~~~~~~
 
-Numbers in the queues are compared in eight bits. A uop in a queue is in the reorder buffer, and its number therefore lies within 64 of ``cmt_inum`` of its context, as does ``safe_inum``. The store rule records, per context, the number of the youngest ``SCATTER`` or ``FENCE`` dispatched. A ``GATHER`` or ``LOAD`` dispatched while that store is uncommitted (checked at dispatch with full 32-bit numbers) keeps its low eight bits and a wait bit. The bit clears once ``cmt_inum`` passes the store. Since ``cmt_inum`` moves by at most one a cycle, the eight-bit difference cannot skip the crossing. A flush clears the context's store record, since all uncommitted stores of the context are squashed. Without that, a gather after a restart would wait for a number that only younger instructions can reach.
+Numbers in the queues are compared in eight bits. A uop in a queue is in the reorder buffer, and its number therefore lies within 64 of ``cmt_inum`` of its context, as does ``safe_inum``. Issue registers ``cmt_inum_i`` and ``safe_inum_i`` before any compare, so both reach the entries a cycle after commit drives them. Each of them only grows between flushes, which makes the late value conservative. Across a flush, an entry of the flushed context exists again at the earliest one cycle after the flush, and by then the registers hold the values the flush set.
+
+The store rule records, per context, the number of the youngest ``SCATTER`` or ``FENCE`` dispatched. Whether that store is still uncommitted is formed per context from registers (the record and the registered ``cmt_inum``, with full 32-bit numbers), and dispatch only selects the bit of its context. A ``GATHER`` or ``LOAD`` dispatched while the store is uncommitted keeps its low eight bits and a wait bit. The bit clears once ``cmt_inum`` passes the store. Since ``cmt_inum`` moves by at most one a cycle, the eight-bit difference cannot skip the crossing. A flush clears the context's store record, since all uncommitted stores of the context are squashed. Without that, a gather after a restart would wait for a number that only younger instructions can reach.
 
 Register clears
 ~~~~~~~~~~~~~~~
@@ -697,12 +729,13 @@ The store data sits in a RAM of 16 entries of one element group (``STORE_ENTRIES
 Ring addresses and combining lines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- The merge reads one group of the oldest committed store every two cycles, or three when the group straddles two lines. A group at ring offset ``o`` goes to line ``base + (o & ~63)`` and, if it runs past that line, to the next line, which is ``base`` when the ring ends there. Ring base and size are multiples of 64, which makes the ring end a line boundary, and a store that runs past it is split into a line at the end and a line at the base.
+- The merge reads one group of the oldest committed store every two cycles, or three when the group straddles two lines. A group at ring offset ``o`` goes to line ``base + (o & ~63)`` and, if it runs past that line, to the next line, which is ``base`` when the ring ends there. Both line addresses are formed in the stage before the data, so a piece leaves with its address in a register. Ring base and size are multiples of 64, which makes the ring end a line boundary, and a store that runs past it is split into a line at the end and a line at the base.
 - There are eight lines of 64 bytes with a byte mask. They are flops rather than RAM, because bytes are merged under a mask. ``AWID`` is the line index.
 - Each ring of each context has at most one open line. The bytes of a committed store merge into it when the addresses match, and otherwise take a new line and close the old one. A line only ever holds committed bytes, all from one context.
-- A line closes when it is full, when the next store of its ring moves on to another line, when a gather's probe hits it, when a fence of its context is the oldest instruction and the context has no store left to merge, on ``quiesce_i``, after ``IDLE_CLOSE`` (64) cycles without a merge, or when a store finds no free line, in which case every open line closes.
+- A line closes when it is full, when the next store of its ring moves on to another line, in the cycle after a gather's probe hits it, when a fence of its context is the oldest instruction and the context has no store left to merge, on ``quiesce_i``, after ``IDLE_CLOSE`` (64) cycles without a merge, or when a store finds no free line, in which case every open line closes.
 - A new line records the busy lines with the same address and is not written before they are acknowledged. One line address therefore never has two writes outstanding, and stores to the same bytes reach memory in commit order.
-- Each line is one burst of ``64 / GB`` beats with ``WSTRB`` from its byte mask. ``BREADY`` rises one cycle after reset. A B error reports ``wr_err`` one cycle later with the line's context and address.
+- The probe compares each busy line of the context for equality with the burst's first line address plus 0 to ``PROBE_SPAN`` lines (3 on the large build, 1 on the small one), limited by the burst's length. The hits are registered and go back to the gather unit as ``probe_lines``. The same registered hits close the lines, so a probed line takes the bytes of the probe cycle and no more, as if it had closed in that cycle.
+- Each line is one burst of ``64 / GB`` beats with ``WSTRB`` from its byte mask. The beats leave through a W output register, which loads whenever it is empty or its beat is taken. A line's bytes stay until its B response, which comes only after its last beat has left the register. ``BREADY`` rises one cycle after reset. A B error reports ``wr_err`` one cycle later with the line's context and address.
 
 Gather before a younger store
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -748,7 +781,9 @@ The register file (``elk_vrf``) has four banks, each an ``elk_ram_1r1w`` of ``NU
      -
      - ``sc``, scatter
 
-Reads are request and grant. A request that is not granted may be withdrawn or changed in the next cycle. The RAM output is registered once more per reader, so ``rvalid`` follows the grant by exactly ``VRF_RD_LAT`` (2) cycles. The MAC KV read is first in every bank, and the ALU never asks for the bank of the KV read of the same cycle, so the KV read is always granted. ``cnt_rd_o`` is the number of reads granted in the cycle.
+Reads are request and grant. A request that is not granted may be withdrawn or changed in the next cycle. The MAC KV read is first in every bank, and the ALU never asks for the bank of the KV read of the same cycle, so the KV read is always granted, one a cycle. ``cnt_rd_o`` is the number of reads granted in the cycle before, from a register, since it only feeds a counter.
+
+The grants and the kept writes are registered, and each bank sees its read and write a cycle after the grant. Reads and writes move together, so a bank sees them in the order they were granted, and no address or arbitration logic of a port reaches a macro pin. The read data leave from the RAM through the bank select without a register of their own, and each reader's data are held from its ``rvalid`` until the next one. ``rvalid`` therefore follows the grant by exactly ``VRF_RD_LAT`` (2) cycles, as before.
 
 The drain write is a plain valid, and the MAC and ALU writes are valid/ready channels.
 
@@ -1161,7 +1196,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count.
+The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the scatter unit and the register file are from the present design, and the others from the design before the execution streams. The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count.
 
 .. list-table::
    :header-rows: 1
@@ -1172,25 +1207,25 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - Large build cells
      - Large build registers
    * - ``elk_frontend``
-     - 27,628
-     - 6,807
-     - 48,024
-     - 12,150
+     - 30,714
+     - 7,418
+     - 51,757
+     - 12,751
    * - ``elk_rename``
      - 11,819
      - 1,729
      - 22,078
      - 3,411
    * - ``elk_commit``
-     - 36,750
-     - 7,690
-     - 48,282
-     - 8,617
+     - 37,270
+     - 7,940
+     - 48,297
+     - 9,117
    * - ``elk_issue``
-     - 103,212
-     - 25,375
-     - 124,706
-     - 26,466
+     - 41,221
+     - 9,990
+     - 44,820
+     - 10,527
    * - ``elk_xlate``
      - 23,474
      - 6,333
@@ -1207,15 +1242,15 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 52,055
      - 11,775
    * - ``elk_scatter``
-     - 40,093
-     - 9,272
-     - 36,783
-     - 7,755
+     - 41,504
+     - 9,468
+     - 39,409
+     - 8,383
    * - ``elk_vrf``
-     - 6,826
-     - 981
-     - 20,894
-     - 3,225
+     - 7,381
+     - 1,650
+     - 25,354
+     - 5,518
    * - ``elk_mac``
      - 891,885
      - 128,629
@@ -1232,10 +1267,84 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 271
      - 48
    * - Sum of units
-     - 1,272,861
-     - 214,412
-     - 623,940 without the MAC array
-     - 124,969 without the MAC array
+     - 1,216,442
+     - 200,753
+     - 554,888 without the MAC array
+     - 113,052 without the MAC array
+
+The five rerun units changed as below for timing (see Timing, Rerun units) and, in the issue unit, for the queue entries (see Issue queues, Entries). Both columns are from the present design, before and after those changes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells before
+     - Cells after
+     - Registers before
+     - Registers after
+   * - ``elk_frontend``
+     - large
+     - 50,787
+     - 51,757
+     - 12,751
+     - 12,751
+   * - ``elk_frontend``
+     - small
+     - 29,941
+     - 30,714
+     - 7,418
+     - 7,418
+   * - ``elk_commit``
+     - large
+     - 48,356
+     - 48,297
+     - 8,625
+     - 9,117
+   * - ``elk_commit``
+     - small
+     - 36,774
+     - 37,270
+     - 7,694
+     - 7,940
+   * - ``elk_issue``
+     - large
+     - 100,631
+     - 44,820
+     - 26,233
+     - 10,527
+   * - ``elk_issue``
+     - small
+     - 95,758
+     - 41,221
+     - 25,210
+     - 9,990
+   * - ``elk_scatter``
+     - large
+     - 36,783
+     - 39,409
+     - 7,755
+     - 8,383
+   * - ``elk_scatter``
+     - small
+     - 40,093
+     - 41,504
+     - 9,272
+     - 9,468
+   * - ``elk_vrf``
+     - large
+     - 18,976
+     - 25,354
+     - 3,385
+     - 5,518
+   * - ``elk_vrf``
+     - small
+     - 5,633
+     - 7,381
+     - 1,061
+     - 1,650
+
+The issue unit's own timing changes add 839 cells on the large build (101,470 with the registered numbers alone), and the trimmed entries then remove 56,650. On the small build the same steps give 95,860 and 41,221. The register file grows by the registered bank writes, 2,133 registers on the large build.
 
 Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Everything else is in flops.
 
@@ -1275,12 +1384,12 @@ The small build is as large as it is for these reasons, each a case for the owne
 
 - MAC array, lane state. ``elk_mac_lane`` holds ``acc_q`` and ``query_q`` of every context in flops. Its depth is ``HEAD_DIM / NUM_LANES``, so a lane of the small build holds four times the dimensions of a large-build lane, and the four small lanes together hold 98,304 register bits, as many as the sixteen large ones (65,536 accumulator and 32,768 query bits). Each lane also reads these arrays at 33 places per cycle, up to 8,192 bits wide, and writes them from three sources. Suggested fix: hold the accumulators and queries in two-port RAM behind ``elk_ram_1r1w``, one row per context and element group, since a cycle reads and writes exactly one group.
 - MAC array, ``RESCALE``. The rescale applies ``fp32_scale2`` to every accumulator of a context in one cycle, which is 256 scale units per small-build lane (1,024 in all). Suggested fix: stream the rescale through the align and accumulate stages one element group a cycle, as ``PV`` does, which also lets the accumulators leave the flops.
-- Register counts that stay whole in the small build. The scheduler keeps 7,808 bits of class queues and the issue queues about 7,900 bits of uops in flops, for two contexts as for four. These are within what the architecture asks and are listed for comparison only.
+- Register counts that stay whole in the small build. The scheduler keeps 7,808 bits of class queues and the issue queues 8,112 bits of entries in flops (16 entries each of 175, 163 and 169 bits), for two contexts as for four. These are within what the architecture asks and are listed for comparison only.
 
 Timing
 ------
 
-The synthesis and layout figures of this section and of Cell count were measured on the design before the execution streams, that is, with one in-order queue in each of the MAC array and the ALU, a scoreboard in the issue unit and the register file's written bits on its read path. They have not been rerun on the present design. Unit runs made during the redesign gave the issue unit -109 ps (dispatch through the store rule), the gather unit -799 ps (``rid_i`` to the beat counts, a path that starts at the R port register at the top), the register file +83 ps, the scheduler +66 ps and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), all as synthesis estimates of the layout. The ALU has not been synthesized since its stream slots were added.
+Most synthesis and layout figures of this section and of Cell count were measured on the design before the execution streams, that is, with one in-order queue in each of the MAC array and the ALU, a scoreboard in the issue unit and the register file's written bits on its read path. The rows of the front end, commit, issue, the scatter unit and the register file were rerun on the present design, and Rerun units below gives them before and after the timing changes. The other units have not been rerun. Unit runs made during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts, a path that starts at the R port register at the top), the scheduler +66 ps and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), all as synthesis estimates of the layout. The ALU has not been synthesized since its stream slots were added.
 
 Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the period outside the block at each port (``make synth-units-large`` and ``make synth-units-small``). Two slacks are given. The first is taken under an ideal clock, with wires by fan-out and before any repair. The second is the synthesis estimate of the layout, with wires, the clock tree and port buffers, which trades spare time for area and so sits near zero on a unit that meets the clock. Both move by up to about 250 ps with small changes of the settings, so a figure that close to zero decides nothing. A path straight through a unit from an input to an output gets only a fifth of the period here, and many failures are such paths.
 
@@ -1294,11 +1403,11 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - Small, estimate (ps)
      - Worst path (large build where run)
    * - ``elk_frontend``
-     - -226
-     - +21
-     - -279
-     - +11
-     - ``cmt_valid_i`` into a 64-bit performance counter
+     - -85
+     - +3.7
+     - -11
+     - +4.3
+     - ``elk_cfg_state``, the command queue's read pointer into the speculative configuration
    * - ``elk_rename``
      - +8
      - +12
@@ -1306,17 +1415,17 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - +7
      - ``dec_i`` to ``dec_ready_o``; on the small build the free-list refill
    * - ``elk_commit``
-     - -134
-     - +83
-     - -108
-     - +48
-     - ``cmt_inum_q`` through the safe-number tree to ``safe_inum_q``
+     - +145
+     - +57
+     - +86
+     - +2.3
+     - none failing, ``ren_i`` to ``ren_ready_o`` sets the estimate
    * - ``elk_issue``
-     - -186
+     - +60
+     - +16
+     - +65
      - +12
-     - -186
-     - +4
-     - ``safe_inum_i`` to the scoreboard ready bits, and ``cmt_inum_i`` into the load queue
+     - none failing, ``flush_ctx_i`` to the port valids sets the estimate
    * - ``elk_xlate``
      - -213
      - +18
@@ -1336,17 +1445,17 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - -383
      - ``cmt_i`` through the class queues and the pick to ``grant_o``; the table's ``hp_sent_q``, -163
    * - ``elk_scatter``
-     - -209
-     - 0
-     - -244
-     - -14
-     - ``ord_i`` to ``open_valid_q``; the entry count to ``si_ready_o``
+     - -1.5
+     - +1.3
+     - +104
+     - +0.7
+     - ``si_i`` to ``si_ready_o``, an input-to-output path
    * - ``elk_vrf``
-     - -277
-     - -209
-     - -88
-     - -148
-     - read addresses through the bank arbiters to ``cnt_rd_o``, an input-to-output path
+     - +86
+     - +34
+     - +78
+     - +22
+     - none failing, ``aw_i`` to ``aw_ready_o`` sets the estimate
    * - ``elk_mac``
      - not run
      - not run
@@ -1366,18 +1475,97 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - +335
      - none of note
 
+Rerun units
+~~~~~~~~~~~
+
+We synthesized the front end, commit, issue, the scatter unit and the register file alone on the present design, before and after the changes below, with the script and settings of ``make synth-units-large`` and ``make synth-units-small``. Slacks are in ps. Every rerun unit now has a layout estimate of zero or more and no path that fails by more than 278 ps under the ideal clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Ideal before
+     - Estimate before
+     - Ideal after
+     - Estimate after
+   * - ``elk_frontend``
+     - large
+     - -110
+     - +0.4
+     - -85
+     - +3.7
+   * - ``elk_frontend``
+     - small
+     - -151
+     - +1.2
+     - -11
+     - +4.3
+   * - ``elk_commit``
+     - large
+     - -183
+     - +26
+     - +145
+     - +57
+   * - ``elk_commit``
+     - small
+     - -100
+     - +11
+     - +86
+     - +2.3
+   * - ``elk_issue``
+     - large
+     - -109
+     - +18
+     - +60
+     - +16
+   * - ``elk_issue``
+     - small
+     - +119
+     - +33
+     - +65
+     - +12
+   * - ``elk_scatter``
+     - large
+     - -209
+     - +0.2
+     - -1.5
+     - +1.3
+   * - ``elk_scatter``
+     - small
+     - -244
+     - -14
+     - +104
+     - +0.7
+   * - ``elk_vrf``
+     - large
+     - +83
+     - +45
+     - +86
+     - +34
+   * - ``elk_vrf``
+     - small
+     - +19
+     - +16
+     - +78
+     - +22
+
+The worst paths before, and what changed:
+
+- Front end: the 64-bit counter add itself, ``count_q`` to ``count_q`` (-110 and -151 ps). The events were already registered. The add now covers the low 16 bits, and each higher segment takes an increment formed beside it (see Front end, Register block and counters). The remaining failure is in ``elk_cfg_state``, from the command queue's read pointer into the speculative configuration, which these changes do not touch.
+- Commit: ``cmt_inum_q`` through the safe-number tree to ``safe_inum_q`` (-183 and -100 ps). The tree no longer ends in a subtract and a 32-bit add, and a register cuts it after its third level (see Safe instruction number).
+- Issue: dispatch through the store rule into the load queue's wait bits (-109 ps), and ``cmt_inum_i`` into the load queue on the estimate. Both numbers are now registered at the unit, and the store rule is formed per context from registers (see Store rule).
+- Scatter unit: ``ord_i`` through the probe compare to the line state (-209 and -244 ps), and ``si_i`` through the entry search into the store buffer (-221 ps on the small build). Probed lines now close from the registered hits, the probe compares line addresses for equality, the entry search no longer waits for the scatter's size, and the piece addresses are registered a stage early. W data now leave through an output register. The remaining path, ``si_i`` to ``si_ready_o``, has a fifth of the period here, and in the block its input comes from the issue unit's port register.
+- Register file: no path failed with the unit alone. The bank macros' read enables and addresses now come from registers, and ``cnt_rd_o`` from a register, for the whole-block path below.
+
 Failing paths
 ~~~~~~~~~~~~~
 
-The paths below fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
+The paths below fail in the unit runs above that were not rerun. Each is a case for the unit's owner, with the change we suggest.
 
 - Memory QoS scheduler, ``cmt_i`` to ``grant_o``: -440 ps ideal and -397 ps estimated on the large build, the worst miss of the estimate. A commit matches every class queue, and the match feeds eligibility and the pick in the same cycle. Suggested fix: register the commit match per queue entry, so that eligibility reads a flop, and take the high-priority accounting (``hp_sent_q``) one cycle later.
 - Gather unit, ``m_axi_rid_i`` to ``arrived_q``: -873 ps ideal on the large build. The R beat's ID selects one of 64 tags and its class in the cycle the beat arrives, and the same class goes on to the per-class beat counters of the front end and to the scheduler's credit return (``beat_ret_class_o``). In the whole small build this input reaches ``count_q`` of the counters, its worst path (-684 ps ideal, ``make pnr``'s synthesis). Suggested fix: register ``rid``, ``rlast`` and the valid at the port and look the tag up one cycle later, and count beats from a registered class.
-- Front end, performance counters: -226 ps ideal. Each counter adds its step to 64 bits in one cycle, behind an input that arrives at 40% of the period. Suggested fix: register the event inputs before the adders, or split each counter into two 32-bit halves with a registered carry.
 - Translator, ``req_i`` to the walk address: -213 ps ideal. The walk address is formed from the request fields in the cycle they arrive. Suggested fix: register the request before the address add.
-- Issue, ``safe_inum_i`` and ``cmt_inum_i`` into the scoreboard and the load queue: -186 ps ideal. Instruction-number compares of every entry hang on inputs that arrive late. Suggested fix: register both numbers at the issue unit, once it is checked that a ``safe_inum`` one cycle late is still safe across a flush.
-- Scatter unit, W data to ``m_axi_wdata_o``: the output takes ``data_q`` of the line at the head of the W queue through the beat select with no register, so the output budget also carries the launch clock's tree. It is the worst path of the small layout at every repair after clock tree synthesis (``make pnr``). Suggested fix: a W output register.
-- Register file, read addresses to ``cnt_rd_o``: -209 ps estimated on the large build. The count of granted reads leaves the unit combinationally from the addresses, through the written-bit lookup and the bank arbiters, so the path has a fifth of the period. Suggested fix: register ``cnt_rd_o``, which only feeds a performance counter.
 - MAC array, lane multiply to ``prod_o``: -386 ps ideal on the small build, where each lane multiplies against a query read through a 64-way select. The same fix as for the lane state in Cell count removes the select.
 
 Whole block
@@ -1409,7 +1597,7 @@ Whole block
      - -337
      - the MAC array's ``rd_ptr_q`` to the read enable of a bank macro
 
-The gather and front-end paths are the R beat case above, seen from the port. The MAC path is the lane-state case of Cell count, and the register-file path adds the MAC array's read request to the bank arbitration in one cycle. Suggested fix for the last: register the read request at the register file, or take ``ren_in`` from a flop.
+The gather and front-end paths are the R beat case above, seen from the port. The MAC path is the lane-state case of Cell count, and the register-file path adds the MAC array's read request to the bank arbitration in one cycle. The register file now reaches its banks from registered grants (see Register file), which ends that path at a register, and the front-end counters register their events, but the whole block has not been rerun.
 
 The whole small build (the synthesis of ``make pnr``) misses by 684 ps under an ideal clock on the R beat path, and its layout estimate is +10 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
 
