@@ -834,7 +834,7 @@ Each ``CAPS`` field limits what one context may hold of a shared pool. A context
 Counters and targets
 ~~~~~~~~~~~~~~~~~~~~
 
-Every counter counts from reset or from the last write of ``CTRL`` bit 0. Events in the cycle of that write are not counted. An event is seen in its counter from the second cycle after it. The events are exact for the counters below, and the others depend on the microarchitecture and are only compared against targets or used to explain a miss.
+Every counter counts from reset or from the last write of ``CTRL`` bit 0. Events in the cycle of that write are not counted. An event is seen in its counter from the second cycle after it, and a register-file read for ``CNT_VRF_RD`` from the third. The events are exact for the counters below, and the others depend on the microarchitecture and are only compared against targets or used to explain a miss.
 
 - ``CNT_RBEATS`` counts R handshakes with ``RID`` below the number of read tags, including beats that are discarded. ``CNT_CLASS[k]`` counts the same beats by the class of their burst.
 - ``CNT_RBUSY`` counts cycles with ``RVALID`` high, for any ``RID``.
