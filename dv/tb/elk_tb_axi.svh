@@ -65,6 +65,13 @@ class elk_axi_slave;
   longint unsigned error_reads[$];  // burst addresses answered with SLVERR
   longint unsigned error_writes[$];
 
+  // BLOCK TABLES
+  // Line of the first entry and line of the last entry of every sequence configured so far.
+  // Walks are checked only once a table is known.
+  longint unsigned table_first[$];
+  longint unsigned table_last[$];
+  int walks_past_end;
+
   function new(virtual elk_tb_if vif, elk_mem mem);
     this.vif = vif;
     this.mem = mem;
@@ -97,6 +104,22 @@ class elk_axi_slave;
     region.high  = high;
     region.value = count;
     write_errors.push_back(region);
+  endfunction
+
+  function void add_table(longint unsigned base, int tokens);
+    longint unsigned first = base & ~longint'(63);
+    longint unsigned last;
+    if (tokens == 0) return;
+    last = (base + 8 * ((tokens - 1) >> 4)) & ~longint'(63);
+    foreach (table_first[i]) if (table_first[i] == first && table_last[i] >= last) return;
+    table_first.push_back(first);
+    table_last.push_back(last);
+  endfunction
+
+  function bit walk_in_table(longint unsigned addr);
+    if (table_first.size() == 0) return 1;
+    foreach (table_first[i]) if (addr >= table_first[i] && addr <= table_last[i]) return 1;
+    return 0;
   endfunction
 
   function void clear_counts();
@@ -206,6 +229,10 @@ class elk_axi_slave;
           fail($sformatf("AR walk address 0x%0h not a 64-byte line", burst.addr));
         if (burst.beats != WALK_BEATS)
           fail($sformatf("AR walk id %0d ARLEN %0d is not one line", burst.id, vif.arlen));
+        if (!walk_in_table(burst.addr)) begin
+          walks_past_end++;
+          fail($sformatf("AR walk 0x%0h lies past the last entry of every block table", burst.addr));
+        end
       end else begin
         fail($sformatf("AR id %0d outside tags and walks", burst.id));
       end

@@ -71,6 +71,8 @@ class elk_env;
     cmd.push(c, word);
     cause = model.execute(c, word);
     if (cause == TRAP_NONE) regmon.results.record(model, c, word);
+    if (cause == TRAP_NONE && word[63:58] == OP_CFG_SEQ)
+      axi.add_table(longint'(word[33:0]) << 6, word[49:34]);
     return cause;
   endfunction
 
