@@ -95,6 +95,9 @@ module elk_tb_gather_tap
 (
     input logic                      clk_i,
     input logic                      rst_ni,
+    input logic                      gi_valid_i,
+    input elk_uop_t                  gi_i,
+    input logic                      gi_ready_o,
     input logic                      bq_valid_o,
     input elk_burst_t                bq_o,
     input logic                      bq_ready_i,
@@ -115,6 +118,7 @@ module elk_tb_gather_tap
 
   // Bursts queued per gather, tags in flight, and class waits
   logic [NUM_CTX-1:0][NUM_ROB-1:0] queued_q;
+  logic [NUM_CTX-1:0][NUM_ROB-1:0][BLOCK_W-1:0] first_block_q;
   logic [NUM_TAGS-1:0] tag_busy_q;
   logic [NUM_TAGS-1:0] tag_committed_q;
   logic [NUM_TAGS-1:0][CTX_W-1:0] tag_ctx_q;
@@ -135,6 +139,7 @@ module elk_tb_gather_tap
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       queued_q <= '0;
+      first_block_q <= '0;
       tag_busy_q <= '0;
       tag_committed_q <= '0;
       tag_ctx_q <= '0;
@@ -144,6 +149,10 @@ module elk_tb_gather_tap
         class_wait_q[k] <= 0;
       end
     end else begin
+      // A flushed gather never completes, so its marks go with the flush.
+      if (gi_valid_i && gi_ready_o)
+        first_block_q[gi_i.dec.ctx][gi_i.rob] <= BLOCK_W'(gi_i.dec.word[15:0] >> 4);
+      if (flush_valid_i) queued_q[flush_ctx_i] <= '0;
       if (bq_fire) queued_q[bq_o.ctx][bq_o.rob] <= 1'b1;
       if (cpl_valid_o) queued_q[cpl_o.ctx][cpl_o.rob] <= 1'b0;
 
@@ -181,6 +190,9 @@ module elk_tb_gather_tap
 
   `ELK_COVER(cover_bt_fault_mid_gather,
              cpl_valid_o && cpl_o.trap == TRAP_BT_FAULT && queued_q[cpl_o.ctx][cpl_o.rob])
+  `ELK_COVER(cover_bt_fault_after_hit,
+             cpl_valid_o && cpl_o.trap == TRAP_BT_FAULT &&
+             BLOCK_W'(cpl_o.info) > first_block_q[cpl_o.ctx][cpl_o.rob])
   `ELK_COVER(cover_flush_every_tag, flush_valid_i && &tag_busy_q && committed_of_flushed)
   `ELK_COVER(cover_credits_return_late,
              grant_valid_i && class_wait_q[grant_i.burst.cls] >= LATE_CYCLES)
