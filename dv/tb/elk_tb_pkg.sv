@@ -41,6 +41,7 @@ package elk_tb_pkg;
   `include "elk_test_plan_cases.svh"
   `include "elk_test_rand_pressure.svh"
   `include "elk_test_streams.svh"
+  `include "elk_test_cover_cases.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -140,6 +141,10 @@ package elk_tb_pkg;
       "streams_first_group", "streams_no_wait", "streams_blocked_class", "streams_flush_qk",
           "streams_flush_drain": begin
         elk_test_streams test = new(env, name);
+        return test;
+      end
+      "rob_full", "store_strict", "flush_every_tag", "fault_mid_gather": begin
+        elk_test_cover_cases test = new(env, name);
         return test;
       end
       default: return null;
