@@ -6,7 +6,8 @@ class elk_rand_prog;
     TRAP_PLAN_ILLEGAL,
     TRAP_PLAN_BT_FAULT,
     TRAP_PLAN_BOUNDS,
-    TRAP_PLAN_RING
+    TRAP_PLAN_RING,
+    TRAP_PLAN_WALK_ERROR
   } trap_plan_e;
 
   elk_env env;
@@ -39,6 +40,8 @@ class elk_rand_prog;
   bit [63:0] words[$];  // everything sent in the current phase
   trap_plan_e planned;
   int fault_block = -1;  // block made invalid for a planned fault
+  longint unsigned error_line;  // table line whose walks get an error response
+  bit error_planned;
   int usable;  // tokens that ordinary gathers of this phase may read
 
   static bit [7:0] next_seq_id = 8'h40;
@@ -280,7 +283,21 @@ class elk_rand_prog;
     planned = TRAP_PLAN_NONE;
     usable = ntokens;
     if (!with_trap) return;
-    planned = trap_plan_e'($urandom_range(TRAP_PLAN_RING, TRAP_PLAN_ILLEGAL));
+    planned = trap_plan_e'($urandom_range(TRAP_PLAN_WALK_ERROR, TRAP_PLAN_ILLEGAL));
+    if (planned == TRAP_PLAN_WALK_ERROR) begin
+      // Every walk of one line of the table, demand or next-line, gets SLVERR
+      int line_index;
+      if (blocks() < 9) begin
+        planned = TRAP_PLAN_BOUNDS;
+        return;
+      end
+      line_index = $urandom_range((blocks() - 1) >> 3, 1);
+      error_line = bt_base + 64 * line_index;
+      error_planned = 1;
+      usable = 128 * line_index;
+      env.axi.add_read_error(error_line, error_line + 64, 1000);
+      env.model.bt_fault_lines.push_back(error_line);
+    end
     if (planned == TRAP_PLAN_BT_FAULT) begin
       if (blocks() < 2) begin
         planned = TRAP_PLAN_BOUNDS;
@@ -295,12 +312,13 @@ class elk_rand_prog;
   function void trap_now();
     case (planned)
       TRAP_PLAN_ILLEGAL: void'(send(64'hfc00_0000_0000_0000 | 64'($urandom)));
-      TRAP_PLAN_BT_FAULT: begin
-        // The first block translates and the next one is invalid
+      TRAP_PLAN_BT_FAULT, TRAP_PLAN_WALK_ERROR: begin
+        // The first block translates and the next one faults
         int n = legal_gather_n();
         int tcap = n * REG_BYTES / token_bytes();
         int lead = $urandom_range((tcap > 1) ? tcap - 1 : 1, 1);
-        int t0 = 16 * fault_block - lead;
+        int first_bad = (planned == TRAP_PLAN_BT_FAULT) ? fault_block : usable / 16;
+        int t0 = 16 * first_bad - lead;
         int nt = (tcap < ntokens - t0) ? tcap : ntokens - t0;
         if (nt <= lead) nt = lead + 1;
         void'(send(gather_word(4 * $urandom_range(7), n, $urandom_range(1), $urandom_range(3), t0,
@@ -346,6 +364,13 @@ class elk_rand_prog;
   // The entry of a planned fault is made valid again, and the test then invalidates the
   // translations. Returns 1 if it did.
   function bit repair();
+    if (error_planned) begin
+      foreach (env.axi.read_errors[i])
+      if (env.axi.read_errors[i].low == error_line) env.axi.read_errors[i].value = 0;
+      env.model.bt_fault_lines.delete();
+      error_planned = 0;
+      return 1;
+    end
     if (fault_block < 0) return 0;
     env.poke_dword(bt_base + 8 * fault_block, bt_entry(fault_block, 1));
     fault_block = -1;

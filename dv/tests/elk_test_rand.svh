@@ -91,7 +91,8 @@ class elk_test_rand extends elk_test;
     bit invalidate[NUM_CTX];
     for (int c = 0; c < NUM_CTX; c++) begin
       progs[c].plan($urandom_range(99) < trap_pct);
-      invalidate[c] = progs[c].planned == elk_rand_prog::TRAP_PLAN_BT_FAULT;
+      invalidate[c] = progs[c].planned inside {elk_rand_prog::TRAP_PLAN_BT_FAULT,
+                                               elk_rand_prog::TRAP_PLAN_WALK_ERROR};
     end
     for (int c = 0; c < NUM_CTX; c++)
     if (invalidate[c]) env.apb.write(APB_XLATE_INV, progs[c].seq_id);
@@ -123,6 +124,8 @@ class elk_test_rand extends elk_test;
     elk_rand_prog prog = progs[c];
     int fence_inum;
     bit [31:0] inum;
+    // Walk errors of the planned faults are answered by then
+    env.axi.error_reads.delete();
     if ($urandom_range(1)) begin
       int ring = $urandom_range(NUM_RINGS - 1);
       longint unsigned base = env.model.ctx[c].ring_base[ring];
