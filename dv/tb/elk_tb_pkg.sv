@@ -143,6 +143,10 @@ package elk_tb_pkg;
         elk_test_streams test = new(env, name);
         return test;
       end
+      "large_tables": begin
+        elk_test_large_tables test = new(env, name, 4);
+        return test;
+      end
       "rob_full", "store_strict", "flush_every_tag", "fault_mid_gather": begin
         elk_test_cover_cases test = new(env, name);
         return test;

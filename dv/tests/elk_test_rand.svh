@@ -191,3 +191,61 @@ class elk_test_rand extends elk_test;
     finish();
   endtask
 endclass
+
+// BLOCK TABLES LARGER THAN THE TRANSLATOR
+// Every context runs random programs over a sequence of 160 / contexts pages, so the live
+// logical blocks of all contexts together are far more than the 64 entries the translator
+// caches, and lines are evicted and walked again throughout.
+class elk_test_large_tables extends elk_test_rand;
+  bit touched[int];
+
+  function new(elk_env env, string name, int seed);
+    super.new(env, name, seed);
+    phases = 4;
+    words_per_phase = 150;
+  endfunction
+
+  function void count_blocks(int c, bit [63:0] words[$]);
+    foreach (words[i]) begin
+      int t0 = words[i][15:0];
+      int nt = words[i][23:16];
+      if (!(words[i][63:58] inside {OP_GATHER, OP_SGATHER}) || nt == 0) continue;
+      for (int b = t0 >> 4; b <= (t0 + nt - 1) >> 4; b++) touched[(c << 16) | b] = 1;
+    end
+  endfunction
+
+  task run();
+    int formats[] = '{KV_BF16, KV_FP8, KV_INT8};
+    longint unsigned walks;
+    env.axi.read_latency_min = $urandom_range(60, 20);
+    env.axi.read_latency_max = $urandom_range(300, 120);
+    env.axi.ar_stall_pct = $urandom_range(30, 5);
+    env.axi.r_gap_pct = $urandom_range(20, 2);
+    for (int c = 0; c < NUM_CTX; c++) begin
+      progs[c] = new(env, c, formats[$urandom_range(2)]);
+      progs[c].ntokens = 16 * (160 / NUM_CTX) - $urandom_range(15);
+      progs[c].usable = progs[c].ntokens;
+      progs[c].w_gather = 30;
+      progs[c].w_sgather = 6;
+      progs[c].w_load = 2;
+      progs[c].build_memory();
+      env.apb.read(APB_CAPS + 4 * c, caps_reset[c]);
+    end
+    env.start_model();
+    for (int c = 0; c < NUM_CTX; c++) progs[c].setup();
+    env.wait_idle();
+    env.check_all();
+    expect_no_trap();
+
+    for (int p = 0; p < phases; p++) begin
+      run_phase(p);
+      for (int c = 0; c < NUM_CTX; c++) count_blocks(c, progs[c].words);
+    end
+    finish();
+    env.apb.read64(APB_CNT_WALKS, walks);
+    $display("%s: %0d logical blocks gathered, %0d walks", name, touched.size(), walks);
+    if (touched.size() <= XLATE_ENTRIES)
+      env.fail($sformatf("%s: only %0d logical blocks gathered, not more than the %0d cached",
+                         name, touched.size(), XLATE_ENTRIES));
+  endtask
+endclass
