@@ -42,6 +42,7 @@ package elk_tb_pkg;
   `include "elk_test_rand_pressure.svh"
   `include "elk_test_streams.svh"
   `include "elk_test_cover_cases.svh"
+  `include "elk_test_room.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -141,6 +142,10 @@ package elk_tb_pkg;
       "streams_first_group", "streams_no_wait", "streams_blocked_class", "streams_flush_qk",
           "streams_flush_drain": begin
         elk_test_streams test = new(env, name);
+        return test;
+      end
+      "room_bound", "room_at_cap", "room_bus_error", "room_blocked_class": begin
+        elk_test_room test = new(env, name);
         return test;
       end
       "large_tables": begin

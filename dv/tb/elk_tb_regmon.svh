@@ -40,6 +40,8 @@ class elk_reg_monitor;
   longint unsigned drain_writes;
   longint unsigned gathers_checked;
   longint unsigned commit_flush_cycles;  // a gather commits in its context's flush cycle
+  longint unsigned released;  // registers whose mapping was replaced by a commit
+  longint unsigned released_at_entry[longint unsigned];  // by context and instruction number
 
   // SHADOW OF THE REGISTER FILE
   bit [GROUP_W-1:0] shadow[NUM_PREGS][GROUPS_PER_REG];
@@ -130,6 +132,7 @@ class elk_reg_monitor;
     if (is_drained(commits_now[i].op) && commits_now[i].ctx inside {flushes_now})
       commit_flush_cycles++;
     foreach (commits_now[i]) check_commit(commits_now[i]);
+    foreach (commits_now[i]) if (commits_now[i].dst.valid) released += commits_now[i].dst.n;
     foreach (flushes_now[i]) apply_flush(flushes_now[i]);
     foreach (bus_traps_now[i]) excuse(bus_traps_now[i]);
     foreach (entries_now[i]) take_entry(entries_now[i]);
@@ -212,8 +215,13 @@ class elk_reg_monitor;
   endfunction
 
   // ENTRIES, COMMITS AND FLUSHES
+  static function longint unsigned entry_key(int c, int unsigned inum);
+    return (longint'(c) << 32) | inum;
+  endfunction
+
   function void take_entry(elk_uop_t uop);
     elk_gather_rec rec;
+    released_at_entry[entry_key(uop.dec.ctx, uop.dec.inum)] = released;
     if (!uop.dec.dst.valid) return;
     if (is_drained(uop.dec.op)) begin
       rec = new();
