@@ -507,7 +507,7 @@ module tb_gather;
       // issue handshake
       if (gi_valid && gi_ready) begin
         instr_c in;
-        in = all_instr[$];
+        in = pending_instr;
         gi_sent = 1'b1;
         if (flush_valid && flush_ctx == CTX_W'(in.ctx)) begin
           in.squashed = 1'b1;
@@ -782,6 +782,15 @@ module tb_gather;
   int     corner_ctx_mask = 3;
   int     cmt_rr = 0;
 
+  // DIRECTED CYCLES
+  // With directed set, the random commit, flush and grant draws are off and the fields below
+  // name what the next drive applies, for one cycle.
+  bit     directed = 1'b0;
+  instr_c directed_issue[$];
+  int     directed_commit = -1;  // instruction id
+  int     directed_flush = -1;  // context
+  int     directed_grant = -1;  // instruction id, one of whose queued bursts is granted
+
   task automatic drive();
     // issue
     if (gi_sent) begin
@@ -789,7 +798,9 @@ module tb_gather;
       gi_sent = 1'b0;
     end
     if (pending_instr != null && pending_instr.squashed) pending_instr = null;
-    if (pending_instr == null && issued < issue_limit && ($urandom_range(
+    if (directed && pending_instr == null && directed_issue.size() > 0)
+      pending_instr = directed_issue.pop_front();
+    if (!directed && pending_instr == null && issued < issue_limit && ($urandom_range(
             0, 2
         ) != 0 || force_issue)) begin
       int c;
@@ -840,7 +851,23 @@ module tb_gather;
     cmt         = '0;
     flush_valid = 1'b0;
     flush_ctx   = '0;
-    if (!no_flush && $urandom_range(0, 399) == 0) begin
+    if (directed) begin
+      if (directed_commit >= 0) begin
+        instr_c in;
+        in = all_instr[directed_commit];
+        cmt_valid = 1'b1;
+        cmt.ctx   = CTX_W'(in.ctx);
+        cmt.rob   = ROB_W'(in.rob);
+        cmt.inum  = INUM_W'(in.inum);
+        cmt.op    = elk_op_e'(in.word[63:58]);
+      end
+      if (directed_flush >= 0) begin
+        flush_valid = 1'b1;
+        flush_ctx   = CTX_W'(directed_flush);
+      end
+      directed_commit = -1;
+      directed_flush  = -1;
+    end else if (!no_flush && $urandom_range(0, 399) == 0) begin
       flush_valid = 1'b1;
       flush_ctx   = CTX_W'($urandom_range(0, NUM_CTX - 1));
     end
@@ -853,7 +880,7 @@ module tb_gather;
         end
       end
     end
-    for (int k = 0; k < NUM_CTX && !no_commit; k++) begin
+    for (int k = 0; k < NUM_CTX && !no_commit && !directed; k++) begin
       int c;
       c = (cmt_rr + k) % NUM_CTX;
       if (corner_freeze && c == 0) continue;
@@ -892,7 +919,19 @@ module tb_gather;
     bq_ready     = ($urandom_range(0, 4) != 0);
     grant_valid  = 1'b0;
     grant        = '0;
-    if (tag_avail && sched_q.size() > 0 && $urandom_range(0, 3) != 0) begin
+    // A directed grant keeps the queued burst's committed bit, as a queue that has not yet
+    // seen the commit of the same cycle would.
+    if (directed && directed_grant >= 0 && tag_avail) begin
+      foreach (sched_q[i]) begin
+        if (sched_q[i].instr == directed_grant && !grant_valid) begin
+          grant_valid = 1'b1;
+          grant.tag   = tag_free_id;
+          grant.burst = sched_q[i].burst;
+        end
+      end
+      if (!grant_valid) fail($sformatf("no queued burst of instruction %0d to grant", directed_grant));
+      directed_grant = -1;
+    end else if (!directed && tag_avail && sched_q.size() > 0 && $urandom_range(0, 3) != 0) begin
       int i;
       i = $urandom_range(0, sched_q.size() - 1);
       grant_valid = 1'b1;
@@ -955,6 +994,115 @@ module tb_gather;
   always @(negedge clk) begin
     if (rst_n && !in_reset || force_issue) drive();
   end
+
+  // DIRECTED CASES
+  // A gather of context c with no trap, given its reorder-buffer entry and registers.
+  function automatic instr_c directed_gather(int c);
+    instr_c in;
+    int free_pregs[$];
+    do begin
+      in = new_instr(c, I_GATHER, 1'b0);
+    end while (in.exp_trap != TRAP_NONE);
+    in.rob = -1;
+    for (int r = 0; r < NUM_ROB; r++) if (rob_free[r] && in.rob < 0) in.rob = r;
+    rob_free[in.rob] = 1'b0;
+    for (int p = 0; p < NUM_PREGS; p++) if (preg_free[p]) free_pregs.push_back(p);
+    for (int r = 0; r < in.nregs; r++) begin
+      in.pregs[r] = free_pregs[r];
+      preg_free[free_pregs[r]] = 1'b0;
+      preg_owner[free_pregs[r]] = in;
+    end
+    model_groups(in);
+    next_inum[c]++;
+    all_instr.push_back(in);
+    directed_issue.push_back(in);
+    issued++;
+    return in;
+  endfunction
+
+  function automatic int queued_bursts(instr_c in);
+    int n;
+    n = 0;
+    foreach (sched_q[i]) if (sched_q[i].instr == in.id) n++;
+    return n;
+  endfunction
+
+  task automatic wait_completed(instr_c first, instr_c second, string label);
+    int start;
+    start = cycle;
+    while (!(first.completed && second.completed && queued_bursts(first) > 0) &&
+           int'(cycle) - start < 5000) begin
+      @(posedge clk);
+    end
+    if (!first.completed || !second.completed || queued_bursts(first) == 0)
+      fail($sformatf("%s: the gathers did not complete with bursts queued", label));
+  endtask
+
+  function automatic void check_written(instr_c in, string label);
+    for (int g = 0; g < 4 * in.nregs; g++) begin
+      if (!in.written[g]) fail($sformatf("%s: group %0d of the committed gather not written", label, g));
+    end
+  endfunction
+
+  // Two gathers of context 0 complete with their bursts queued. The older one commits in the
+  // cycle context 0 is flushed: it counts as committed, so its bursts are granted later and
+  // every group is written, while the younger one's bursts are removed.
+  task automatic commit_and_flush_same_cycle();
+    instr_c first;
+    instr_c second;
+    int queued;
+    directed = 1'b1;
+    hold_r   = 1'b1;
+    first  = directed_gather(0);
+    second = directed_gather(0);
+    wait_completed(first, second, "commit_and_flush_same_cycle");
+    queued = queued_bursts(first);
+    @(posedge clk);
+    #1;
+    directed_commit = first.id;
+    directed_flush  = 0;
+    @(posedge clk);
+    #1;
+    if (!first.committed || !second.squashed)
+      fail("commit_and_flush_same_cycle: the commit and the flush did not fall in one cycle");
+    directed = 1'b0;
+    hold_r   = 1'b0;
+    wait_quiet(50_000);
+    check_written(first, "commit_and_flush_same_cycle");
+    $display("commit_and_flush_same_cycle: gather %0d committed in its flush cycle with %0d bursts queued, all %0d groups written",
+             first.id, queued, 4 * first.nregs);
+  endtask
+
+  // A burst of context 0's older gather is granted in the cycle that gather commits, with the
+  // burst's own committed bit clear, and context 0 is flushed in the next cycle. The burst's
+  // beats must still be written.
+  task automatic cmt_grant_same_cycle();
+    instr_c first;
+    instr_c second;
+    directed = 1'b1;
+    hold_r   = 1'b1;
+    first  = directed_gather(0);
+    second = directed_gather(0);
+    wait_completed(first, second, "cmt_grant_same_cycle");
+    while (!tag_avail) @(posedge clk);
+    #1;
+    directed_commit = first.id;
+    directed_grant  = first.id;
+    @(posedge clk);
+    #1;
+    directed_flush = 0;
+    @(posedge clk);
+    #1;
+    if (!first.committed || !second.squashed)
+      fail("cmt_grant_same_cycle: the commit or the flush was not taken");
+    repeat (20) @(posedge clk);
+    directed = 1'b0;
+    hold_r   = 1'b0;
+    wait_quiet(50_000);
+    check_written(first, "cmt_grant_same_cycle");
+    $display("cmt_grant_same_cycle: a burst of gather %0d granted in its commit cycle, flushed a cycle later, all %0d groups written",
+             first.id, 4 * first.nregs);
+  endtask
 
   // SEQUENCE
   function automatic int live_count();
@@ -1110,6 +1258,10 @@ module tb_gather;
     no_flush = 1'b1;
     wait_quiet(50_000);
     $display("reset phase done, cycle %0d", cycle);
+
+    // commit, grant and flush in chosen cycles
+    commit_and_flush_same_cycle();
+    cmt_grant_same_cycle();
 
     // final checks
     foreach (all_instr[k]) begin
