@@ -151,8 +151,8 @@ class elk_test_room extends elk_test_directed;
     if (!done) begin
       bit [31:0] status;
       longint unsigned commits[NUM_CTX];
-      env.apb.read(APB_CTX_STATUS, status);
       longint unsigned stalls[3];
+      env.apb.read(APB_CTX_STATUS, status);
       for (int c = 0; c < NUM_CTX; c++) env.apb.read64(APB_CNT_COMMITS + 8 * c, commits[c]);
       for (int i = 0; i < 3; i++) env.apb.read64(APB_CNT_STALL_ROB + 8 * i, stalls[i]);
       $display("%s: CTX_STATUS %08h, commits %p, stalls for room in the reorder buffer, registers and issue queues %p",
