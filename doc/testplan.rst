@@ -122,6 +122,9 @@ Each corner case of the requirements is a cover property of the top-level testbe
      - Cover property
      - Hit when
    * - Block-table entry invalid halfway through a gather
+     - ``cover_bt_fault_after_hit``
+     - the gather unit completes a gather with a block-table fault at a block after the gather's first
+   * - The same, with a burst already queued
      - ``cover_bt_fault_mid_gather``
      - the gather unit completes a gather with a block-table fault after it queued a burst of that gather
    * - Ring wrap inside one burst
@@ -139,12 +142,67 @@ Each corner case of the requirements is a cover property of the top-level testbe
 
 The models' same-cycle cases are also cover points in the gather unit: a grant in its gather's commit cycle, a commit and a flush of one context in one cycle, a burst closing a line to combining, a wait ending by B on a line whose entry is then reused, and R beats of two tags interleaved.
 
+Directed cover tests
+--------------------
+
+Random programs miss some cover points of the units, so each of these has a directed test. The tests check their programs against the model and the monitors like any other.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Point
+     - Test
+     - Program
+   * - Full reorder buffer (64 entries)
+     - ``rob_full``
+     - Every context has the register cap at its maximum and a reorder-buffer cap of 64. Its oldest instruction is a gather whose walk takes 4,000 cycles, and behind it come configuration words, one-register loads, fences and ``ACCCLR``, more than the buffer holds. The large build must count stall cycles in ``CNT_STALL_ROB``. The small build runs the same program, but its issue queues and 16 free registers take fewer than 64 instructions of two contexts.
+   * - Strict store of the scatter
+     - ``store_strict``
+     - Ten gathers and scatters of one context alternate while every gather's reads take 3,000 cycles, so all eight store generations have reads when the eighth scatter commits. A ``LOAD`` of the ring line after the last scatter must see every store.
+   * - Every read tag outstanding at a flush
+     - ``flush_every_tag``
+     - R is held while every context fills its share of the tags with committed gathers. When every tag is on the bus, context 0 takes an illegal word. The slave must hold every tag at the trap, the committed gathers must be written once R is released, and nothing behind the trap runs.
+   * - Block-table fault after a gather's first block
+     - ``fault_mid_gather``
+     - Block 7 is cached and block 8 starts a line whose walk takes 1,500 cycles and finds the entry invalid, then the same with an error response on that walk. The record is a fault at block 8 and nothing younger changes state.
+   * - All four register-file banks written in one cycle
+     - none
+     - The register file has three write ports (gather drain, MAC array and ALU), each writing one bank a cycle, so at most three banks are written in a cycle.
+
+The gather unit translates every block of a gather before it generates the first burst (microarchitecture, Gather unit), so ``cover_bt_fault_mid_gather`` cannot be hit in this design. ``cover_bt_fault_after_hit`` states the corner case of the requirements as the design can show it.
+
+Register room
+-------------
+
+These tests follow the Register room section of the specification. The other contexts run streams of one-register ``VADDI`` results that each wait on a load of 600 cycles, so their results hold registers until the load returns and the free pool stays empty. The streams run on contexts 1 and 2 (context 1 alone on the small build) with the largest register cap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Program and check
+   * - ``room_bound``
+     - Context 0 holds registers of its own behind a load of 3,000 cycles and then offers a four-register gather. The register monitor counts the registers whose mapping a commit replaces from the cycle the command port takes the gather until the gather reaches the reorder buffer. The count must not pass ``4 * contexts + 4`` by more than six, one commit a cycle for the pipeline between the command port, decode and the dispatch port.
+   * - ``room_at_cap``
+     - Context 0 fills its register cap behind a gather whose walk takes 15,000 cycles, and its next gather has no room under the cap. The streams must finish within 12,000 cycles, before the walk returns.
+   * - ``room_bus_error``
+     - Context 0 waits for a four-register gather when an error response on its older committed gather stops it. The streams must finish within 8,000 cycles of the interrupt, and the record must name an instruction of the program.
+   * - ``room_blocked_class``
+     - Small build only, reset caps. Context 0's gathers fill its class queue while the class is blocked, its next gather waits for class room with one ALU result behind it, and three registers stay free. Context 1 then runs 40 one-register results, which must finish before the class is restored.
+
 Random programs
 ---------------
 
-``rand1``, ``rand2`` and ``rand3`` run random programs on every context at once, as the verification notes describe, with planned traps and ``RESUME``, mid-run APB writes, blocked classes, table mode and AXI errors. ``rand_pressure`` steers the same generator at a full reorder buffer, stores that commit between gathers of two read generations, and ALU results that meet gather drains and MAC writes at the register file. The commit and drain monitors check every register these programs write.
+``rand1``, ``rand2`` and ``rand3`` run random programs on every context at once, as the verification notes describe, with planned traps and ``RESUME``, mid-run APB writes, blocked classes, table mode and AXI errors. One of the planned traps is a block-table walk that gets an error response on every read of its line, which the gather that needs the line sees as a block-table fault at the first block of that line. ``large_tables`` runs the same generator on sequences of ``160 / contexts`` pages a context, so the logical blocks in use are far more than the 64 the translator caches, and it fails unless more than 64 distinct blocks were gathered. The AXI slave checks in every test that each walk reads a line between the first and the last entry of a table that a ``CFG_SEQ`` has named, so a next-line fetch past the end of a table fails. ``rand_pressure`` steers the same generator at a full reorder buffer, stores that commit between gathers of two read generations, and ALU results that meet gather drains and MAC writes at the register file. The commit and drain monitors check every register these programs write.
 
 Status
 ------
 
-Of the cases above, ``scatter_during_walk``, ``flush_frees_registers`` and ``commit_and_flush_same_cycle`` are written as top-level tests, and the table mode of the scheduler has its own top-level test, ``qos_table``. ``commit_and_flush_same_cycle`` does not reach its case and is a known issue. Most other rows are exercised inside ``review_order``, ``review_flush`` and ``corner``, as the verification notes list. ``cmt_grant_same_cycle`` is not written yet. The protocol models run with ``make model``.
+Of the cases above, ``scatter_during_walk``, ``flush_frees_registers`` and ``commit_and_flush_same_cycle`` are written as top-level tests, and the table mode of the scheduler has its own top-level test, ``qos_table``. Most other rows are exercised inside ``review_order``, ``review_flush`` and ``corner``, as the verification notes list. The protocol models run with ``make model``.
+
+The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the top-level ``commit_and_flush_same_cycle`` cannot reach its case and stays a known failure. The gather unit testbench sets the cycles itself and runs both same-cycle cases after its random phases:
+
+- ``commit_and_flush_same_cycle``: two gathers of context 0 complete with their bursts queued and no grant, and the older commits in the cycle context 0 is flushed. Its bursts must be granted later and every group written, and the younger gather's bursts removed.
+- ``cmt_grant_same_cycle``: a burst of the older gather is granted in the cycle it commits, with the burst's own committed bit clear, and context 0 is flushed in the next cycle while R is held. Every group of the gather must still be written.
