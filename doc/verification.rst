@@ -49,6 +49,7 @@ The AXI slave checks on every transfer:
 
 - burst type INCR, full-width size, beat-aligned address, no 4 KiB crossing,
 - data reads of at most four beats, walks of exactly one 64-byte line with ``ARID`` from the walk range,
+- every walk on a line from that of the first entry to that of the last entry of a block table that some ``CFG_SEQ`` of the test has named (base and length), so a next-line fetch past the end of a table fails,
 - no ``ARID`` reused while its burst is outstanding,
 - writes of exactly one aligned 64-byte line with a store-line ``AWID``, never two writes of one line outstanding, ``WLAST`` on the last beat only.
 
@@ -83,7 +84,7 @@ The model keeps, for each instruction that writes ``vd``, the registers it left,
 - Commit monitor. When an instruction other than a gather or load commits, every group of each register of its ``dst`` group, at the physical register ``cmt_o`` names, must hold the model's value. A group that was never written fails.
 - Drain monitor. A dispatched gather, scatter gather or load becomes the owner of its destination registers. Every drain write must land on a register owned by a gather that has not been squashed, and counts against its group. When a gather's register is renamed again, or at the end of the test, each group of a committed gather must have been written exactly once, with the model's data. A flush squashes every uncommitted gather of its context, and a later drain write to one of its registers fails. A bus error excuses the groups of the burst it names, because their bytes are undefined.
 
-The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for.
+The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for, and the registers whose mapping a commit replaced, noted at every reorder-buffer entry, which the register-room tests compare with the bound of the specification.
 
 A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``.
 
@@ -92,9 +93,9 @@ Random programs
 
 ``elk_rand_prog`` draws a legal random program for each context at once. A context gets a random KV format, a sequence of 33 to 200 tokens (sometimes ending on a one-token page) over a permuted block table, random page geometry and class, and four rings of random base, size and write pointer, with ring 3 laid over a KV page now and then so that its stores meet later gathers. Every register is loaded before anything reads it, since register contents are undefined after reset, and the query image is loaded and the accumulators cleared. Each word goes to the model as it is drawn, so the generator reads the state it runs on, for example to pick an element size that fits the ring's write pointer.
 
-The body mixes gathers and scatter gathers over random tokens, loads, scatters, every ALU operation with random groups and ``vl``, ``QK``, ``PV``, ``RESCALE``, ``ACCRD`` and ``ACCCLR``, fences and configuration changes. Dependencies arise from the random register choice. A phase may plan one trap per context at a random point: an illegal word, a gather whose first block translates and whose next block is invalid, a bounds error, or a misaligned ring. After a phase the test checks memory, trap records and counters, makes the faulting entry valid again and writes ``XLATE_INV``, sends ``RESUME``, and realigns the ring pointers.
+The body mixes gathers and scatter gathers over random tokens, loads, scatters, every ALU operation with random groups and ``vl``, ``QK``, ``PV``, ``RESCALE``, ``ACCRD`` and ``ACCCLR``, fences and configuration changes. Dependencies arise from the random register choice. A phase may plan one trap per context at a random point: an illegal word, a gather whose first block translates and whose next block is invalid, a gather whose next block lies on a table line whose every walk gets ``SLVERR``, a bounds error, or a misaligned ring. A walk error is given to the model as a faulting line, so the record is a block-table fault at the first block of that line, and ordinary gathers of the phase stay below the line. After a phase the test checks memory, trap records and counters, makes the faulting entry valid again or stops the error responses, writes ``XLATE_INV``, sends ``RESUME``, and realigns the ring pointers.
 
-While a phase runs, a second thread writes ``XLATE_INV`` for live sequences, lowers ``CAPS`` fields, changes weights and credits, blocks a class for 2,200 to 4,000 cycles, and runs a spell in table mode with every class listed, reading back each scheduler register it writes. The last phase ends with an error response on one context's last store or on the read of its last gather. The AXI slave's latency range and the backpressure on AR, AW, W, R and B are drawn per run. The tests ``rand1``, ``rand2`` and ``rand3`` run eight phases of 120 words a context, each on its own seed derived from the simulator's seed.
+While a phase runs, a second thread writes ``XLATE_INV`` for live sequences, lowers ``CAPS`` fields, changes weights and credits, blocks a class for 2,200 to 4,000 cycles, and runs a spell in table mode with every class listed, reading back each scheduler register it writes. The last phase ends with an error response on one context's last store or on the read of its last gather. The AXI slave's latency range and the backpressure on AR, AW, W, R and B are drawn per run. The tests ``rand1``, ``rand2`` and ``rand3`` run eight phases of 120 words a context, each on its own seed derived from the simulator's seed. ``large_tables`` runs four phases of 150 words, weighted toward gathers, on sequences of ``160 / contexts`` pages a context, which is more than twice the translator's 64 entries over all contexts.
 
 Start state
 -----------
@@ -232,6 +233,24 @@ Each test runs on fixed seeds, the large build first and then the small one.
      - Review row R17, a flush in the middle of a ``QK`` while another context takes the freed registers at once
    * - ``streams_flush_drain``
      - Review row R18, a flush by an error beat with the squashed gather's beats arriving behind it in one run
+   * - ``rob_full``
+     - Every context offers more work than the 64 reorder-buffer entries hold behind a gather on a 4,000-cycle walk. The large build must stall decode for reorder-buffer room
+   * - ``store_strict``
+     - Ten gathers and scatters of one context alternate while the gathers' reads take 3,000 cycles, so a store commits with every store generation busy. A ``LOAD`` of the ring must see every store
+   * - ``flush_every_tag``
+     - R held while the contexts fill every read tag with committed gathers, then an illegal word on context 0. Every tag must be outstanding at the trap, and the committed gathers are written after R returns
+   * - ``fault_mid_gather``
+     - A gather whose first block is cached and whose next block's walk takes 1,500 cycles and finds the entry invalid, then gets an error response. The record is a fault at the second block
+   * - ``large_tables``
+     - Random programs on every context over block tables larger than the translator, with more than 64 distinct logical blocks gathered
+   * - ``room_bound``
+     - A four-register gather gets its registers before ``4 * contexts + 4`` registers, and six for the pipeline, have come free while two contexts stream one-register results
+   * - ``room_at_cap``
+     - A context at its register cap with a gather waiting leaves the streams of the other contexts running
+   * - ``room_bus_error``
+     - A context waiting for registers and stopped by a bus error leaves the streams of the other contexts running
+   * - ``room_blocked_class``
+     - Small build only. A context held by a blocked class with the reset caps leaves the other context the registers for its one-register work
 
 Status
 ------
@@ -299,8 +318,31 @@ The model and the NumPy checks were first brought up against a stand-in for the 
    * - ``qos_table``
      - pass
      - The unlisted class sent no AR in 4,000 cycles of table mode, and every listed class was granted
+   * - ``rob_full``
+     - pass
+     - The large build stalled decode for reorder-buffer room for about 4,100 cycles (``make top-large-rob_full``). On the small build the issue queues and the 16 free registers stop decode first
+   * - ``store_strict``, ``fault_mid_gather``
+     - pass
+     - Memory, records and registers match the model on both builds
+   * - ``flush_every_tag``
+     - pass
+     - All 64 tags (16 on the small build) were outstanding when the trap was recorded (``make top-large-flush_every_tag``, ``make top-small-flush_every_tag``)
+   * - ``large_tables``
+     - pass
+     - 160 distinct logical blocks gathered with 416 walks on the large build, 151 with 340 on the small one (``make top-large-large_tables``, ``make top-small-large_tables``)
+   * - ``room_bound``, ``room_bus_error``
+     - pass
+     - In ``room_bound`` the gather waited 10 cycles, in which 3 registers came free (``make top-large-room_bound``)
+   * - ``room_at_cap``
+     - fail
+     - The other contexts commit nothing in 12,000 cycles while context 0 sits at its cap. It is listed in the known issues
+   * - ``room_blocked_class``
+     - fail
+     - Context 1 does not finish while context 0's class is blocked. It is listed in the known issues
 
-``make test`` runs every test above on seed 1 of both builds, and ``attn_perf`` on the large build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
+The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
+
+``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
 
 Netlist sign-off
 ----------------
