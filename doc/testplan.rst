@@ -156,7 +156,7 @@ Random programs miss some cover points of the units, so each of these has a dire
      - Program
    * - Full reorder buffer (64 entries)
      - ``rob_full``
-     - Every context has the register cap at its maximum and a reorder-buffer cap of 64. Its oldest instruction is a gather whose walk takes 4,000 cycles, and behind it come configuration words, one-register loads, fences and ``ACCCLR``, more than the buffer holds. The large build must count stall cycles in ``CNT_STALL_ROB``. The small build runs the same program, but its issue queues and 16 free registers take fewer than 64 instructions of two contexts.
+     - Every context has the register cap at its maximum and a reorder-buffer cap of 64. Its oldest instruction is a gather whose walk takes 4,000 cycles, and behind it come configuration words, one-register loads, fences and ``ACCCLR``, more than the buffer holds. The large build must count stall cycles in ``CNT_STALL_ROB``. The small build runs the same program, but its issue queues and 16 free registers take fewer than 64 instructions of two contexts. Decode keeps four entries free, so the commit unit's full point is not reached this way.
    * - Strict store of the scatter
      - ``store_strict``
      - Ten gathers and scatters of one context alternate while every gather's reads take 3,000 cycles, so all eight store generations have reads when the eighth scatter commits. A ``LOAD`` of the ring line after the last scatter must see every store.
