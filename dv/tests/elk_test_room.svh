@@ -121,6 +121,9 @@ class elk_test_room extends elk_test_directed;
       longint unsigned freed = env.regmon.released_at_entry[key] - released_from;
       $display("%s: the gather waited %0d cycles while %0d registers came free (bound %0d, %0d more allowed)",
                name, waited, freed, bound_regs, slack);
+      if (freed == 0)
+        env.fail($sformatf("%s: no register came free while the gather waited, so the pool was not empty",
+                           name));
       if (freed > bound_regs + slack)
         env.fail($sformatf("%s: %0d registers came free before the gather got its four, bound %0d",
                            name, freed, bound_regs));
