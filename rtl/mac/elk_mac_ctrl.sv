@@ -73,7 +73,7 @@ module elk_mac_ctrl
   logic        [    NUM_CTX-1:0][ SLOT_CNT_W-1:0] cnt_q;  // next slot of the head instruction
   logic        [    NUM_CTX-1:0][     SBUF_W-1:0] cur_sbuf_q;
   logic        [    NUM_CTX-1:0]                  kv_ok_q;  // next KV group is written
-  logic        [    NUM_CTX-1:0]                  acc_wait_q;  // rescale or clear picked last cycle
+  logic        [    NUM_CTX-1:0]                  qload_wait_q;  // query load picked last cycle
   logic        [    NUM_CTX-1:0]                  credit_q;
   elk_kv_fmt_e [    NUM_CTX-1:0]                  q_fmt_q;
   elk_kv_fmt_e [    NUM_CTX-1:0]                  acc_fmt_q;
@@ -227,14 +227,14 @@ module elk_mac_ctrl
       flush_hit[c] = flush_valid_i && flush_ctx_i == CTX_W'(c);
 
       nslots = (head[c].kind == SLOT_RESCALE || head[c].kind == SLOT_CLEAR) ?
-          (SLOT_CNT_W + 1)'(1) : (SLOT_CNT_W + 1)'({head[c].nreg, 2'b00});
+          (SLOT_CNT_W + 1)'(ACC_ROWS) : (SLOT_CNT_W + 1)'({head[c].nreg, 2'b00});
       last_slot[c] = (SLOT_CNT_W + 1)'(cnt) == nslots - (SLOT_CNT_W + 1)'(1);
       needs_kv[c] = head[c].kind inside {SLOT_QK, SLOT_PV, SLOT_QLOAD};
       lane_state[c] = head[c].kind != SLOT_QK && head[c].kind != SLOT_ACCRD;
       credit_ok[c] = !(head[c].kind == SLOT_QK && cnt == '0 && !sbuf_free_i) &&
           !(head[c].kind == SLOT_ACCRD && rd_cred_q == '0) &&
           !(lane_state[c] && last_slot[c] && lc_cred_q == '0);
-      bubble[c] = acc_wait_q[c] && head[c].kind == SLOT_PV;
+      bubble[c] = qload_wait_q[c] && head[c].kind == SLOT_QK;
       eligible[c] = has[c] && aux_ready[head_entry[c]] && lanes_on_i && credit_ok[c] &&
           !bubble[c] && (!needs_kv[c] || kv_ok_q[c]);
 
@@ -269,6 +269,9 @@ module elk_mac_ctrl
       s.grp = TGRP_W'(cnt & ((SLOT_CNT_W'(1) << glog) - SLOT_CNT_W'(1)));
       s.tok_first = s.grp == '0;
       s.tok_last = 32'(s.grp) == (32'(1) << glog) - 1;
+      if (head[c].kind == SLOT_RESCALE || head[c].kind == SLOT_CLEAR) begin
+        s.grp = TGRP_W'(cnt);
+      end
       s.kscale = scale_q[head_entry[c]][s.token];
 
       // Query load and readout place a run of dimensions of one head
@@ -301,7 +304,6 @@ module elk_mac_ctrl
   // OLDEST-FIRST PICK
   logic [NUM_CTX-1:0] pick;
   logic [  CTX_W-1:0] pick_ctx;
-  logic               pick_en;
   logic [NUM_CTX-1:0] fire;
   logic [NUM_CTX-1:0] take;
   logic               take_any;
@@ -321,9 +323,8 @@ module elk_mac_ctrl
     end
   end
 
-  // A KV request that was not granted holds the issue register, and nothing is picked.
-  assign pick_en  = !(kv_valid_o && !kv_gnt_i);
-  assign fire     = pick & {NUM_CTX{pick_en}};
+  // The register file always grants the KV read (KvNeverRefused), so the pick never waits.
+  assign fire     = pick;
   assign take     = fire & ~flush_hit;
   assign take_any = |take;
 
@@ -340,33 +341,26 @@ module elk_mac_ctrl
       issue_q    <= '0;
       kv_valid_q <= 1'b0;
       kv_addr_q  <= '0;
-    end else if (pick_en) begin
+    end else begin
       issue_q       <= cand_slot[pick_ctx];
       issue_q.valid <= take_any;
       kv_valid_q    <= take_any && needs_kv[pick_ctx];
       kv_addr_q     <= cand_addr[pick_ctx];
-    end else if (flush_valid_i && flush_ctx_i == issue_q.ctx) begin
-      // A held request of a flushed context is withdrawn, and its slot flows on dead.
-      issue_q.live <= 1'b0;
-      kv_valid_q   <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pick_en) begin
-      issue_prob_q   <= cand_prob[pick_ctx];
-      issue_pscale_q <= cand_pscale[pick_ctx];
-      issue_rk_q     <= rk_q[head_entry[pick_ctx]];
-    end
+    issue_prob_q   <= cand_prob[pick_ctx];
+    issue_pscale_q <= cand_pscale[pick_ctx];
+    issue_rk_q     <= rk_q[head_entry[pick_ctx]];
   end
 
   assign kv_valid_o = kv_valid_q;
   assign kv_addr_o  = kv_addr_q;
 
   always_comb begin
-    slot_o       = issue_q;
-    slot_o.valid = issue_q.valid && pick_en;
-    slot_o.read  = kv_valid_q;
+    slot_o      = issue_q;
+    slot_o.read = kv_valid_q;
   end
 
   assign prob_o       = issue_prob_q;
@@ -381,16 +375,16 @@ module elk_mac_ctrl
   // SLOT UPDATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q     <= '0;
-      tail_q     <= '0;
-      count_q    <= '0;
-      cnt_q      <= '0;
-      cur_sbuf_q <= '0;
-      kv_ok_q    <= '0;
-      acc_wait_q <= '0;
-      credit_q   <= '0;
-      q_fmt_q    <= {NUM_CTX{KV_BF16}};
-      acc_fmt_q  <= {NUM_CTX{KV_BF16}};
+      head_q       <= '0;
+      tail_q       <= '0;
+      count_q      <= '0;
+      cnt_q        <= '0;
+      cur_sbuf_q   <= '0;
+      kv_ok_q      <= '0;
+      qload_wait_q <= '0;
+      credit_q     <= '0;
+      q_fmt_q      <= {NUM_CTX{KV_BF16}};
+      acc_fmt_q    <= {NUM_CTX{KV_BF16}};
     end else begin
       for (int c = 0; c < NUM_CTX; c++) begin
         logic enq_c;
@@ -398,12 +392,12 @@ module elk_mac_ctrl
         enq_c = enq && mi_i.dec.ctx == CTX_W'(c);
         pop_c = fire[c] && last_slot[c];
         if (flush_hit[c]) begin
-          head_q[c]     <= tail_q[c];
-          count_q[c]    <= '0;
-          cnt_q[c]      <= '0;
-          kv_ok_q[c]    <= 1'b0;
-          acc_wait_q[c] <= 1'b0;
-          credit_q[c]   <= 1'b0;
+          head_q[c]       <= tail_q[c];
+          count_q[c]      <= '0;
+          cnt_q[c]        <= '0;
+          kv_ok_q[c]      <= 1'b0;
+          qload_wait_q[c] <= 1'b0;
+          credit_q[c]     <= 1'b0;
         end else begin
           count_q[c] <= count_q[c] + (SLOT_PTR_W + 1)'(enq_c) - (SLOT_PTR_W + 1)'(pop_c);
           if (pop_c) begin
@@ -419,8 +413,8 @@ module elk_mac_ctrl
           if (enq_c) begin
             tail_q[c] <= tail_q[c] + SLOT_PTR_W'(1);
           end
-          acc_wait_q[c] <= fire[c] && head[c].kind inside {SLOT_RESCALE, SLOT_CLEAR};
-          credit_q[c]   <= pop_c;
+          qload_wait_q[c] <= fire[c] && head[c].kind == SLOT_QLOAD;
+          credit_q[c] <= pop_c;
         end
         if (take[c] && head[c].kind == SLOT_QK && cnt_q[c] == '0) begin
           cur_sbuf_q[c] <= sbuf_idx_i;

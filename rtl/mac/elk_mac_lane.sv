@@ -1,4 +1,4 @@
-// One MAC lane: query and accumulator slices of every context, products and accumulate.
+// One MAC lane: query slices and accumulator rows of every context, products and accumulate.
 module elk_mac_lane
   import elk_pkg::*;
   import elk_mac_pkg::*;
@@ -12,7 +12,9 @@ module elk_mac_lane
 
     // SIDEBAND
     /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
+    input mac_slot_t                        data_slot_i,
     input mac_slot_t                        mul_slot_i,
+    input mac_slot_t                        prod_slot_i,
     input mac_slot_t                        align_slot_i,
     input mac_slot_t                        acc_slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -32,68 +34,109 @@ module elk_mac_lane
   `include "elk_assert.svh"
 
   localparam int unsigned DIM_W = $clog2(LANE_DIMS);
+  localparam int unsigned HALF_W = (ACC_ROWS > 1) ? $clog2(2 * ACC_ROWS) : 1;
 
-  // LANE STATE, DATA ONLY
-  logic [NUM_CTX-1:0][QHEADS-1:0][LANE_DIMS-1:0][15:0] query_q;
-  logic [NUM_CTX-1:0][QHEADS-1:0][LANE_DIMS-1:0][31:0] acc_q;
+  typedef logic [QHEADS-1:0][LANE_ELEMS-1:0][31:0] acc_row_t;
 
-  // Lane slot of element k
-  function automatic logic [DIM_W-1:0] dim_index(
-      input elk_kv_fmt_e fmt, input logic [TGRP_W-1:0] grp, input int unsigned k);
-    if (fmt == KV_BF16) begin
-      return DIM_W'((32'(grp) << 1) + k);
-    end
-    return DIM_W'((32'(grp) << 2) + k);
+  // ROW MAPPING
+  // Group g of a token takes row g in the 8-bit formats. A BF16 token has twice as many groups,
+  // each of two elements, and group g takes positions 2 (g / ACC_ROWS) and up of row
+  // g mod ACC_ROWS, so consecutive groups of a context never share a row.
+  function automatic logic [ROW_W-1:0] row_of(input logic [TGRP_W-1:0] grp);
+    return ROW_W'(grp);
   endfunction
 
-  // STAGE MUL
-  logic [LANE_ELEMS-1:0][15:0] elem_q;
-  logic [LANE_ELEMS-1:0]       mask_q;
+  function automatic logic [POS_W-1:0] pos_of(input elk_kv_fmt_e fmt, input logic [TGRP_W-1:0] grp,
+                                              input int unsigned k);
+    logic [HALF_W-1:0] g;
+    g = HALF_W'(grp);
+    if (fmt == KV_BF16) begin
+      return POS_W'((32'(g >> ROW_W) << 1) + k);
+    end
+    return POS_W'(k);
+  endfunction
+
+  function automatic logic [DIM_W-1:0] dim_index(
+      input elk_kv_fmt_e fmt, input logic [TGRP_W-1:0] grp, input int unsigned k);
+    return DIM_W'({row_of(grp), pos_of(fmt, grp, k)});
+  endfunction
+
+  // LANE STATE, DATA ONLY
+  logic     [   NUM_CTX-1:0][    QHEADS-1:0][LANE_DIMS-1:0][15:0] query_q;
+  acc_row_t [   NUM_CTX-1:0][  ACC_ROWS-1:0]                      acc_q;
+
+  // STAGE DATA, QUERY ROW SELECT
+  // The query operands of the next multiply are selected here and registered. A QK slot never
+  // follows a query load of its own context in the next cycle, so no write is missed.
+  logic     [    QHEADS-1:0][LANE_ELEMS-1:0][         15:0]       query_op_q;
+  logic     [LANE_ELEMS-1:0][          15:0]                      elem_q;
+  logic     [LANE_ELEMS-1:0]                                      mask_q;
 
   always_ff @(posedge clk_i) begin
     elem_q <= elem_i;
     mask_q <= mask_i;
+    for (int h = 0; h < QHEADS; h++) begin
+      for (int k = 0; k < LANE_ELEMS; k++) begin
+        query_op_q[h][k] <=
+            query_q[data_slot_i.ctx][h][dim_index(data_slot_i.fmt, data_slot_i.grp, k)];
+      end
+    end
   end
 
-  logic [QHEADS-1:0][LANE_ELEMS-1:0][31:0] prod_d;
-  logic [QHEADS-1:0][       X_W-1:0]       xmax_d;
-  logic [QHEADS-1:0]                       nz_d;
-  logic [QHEADS-1:0]                       spec_d;
-  logic                                    mul_live;
+  // STAGE MUL
+  // QK records and PV significand products share one register.
+  localparam int unsigned MUL_W = $bits(mul_raw_t);
+
+  logic [QHEADS-1:0][LANE_ELEMS-1:0][MUL_W-1:0] mul_d;
+  logic [QHEADS-1:0][LANE_ELEMS-1:0][MUL_W-1:0] mul_q;
+  logic [QHEADS-1:0][       X_W-1:0]            xmax_d;
+  logic [QHEADS-1:0]                            nz_d;
+  logic [QHEADS-1:0]                            spec_d;
+  logic                                         mul_live;
 
   assign mul_live = mul_slot_i.valid && mul_slot_i.live;
 
   always_comb begin
     for (int h = 0; h < QHEADS; h++) begin
-      xmax_d[h] = {1'b1, {(X_W - 1) {1'b0}}};
+      logic    [           1:0][X_W-1:0] pair;
+      qk_rec_t [LANE_ELEMS-1:0]          rec;
+      logic    [LANE_ELEMS-1:0][X_W-1:0] xval;
       nz_d[h]   = 1'b0;
       spec_d[h] = 1'b0;
       for (int k = 0; k < LANE_ELEMS; k++) begin
-        qk_rec_t rec;
-        rec = qk_product(query_q[mul_slot_i.ctx][h][dim_index(mul_slot_i.fmt, mul_slot_i.grp, k)],
-                         elem_q[k]);
+        rec[k] = qk_product(query_op_q[h][k], elem_q[k]);
         if (!mask_q[k]) begin
-          rec = '0;
+          rec[k] = '0;
         end
         if (mul_slot_i.kind == SLOT_QK) begin
-          prod_d[h][k] = 32'(rec);
+          mul_d[h][k] = MUL_W'(rec[k]);
         end else begin
-          prod_d[h][k] = fp32_mul_bf16(prob_i[h], elem_q[k]);
+          mul_d[h][k] = fp32_mul_bf16_raw(prob_i[h], elem_q[k]);
         end
-        if (rec.nz && (!nz_d[h] || $signed(rec.x) > $signed(xmax_d[h]))) begin
-          xmax_d[h] = rec.x;
-        end
-        nz_d[h]   = nz_d[h] | rec.nz;
-        spec_d[h] = spec_d[h] | rec.spec;
+        xval[k]   = rec[k].nz ? rec[k].x : {1'b1, {(X_W - 1) {1'b0}}};
+        nz_d[h]   = nz_d[h] | rec[k].nz;
+        spec_d[h] = spec_d[h] | rec[k].spec;
       end
+
+      // Largest exponent as a tree
+      for (int i = 0; i < 2; i++) begin
+        pair[i] = ($signed(xval[2*i+1]) > $signed(xval[2*i])) ? xval[2*i+1] : xval[2*i];
+      end
+      xmax_d[h] = ($signed(pair[1]) > $signed(pair[0])) ? pair[1] : pair[0];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    prod_o <= prod_d;
+    mul_q  <= mul_d;
     xmax_o <= xmax_d;
     nz_o   <= nz_d;
     spec_o <= spec_d;
+  end
+
+  for (genvar h = 0; h < QHEADS; h++) begin : g_prod_head
+    for (genvar k = 0; k < LANE_ELEMS; k++) begin : g_prod_elem
+      assign prod_o[h][k] = mul_q[h][k][31:0];
+    end
   end
 
   // Query load
@@ -108,56 +151,114 @@ module elk_mac_lane
     end
   end
 
-  // STAGE ALIGN
-  logic      [LANE_ELEMS-1:0]                 mask_align_q;
-  logic      [LANE_ELEMS-1:0]                 mask_acc_q;
-  fadd_mid_t [    QHEADS-1:0][LANE_ELEMS-1:0] mid_q;
+  // STAGE PROD
+  // PV products are rounded and placed at their row positions. The accumulator row is read.
+  acc_row_t                  addend_q;
+  logic     [LANE_ELEMS-1:0] add_en_q;
+  logic     [LANE_ELEMS-1:0] mask_prod_q;
+  acc_row_t                  row_rd_q;
 
   always_ff @(posedge clk_i) begin
-    mask_align_q <= mask_q;
-    mask_acc_q   <= mask_align_q;
-    for (int h = 0; h < QHEADS; h++) begin
+    mask_prod_q <= mask_q;
+    for (int p = 0; p < LANE_ELEMS; p++) begin
+      add_en_q[p] <= 1'b0;
       for (int k = 0; k < LANE_ELEMS; k++) begin
-        mid_q[h][k] <= fp32_add_align(
-            acc_q[align_slot_i.ctx][h][dim_index(
-                align_slot_i.fmt, align_slot_i.grp, k
-            )],
-            prod_o[h][k]
-        );
+        if (32'(pos_of(prod_slot_i.fmt, prod_slot_i.grp, k)) == p && mask_prod_q[k]) begin
+          add_en_q[p] <= 1'b1;
+        end
+      end
+    end
+    for (int h = 0; h < QHEADS; h++) begin
+      for (int p = 0; p < LANE_ELEMS; p++) begin
+        if (prod_slot_i.fmt == KV_BF16) begin
+          addend_q[h][p] <= fp32_mul_round(mul_raw_t'(mul_q[h][p&1]));
+        end else begin
+          addend_q[h][p] <= fp32_mul_round(mul_raw_t'(mul_q[h][p]));
+        end
+      end
+    end
+    row_rd_q <= acc_q[prod_slot_i.ctx][row_of(prod_slot_i.grp)];
+  end
+
+  // STAGE ALIGN
+  // The row written in the cycle of the read is forwarded from the write register.
+  acc_row_t                                   result;
+  acc_row_t                                   result_q;
+  logic                                       result_valid_q;
+  logic      [     CTX_W-1:0]                 result_ctx_q;
+  logic      [     ROW_W-1:0]                 result_row_q;
+  logic                                       fwd_align;
+  acc_row_t                                   operand;
+  acc_row_t                                   operand_q;
+  logic      [LANE_ELEMS-1:0]                 add_en_acc_q;
+  fadd_mid_t [    QHEADS-1:0][LANE_ELEMS-1:0] mid_q;
+
+  assign fwd_align = result_valid_q && result_ctx_q == align_slot_i.ctx && result_row_q == row_of(
+      align_slot_i.grp
+  );
+  assign operand = fwd_align ? result_q : row_rd_q;
+
+  always_ff @(posedge clk_i) begin
+    operand_q    <= operand;
+    add_en_acc_q <= add_en_q;
+    for (int h = 0; h < QHEADS; h++) begin
+      for (int p = 0; p < LANE_ELEMS; p++) begin
+        mid_q[h][p] <= fp32_add_align(operand[h][p], addend_q[h][p]);
       end
     end
   end
 
   // STAGE ACC
-  logic acc_live;
+  // Rescale and readout also take the row written one cycle earlier, which a PV never needs.
+  logic     acc_live;
+  logic     acc_write;
+  logic     fwd_acc;
+  acc_row_t row_late;
 
   assign acc_live = acc_slot_i.valid && acc_slot_i.live;
+  assign acc_write = acc_live && acc_slot_i.kind inside {SLOT_PV, SLOT_RESCALE, SLOT_CLEAR};
+  assign fwd_acc = result_valid_q && result_ctx_q == acc_slot_i.ctx && result_row_q == row_of(
+      acc_slot_i.grp
+  );
+  assign row_late = fwd_acc ? result_q : operand_q;
+
+  always_comb begin
+    result = '0;
+    unique case (acc_slot_i.kind)
+      SLOT_PV: begin
+        for (int h = 0; h < QHEADS; h++) begin
+          for (int p = 0; p < LANE_ELEMS; p++) begin
+            result[h][p] = add_en_acc_q[p] ? fp32_add_finish(mid_q[h][p]) : operand_q[h][p];
+          end
+        end
+      end
+      SLOT_RESCALE: begin
+        for (int h = 0; h < QHEADS; h++) begin
+          for (int p = 0; p < LANE_ELEMS; p++) begin
+            result[h][p] = fp32_scale2(row_late[h][p], rk_i[h]);
+          end
+        end
+      end
+      default: ;
+    endcase
+  end
 
   always_ff @(posedge clk_i) begin
-    if (acc_live) begin
-      unique case (acc_slot_i.kind)
-        SLOT_PV: begin
-          for (int h = 0; h < QHEADS; h++) begin
-            for (int k = 0; k < LANE_ELEMS; k++) begin
-              if (mask_acc_q[k]) begin
-                acc_q[acc_slot_i.ctx][h][dim_index(acc_slot_i.fmt, acc_slot_i.grp, k)] <=
-                    fp32_add_finish(mid_q[h][k]);
-              end
-            end
-          end
-        end
-        SLOT_RESCALE: begin
-          for (int h = 0; h < QHEADS; h++) begin
-            for (int d = 0; d < LANE_DIMS; d++) begin
-              acc_q[acc_slot_i.ctx][h][d] <= fp32_scale2(acc_q[acc_slot_i.ctx][h][d], rk_i[h]);
-            end
-          end
-        end
-        SLOT_CLEAR: begin
-          acc_q[acc_slot_i.ctx] <= '0;
-        end
-        default: ;
-      endcase
+    if (acc_write) begin
+      acc_q[acc_slot_i.ctx][row_of(acc_slot_i.grp)] <= result;
+    end
+    if (acc_write) begin
+      result_q     <= result;
+      result_ctx_q <= acc_slot_i.ctx;
+      result_row_q <= row_of(acc_slot_i.grp);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+    end else begin
+      result_valid_q <= acc_write;
     end
   end
 
@@ -166,8 +267,7 @@ module elk_mac_lane
     if (acc_slot_i.valid && acc_slot_i.kind == SLOT_ACCRD) begin
       for (int k = 0; k < LANE_ELEMS; k++) begin
         if (k < 2 || acc_slot_i.fmt != KV_BF16) begin
-          rd_o[k] <=
-              acc_q[acc_slot_i.ctx][acc_slot_i.head][dim_index(acc_slot_i.fmt, acc_slot_i.grp, k)];
+          rd_o[k] <= row_late[acc_slot_i.head][pos_of(acc_slot_i.fmt, acc_slot_i.grp, k)];
         end else begin
           rd_o[k] <= '0;
         end
@@ -177,10 +277,16 @@ module elk_mac_lane
 
   // ASSERTIONS
   logic bf16_slot;
+  logic align_pv;
 
   assign bf16_slot = mul_live && mul_slot_i.fmt == KV_BF16 && mul_slot_i.kind != SLOT_QLOAD;
+  assign align_pv  = align_slot_i.valid && align_slot_i.live && align_slot_i.kind == SLOT_PV;
 
   `ELK_ASSERT(AccSlotKnown, acc_slot_i.valid |-> !$isunknown(acc_slot_i.kind))
   `ELK_ASSERT(BfMask, bf16_slot |-> mask_q[3:2] == 2'b00)
+  `ELK_ASSERT(PvRowDistance,
+              align_pv && acc_write |-> !(acc_slot_i.ctx == align_slot_i.ctx && row_of(
+              acc_slot_i.grp) == row_of(align_slot_i.grp)))
+  `ELK_ASSERT_INIT(RowFill, ACC_ROWS * LANE_ELEMS == LANE_DIMS)
 
 endmodule

@@ -13,6 +13,7 @@ module elk_mac_out
     input logic      [NUM_LANES-1:0][LANE_ELEMS-1:0][31:0] rd_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
     input mac_slot_t                                       rd_slot_i,
+    input mac_slot_t                                       lc_slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // SCORE WRITES
@@ -108,9 +109,13 @@ module elk_mac_out
   logic                     lc_push;
   logic                     lc_pop;
   lc_entry_t                lc_head;
+  logic                     lc_live;
 
-  assign lc_push = rd_slot_i.valid && rd_slot_i.last && rd_slot_i.kind inside {SLOT_QLOAD,
+  // A lane-state instruction is queued for completion one cycle before its last row write, so
+  // the completion leaves the array the cycle after that write.
+  assign lc_push = lc_slot_i.valid && lc_slot_i.last && lc_slot_i.kind inside {SLOT_QLOAD,
       SLOT_PV, SLOT_RESCALE, SLOT_CLEAR};
+  assign lc_live = lc_slot_i.live && !(flush_valid_i && flush_ctx_i == lc_slot_i.ctx);
   assign lc_head = lc_fifo_q[lc_rp_q];
 
   // WRITE REGISTER
@@ -238,10 +243,10 @@ module elk_mac_out
 
       if (lc_push) begin
         lc_fifo_q[lc_wp_q] <= '{
-            live: push_live,
-            ctx: rd_slot_i.ctx,
-            epoch: rd_slot_i.epoch,
-            rob: rd_slot_i.rob
+            live: lc_live,
+            ctx: lc_slot_i.ctx,
+            epoch: lc_slot_i.epoch,
+            rob: lc_slot_i.rob
         };
         lc_wp_q <= lc_wp_q + LC_PTR_W'(1);
       end

@@ -19,11 +19,18 @@ package elk_mac_pkg;
   localparam int unsigned SLOT_PTR_W = $clog2(MAC_SLOT_DEPTH);
   localparam int unsigned RK_W = 9;  // rescale exponent, -255 to 255
 
+  // ACCUMULATOR ROWS
+  // A row holds one context's accumulators of all heads at LANE_ELEMS lane positions.
+  localparam int unsigned ACC_ROWS = LANE_DIMS / LANE_ELEMS;  // rows of one context
+  localparam int unsigned ROW_W = (ACC_ROWS > 1) ? $clog2(ACC_ROWS) : 1;
+  localparam int unsigned POS_W = $clog2(LANE_ELEMS);
+
   // PIPELINE STAGES, CYCLES AFTER THE KV GRANT
   localparam int unsigned ST_DATA = VRF_RD_LAT;  // read data on the KV port
   localparam int unsigned ST_MUL = ST_DATA + 1;  // lane multiply, query load
-  localparam int unsigned ST_ALIGN = ST_MUL + 1;  // accumulator read and align
-  localparam int unsigned ST_ACC = ST_ALIGN + 1;  // accumulator write, rescale, clear, readout
+  localparam int unsigned ST_PROD = ST_MUL + 1;  // product rounding, accumulator row read
+  localparam int unsigned ST_ALIGN = ST_PROD + 1;  // forwarding and align
+  localparam int unsigned ST_ACC = ST_ALIGN + 1;  // accumulator row write, readout
   localparam int unsigned ST_RD = ST_ACC + 1;  // readout words at the lane outputs
   localparam int unsigned ST_GSUM = ST_MUL + 8;  // group sums out of the reduction tree
   localparam int unsigned ST_TOKEN = ST_GSUM + 1;  // token dot products
@@ -172,36 +179,67 @@ package elk_mac_pkg;
   endfunction
 
   // FP32 TIMES BF16
-  function automatic logic [31:0] fp32_mul_bf16(input logic [31:0] a, input logic [15:0] b);
-    logic               a_zero;
-    logic               b_zero;
-    logic               a_inf;
-    logic               b_inf;
-    logic               a_nan;
-    logic               b_nan;
-    logic               sign;
-    logic        [31:0] prod;
-    logic signed [11:0] exp;
+  // The product is split in two stages: significand product, then normalize and round.
+  typedef enum logic [1:0] {
+    MUL_NORMAL = 2'd0,
+    MUL_ZERO   = 2'd1,
+    MUL_INF    = 2'd2,
+    MUL_NAN    = 2'd3
+  } mul_class_e;
+
+  typedef struct packed {
+    mul_class_e        cls;
+    logic              sign;
+    logic signed [9:0] exp;   // biased exponent of the product, before normalizing
+    logic [31:0]       prod;
+  } mul_raw_t;
+
+  function automatic mul_raw_t fp32_mul_bf16_raw(input logic [31:0] a, input logic [15:0] b);
+    mul_raw_t r;
+    logic     a_zero;
+    logic     b_zero;
+    logic     a_inf;
+    logic     b_inf;
+    logic     a_nan;
+    logic     b_nan;
     a_zero = a[30:23] == 8'd0;
     b_zero = b[14:7] == 8'd0;
     a_inf  = a[30:23] == 8'hff && a[22:0] == 23'd0;
     b_inf  = b[14:7] == 8'hff && b[6:0] == 7'd0;
     a_nan  = a[30:23] == 8'hff && a[22:0] != 23'd0;
     b_nan  = b[14:7] == 8'hff && b[6:0] != 7'd0;
-    sign   = a[31] ^ b[15];
+    r.sign = a[31] ^ b[15];
+    r.prod = {1'b1, a[22:0]} * {1'b1, b[6:0]};
+    r.exp  = $signed({2'd0, a[30:23]}) + $signed({2'd0, b[14:7]}) - 10'sd127;
     if (a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero)) begin
-      return FP32_QNAN;
+      r.cls = MUL_NAN;
     end else if (a_inf || b_inf) begin
-      return {sign, 8'hff, 23'd0};
+      r.cls = MUL_INF;
     end else if (a_zero || b_zero) begin
-      return {sign, 31'd0};
+      r.cls = MUL_ZERO;
+    end else begin
+      r.cls = MUL_NORMAL;
     end
-    prod = {1'b1, a[22:0]} * {1'b1, b[6:0]};
-    exp  = $signed({4'd0, a[30:23]}) + $signed({4'd0, b[14:7]}) - 12'sd127;
-    if (prod[31]) begin
-      return fp32_pack(sign, exp + 12'sd1, prod[31:8], prod[7], |prod[6:0]);
+    return r;
+  endfunction
+
+  function automatic logic [31:0] fp32_mul_round(input mul_raw_t r);
+    logic signed [11:0] exp;
+    exp = 12'(r.exp);
+    unique case (r.cls)
+      MUL_NAN:  return FP32_QNAN;
+      MUL_INF:  return {r.sign, 8'hff, 23'd0};
+      MUL_ZERO: return {r.sign, 31'd0};
+      default:  ;
+    endcase
+    if (r.prod[31]) begin
+      return fp32_pack(r.sign, exp + 12'sd1, r.prod[31:8], r.prod[7], |r.prod[6:0]);
     end
-    return fp32_pack(sign, exp, prod[30:7], prod[6], |prod[5:0]);
+    return fp32_pack(r.sign, exp, r.prod[30:7], r.prod[6], |r.prod[5:0]);
+  endfunction
+
+  function automatic logic [31:0] fp32_mul_bf16(input logic [31:0] a, input logic [15:0] b);
+    return fp32_mul_round(fp32_mul_bf16_raw(a, b));
   endfunction
 
   // FP32 ADD, FIRST HALF
@@ -262,7 +300,7 @@ package elk_mac_pkg;
     logic        [27:0] sum;
     logic        [26:0] norm;
     logic signed [11:0] exp;
-    int unsigned        lz;
+    logic        [ 4:0] lz;
     if (m.done) begin
       return {m.sign, m.exp, m.major[22:0]};
     end
@@ -272,14 +310,14 @@ package elk_mac_pkg;
       if (sum == 28'd0) begin
         return 32'd0;
       end
-      lz = 0;
-      for (int i = 26; i >= 0; i--) begin
-        if (sum[i] && lz == 0) begin
-          lz = 27 - i;
+      lz = '0;
+      for (int i = 0; i < 27; i++) begin
+        if (sum[i]) begin
+          lz = 5'(27 - i);
         end
       end
-      norm = sum[26:0] << (lz - 1);
-      exp  = exp - 12'(lz - 1);
+      norm = sum[26:0] << (lz - 5'd1);
+      exp  = exp - 12'(lz - 5'd1);
     end else begin
       sum = {1'b0, m.major, 3'b000} + {1'b0, m.minor};
       if (sum[27]) begin

@@ -1194,6 +1194,60 @@ module tb_mac;
     for (int i = 1; i <= last; i++) if (rec_ctx[i] != rec_ctx[i-1]) switches++;
   endfunction
 
+  // LANE-STATE RECORD
+  // Forwarding in lane 0 by slot kind, and every live slot issued while recording.
+  localparam int unsigned ACC_ROWS = HEAD_DIM / NUM_LANES / 4;
+
+  int     fwd_align_cnt[8];
+  int     fwd_acc_cnt  [8];
+  longint slot_cycle   [$];
+  int     slot_ctx     [$];
+  int     slot_kind    [$];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.g_lane[0].u_lane.fwd_align && dut.g_lane[0].u_lane.align_slot_i.valid &&
+          dut.g_lane[0].u_lane.align_slot_i.live) begin
+        fwd_align_cnt[int'(dut.g_lane[0].u_lane.align_slot_i.kind)]++;
+      end
+      if (dut.g_lane[0].u_lane.fwd_acc && dut.g_lane[0].u_lane.acc_slot_i.valid &&
+          dut.g_lane[0].u_lane.acc_slot_i.live) begin
+        fwd_acc_cnt[int'(dut.g_lane[0].u_lane.acc_slot_i.kind)]++;
+      end
+      if (rec_on && dut.slot_q[1].valid && dut.slot_q[1].live) begin
+        slot_cycle.push_back(cycle);
+        slot_ctx.push_back(int'(dut.slot_q[1].ctx));
+        slot_kind.push_back(int'(dut.slot_q[1].kind));
+      end
+    end
+  end
+
+  // True if a slot of kind inner of context inner_ctx was issued between two slots of kind outer
+  // of context outer_ctx.
+  function automatic bit slot_between(int inner_ctx, int inner, int outer_ctx, int outer);
+    int first;
+    int last;
+    first = -1;
+    last  = -1;
+    foreach (slot_ctx[i]) begin
+      if (slot_ctx[i] == outer_ctx && slot_kind[i] == outer) begin
+        if (first < 0) first = i;
+        last = i;
+      end
+    end
+    foreach (slot_ctx[i]) begin
+      if (i > first && i < last && slot_ctx[i] == inner_ctx && slot_kind[i] == inner) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Every accumulator slice of a context
+  task automatic read_all(int ctx, elk_kv_fmt_e fmt);
+    for (int slice = 0; slice < ACC_SLICES; slice += 4) begin
+      do_accrd(ctx, fmt, slice, (ACC_SLICES - slice > 4) ? 4 : ACC_SLICES - slice);
+    end
+  endtask
+
   // Query and accumulator set-up of one context in a format
   task automatic set_up(int ctx, elk_kv_fmt_e fmt);
     int slice;
@@ -1391,6 +1445,114 @@ module tb_mac;
       do_accrd(0, fmts[0], slice, (ACC_SLICES - slice > 4) ? 4 : ACC_SLICES - slice);
     end
     drain("rescale factors");
+
+    // Two PVs back to back on one context. In the large build a row comes back every two
+    // cycles, so the second PV takes rows from the write register.
+    set_up(0, fmts[0]);
+    drain("pv pair setup");
+    begin
+      int fwd_before;
+      fwd_before = fwd_align_cnt[elk_mac_pkg::SLOT_PV];
+      record_start();
+      do_pv(0, fmts[0], 4, MODE_NORMAL);
+      do_pv(0, fmts[0], 4, MODE_NORMAL);
+      wait_idle();
+      rec_on = 1'b0;
+      grant_gaps(-1, gaps, switches, span);
+      if (gaps != 0) fail($sformatf("PV pair has %0d idle cycles", gaps));
+      if (ACC_ROWS < 3 && fwd_align_cnt[elk_mac_pkg::SLOT_PV] == fwd_before)
+        fail("no PV row was forwarded in the PV pair");
+      read_all(0, fmts[0]);
+      drain("pv pair");
+      $display("phase pv pair: %0d PV rows forwarded, %0d errors",
+               fwd_align_cnt[elk_mac_pkg::SLOT_PV] - fwd_before, errors);
+    end
+
+    // A RESCALE between two PVs of context 0 while the QK of context 1 streams, its groups
+    // arriving every third cycle
+    set_up(1, fmts[1]);
+    drain("rescale interleave setup");
+    record_start();
+    late_pct  = 100;
+    late_mode = LATE_SPACED;
+    late_lo   = 2;
+    late_hi   = 3;
+    do_qk(1, fmts[1], 4, MODE_NORMAL);
+    late_pct = 0;
+    do_pv(0, fmts[0], 4, MODE_NORMAL);
+    do_rescale(0, fmts[0], 1'b0);
+    do_pv(0, fmts[0], 4, MODE_NORMAL);
+    wait_idle();
+    rec_on = 1'b0;
+    if (!slot_between(0, elk_mac_pkg::SLOT_RESCALE, 1, elk_mac_pkg::SLOT_QK))
+      fail("RESCALE rows were not interleaved with the other context's QK");
+    read_all(0, fmts[0]);
+    drain("rescale interleave");
+    $display("phase rescale interleave: %0d errors", errors);
+
+    // Readout of context 1 while the PV of context 0 streams. Context 1 first ends a PV on its
+    // last row and reads that row in the next cycle.
+    begin
+      int fwd_before;
+      int late_slice;
+      late_slice = (128 - GB) * 4 / RB;
+      fwd_before = fwd_acc_cnt[elk_mac_pkg::SLOT_ACCRD];
+      do_pv(1, fmts[1], legal_nreg(fmts[1]), MODE_NORMAL);
+      do_accrd(1, fmts[1], late_slice, 1);
+      drain("readout after pv");
+      if (fwd_acc_cnt[elk_mac_pkg::SLOT_ACCRD] == fwd_before)
+        fail("readout right after the PV did not take the row from the write register");
+      record_start();
+      late_pct  = 100;
+      late_mode = LATE_SPACED;
+      late_lo   = 2;
+      late_hi   = 3;
+      do_pv(0, fmts[0], 4, MODE_NORMAL);
+      late_pct = 0;
+      read_all(1, fmts[1]);
+      wait_idle();
+      rec_on = 1'b0;
+      if (!slot_between(1, elk_mac_pkg::SLOT_ACCRD, 0, elk_mac_pkg::SLOT_PV))
+        fail("readout slots were not interleaved with the other context's PV");
+      read_all(0, fmts[0]);
+      drain("readout interleave");
+      $display("phase readout interleave: %0d readout rows forwarded late, %0d errors",
+               fwd_acc_cnt[elk_mac_pkg::SLOT_ACCRD] - fwd_before, errors);
+    end
+
+    // A RESCALE by every kind of factor of the rescale rule, each on special accumulators
+    begin
+      bit [31:0] specials[$];
+      specials = '{
+          32'h7fc0_0000,  // NaN
+          32'hffa0_0001,  // NaN, other payload
+          32'h0000_0000,  // +0
+          32'h8000_0000,  // -0
+          32'h0040_0000,  // subnormal
+          32'h8000_0001,  // negative subnormal
+          32'h7f80_0000,  // +infinity
+          32'hff80_0000,  // -infinity
+          32'h406c_cccd,  // 3.7
+          32'hbf00_0000,  // -0.5
+          32'hc396_0000,  // -300.0
+          32'h4396_0000,  // 300.0
+          32'h4e6e_6b28,  // 1.0e9
+          32'h42fe_0000  // 127.0
+      };
+      set_up(0, fmts[0]);
+      do_pv(0, fmts[0], 4, MODE_SPECIAL);
+      do_pv(0, fmts[0], 4, MODE_TINY);
+      foreach (specials[i]) begin
+        for (int h = 0; h < 8; h++) forced_factor[h] = specials[i];
+        force_factors = 1'b1;
+        do_rescale(0, fmts[0], 1'b1);
+        force_factors = 1'b0;
+        read_all(0, fmts[0]);
+        if (i % 4 == 3) do_pv(0, fmts[0], 4, MODE_WIDE);
+      end
+      drain("rescale specials");
+      $display("phase rescale specials: %0d factors, %0d errors", specials.size(), errors);
+    end
 
     // Flush of a context whose slot is mid-instruction, with a PV queued behind it
     late_pct       = 100;
