@@ -148,7 +148,7 @@ module elk_mac
   logic [    QHEADS-1:0][      15:0]           prob1_q;
   logic [          15:0]                       pscale1_q;
   logic [ST_MUL:ST_DATA][QHEADS-1:0][    31:0] prob32_q;
-  logic [      ST_ACC:1][QHEADS-1:0][RK_W-1:0] rk_q;
+  logic [    ST_ALIGN:1][QHEADS-1:0][RK_W-1:0] rk_q;
 
   always_ff @(posedge clk_i) begin
     prob1_q   <= issue_prob;
@@ -161,7 +161,7 @@ module elk_mac
       prob32_q[s] <= prob32_q[s-1];
     end
     rk_q[1] <= issue_rk;
-    for (int s = 2; s <= ST_ACC; s++) begin
+    for (int s = 2; s <= ST_ALIGN; s++) begin
       rk_q[s] <= rk_q[s-1];
     end
   end
@@ -206,7 +206,7 @@ module elk_mac
         .align_slot_i(slot_q[ST_ALIGN]),
         .acc_slot_i  (slot_q[ST_ACC]),
         .prob_i      (prob32_q[ST_MUL]),
-        .rk_i        (rk_q[ST_ACC]),
+        .rk_i        (rk_q[ST_ALIGN]),
         .prod_o      (prod[l]),
         .xmax_o      (xmax[l]),
         .nz_o        (nz[l]),
@@ -252,6 +252,7 @@ module elk_mac
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .gsum_i       (gsum),
+      .pre_slot_i   (slot_q[ST_GSUM-1]),
       .gsum_slot_i  (slot_q[ST_GSUM]),
       .token_slot_i (slot_q[ST_TOKEN]),
       .free_o       (sbuf_free),

@@ -42,9 +42,11 @@ module elk_mac_lane
   // Group g of a token takes row g in the 8-bit formats. A BF16 token has twice as many groups,
   // each of two elements, and group g takes positions 2 (g / ACC_ROWS) and up of row
   // g mod ACC_ROWS, so consecutive groups of a context never share a row.
+  /* verilator lint_off UNUSEDSIGNAL */  // the BF16 half bit picks the position, not the row
   function automatic logic [ROW_W-1:0] row_of(input logic [TGRP_W-1:0] grp);
     return ROW_W'(grp);
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [POS_W-1:0] pos_of(input elk_kv_fmt_e fmt, input logic [TGRP_W-1:0] grp,
                                               input int unsigned k);
@@ -181,86 +183,84 @@ module elk_mac_lane
   end
 
   // STAGE ALIGN
-  // The row written in the cycle of the read is forwarded from the write register.
-  acc_row_t                                   result;
-  acc_row_t                                   result_q;
-  logic                                       result_valid_q;
-  logic      [     CTX_W-1:0]                 result_ctx_q;
-  logic      [     ROW_W-1:0]                 result_row_q;
-  logic                                       fwd_align;
-  acc_row_t                                   operand;
-  acc_row_t                                   operand_q;
-  logic      [LANE_ELEMS-1:0]                 add_en_acc_q;
-  fadd_mid_t [    QHEADS-1:0][LANE_ELEMS-1:0] mid_q;
+  // The row written in the cycle of the read is taken from the write register, selected by a
+  // compare made one stage earlier. Rescale, clear and the positions a PV leaves alone get their
+  // value here and pass the accumulate stage as finished sums.
+  acc_row_t                               result;
+  acc_row_t                               result_q;
+  logic                                   acc_write;
+  logic                                   fwd_align_q;
+  logic                                   fwd_acc_q;
+  acc_row_t                               operand;
+  acc_row_t                               operand_q;
+  fadd_mid_t [QHEADS-1:0][LANE_ELEMS-1:0] mid_q;
 
-  assign fwd_align = result_valid_q && result_ctx_q == align_slot_i.ctx && result_row_q == row_of(
-      align_slot_i.grp
-  );
-  assign operand = fwd_align ? result_q : row_rd_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fwd_align_q <= 1'b0;
+      fwd_acc_q   <= 1'b0;
+    end else begin
+      fwd_align_q <= acc_write && acc_slot_i.ctx == prod_slot_i.ctx && row_of(
+          acc_slot_i.grp
+      ) == row_of(
+          prod_slot_i.grp
+      );
+      fwd_acc_q <= acc_write && acc_slot_i.ctx == align_slot_i.ctx && row_of(
+          acc_slot_i.grp
+      ) == row_of(
+          align_slot_i.grp
+      );
+    end
+  end
+
+  assign operand = fwd_align_q ? result_q : row_rd_q;
 
   always_ff @(posedge clk_i) begin
-    operand_q    <= operand;
-    add_en_acc_q <= add_en_q;
+    operand_q <= operand;
     for (int h = 0; h < QHEADS; h++) begin
       for (int p = 0; p < LANE_ELEMS; p++) begin
-        mid_q[h][p] <= fp32_add_align(operand[h][p], addend_q[h][p]);
+        fadd_mid_t m;
+        logic [31:0] value;
+        m = fp32_add_align(operand[h][p], addend_q[h][p]);
+        if (!(align_slot_i.kind == SLOT_PV && add_en_q[p])) begin
+          unique case (align_slot_i.kind)
+            SLOT_RESCALE: value = fp32_scale2(operand[h][p], rk_i[h]);
+            SLOT_CLEAR:   value = '0;
+            default:      value = operand[h][p];
+          endcase
+          m = '0;
+          m.done = 1'b1;
+          {m.sign, m.exp, m.major[22:0]} = value;
+        end
+        mid_q[h][p] <= m;
       end
     end
   end
 
   // STAGE ACC
-  // Rescale and readout also take the row written one cycle earlier, which a PV never needs.
   logic     acc_live;
-  logic     acc_write;
-  logic     fwd_acc;
   acc_row_t row_late;
 
-  assign acc_live = acc_slot_i.valid && acc_slot_i.live;
+  assign acc_live  = acc_slot_i.valid && acc_slot_i.live;
   assign acc_write = acc_live && acc_slot_i.kind inside {SLOT_PV, SLOT_RESCALE, SLOT_CLEAR};
-  assign fwd_acc = result_valid_q && result_ctx_q == acc_slot_i.ctx && result_row_q == row_of(
-      acc_slot_i.grp
-  );
-  assign row_late = fwd_acc ? result_q : operand_q;
 
   always_comb begin
-    result = '0;
-    unique case (acc_slot_i.kind)
-      SLOT_PV: begin
-        for (int h = 0; h < QHEADS; h++) begin
-          for (int p = 0; p < LANE_ELEMS; p++) begin
-            result[h][p] = add_en_acc_q[p] ? fp32_add_finish(mid_q[h][p]) : operand_q[h][p];
-          end
-        end
+    for (int h = 0; h < QHEADS; h++) begin
+      for (int p = 0; p < LANE_ELEMS; p++) begin
+        result[h][p] = fp32_add_finish(mid_q[h][p]);
       end
-      SLOT_RESCALE: begin
-        for (int h = 0; h < QHEADS; h++) begin
-          for (int p = 0; p < LANE_ELEMS; p++) begin
-            result[h][p] = fp32_scale2(row_late[h][p], rk_i[h]);
-          end
-        end
-      end
-      default: ;
-    endcase
+    end
   end
 
   always_ff @(posedge clk_i) begin
     if (acc_write) begin
       acc_q[acc_slot_i.ctx][row_of(acc_slot_i.grp)] <= result;
-    end
-    if (acc_write) begin
-      result_q     <= result;
-      result_ctx_q <= acc_slot_i.ctx;
-      result_row_q <= row_of(acc_slot_i.grp);
+      result_q <= result;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      result_valid_q <= 1'b0;
-    end else begin
-      result_valid_q <= acc_write;
-    end
-  end
+  // Readout also takes the row written one cycle earlier, which no PV or rescale needs.
+  assign row_late = fwd_acc_q ? result_q : operand_q;
 
   // Readout words
   always_ff @(posedge clk_i) begin
@@ -277,15 +277,16 @@ module elk_mac_lane
 
   // ASSERTIONS
   logic bf16_slot;
-  logic align_pv;
+  logic align_write;
 
   assign bf16_slot = mul_live && mul_slot_i.fmt == KV_BF16 && mul_slot_i.kind != SLOT_QLOAD;
-  assign align_pv  = align_slot_i.valid && align_slot_i.live && align_slot_i.kind == SLOT_PV;
+  assign align_write = align_slot_i.valid && align_slot_i.live &&
+      align_slot_i.kind inside {SLOT_PV, SLOT_RESCALE};
 
   `ELK_ASSERT(AccSlotKnown, acc_slot_i.valid |-> !$isunknown(acc_slot_i.kind))
   `ELK_ASSERT(BfMask, bf16_slot |-> mask_q[3:2] == 2'b00)
-  `ELK_ASSERT(PvRowDistance,
-              align_pv && acc_write |-> !(acc_slot_i.ctx == align_slot_i.ctx && row_of(
+  `ELK_ASSERT(RowDistance,
+              align_write && acc_write |-> !(acc_slot_i.ctx == align_slot_i.ctx && row_of(
               acc_slot_i.grp) == row_of(align_slot_i.grp)))
   `ELK_ASSERT_INIT(RowFill, ACC_ROWS * LANE_ELEMS == LANE_DIMS)
 

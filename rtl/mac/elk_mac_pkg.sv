@@ -158,6 +158,40 @@ package elk_mac_pkg;
     return r;
   endfunction
 
+  // PREFIX ADDER
+  // Sums on the accumulate and token loops are written as a Kogge-Stone carry network, because
+  // synthesis otherwise builds them as ripple chains that take half the period.
+  localparam int unsigned ADD_W = 28;
+
+  function automatic logic [ADD_W-1:0] prefix_add(input logic [ADD_W-1:0] a,
+                                                  input logic [ADD_W-1:0] b, input logic cin);
+    logic [ADD_W-1:0] gen;
+    logic [ADD_W-1:0] prop;
+    logic [ADD_W-1:0] gen_next;
+    logic [ADD_W-1:0] prop_next;
+    logic [ADD_W-1:0] carry;
+    gen  = a & b;
+    prop = a ^ b;
+    for (int d = 1; d < ADD_W; d = d * 2) begin
+      for (int i = 0; i < ADD_W; i++) begin
+        if (i >= d) begin
+          gen_next[i]  = gen[i] | (prop[i] & gen[i-d]);
+          prop_next[i] = prop[i] & prop[i-d];
+        end else begin
+          gen_next[i]  = gen[i];
+          prop_next[i] = prop[i];
+        end
+      end
+      gen  = gen_next;
+      prop = prop_next;
+    end
+    carry[0] = cin;
+    for (int i = 0; i < ADD_W - 1; i++) begin
+      carry[i+1] = gen[i] | (prop[i] & cin);
+    end
+    return (a ^ b) ^ carry;
+  endfunction
+
   // FP32 PACK WITH ROUNDING
   // The significand has its leading one in bit 23. The exponent is biased and may be out of range.
   function automatic logic [31:0] fp32_pack(input logic sign, input logic signed [11:0] exp,
@@ -165,7 +199,7 @@ package elk_mac_pkg;
                                             input logic sticky);
     logic        [24:0] rounded;
     logic signed [11:0] e;
-    rounded = {1'b0, sig} + 25'(round_bit && (sticky || sig[0]));
+    rounded = 25'(prefix_add(ADD_W'(sig), '0, round_bit && (sticky || sig[0])));
     e = exp;
     if (rounded[24]) begin
       e = e + 12'sd1;
@@ -296,36 +330,48 @@ package elk_mac_pkg;
   endfunction
 
   // FP32 ADD, SECOND HALF
+  // A difference that loses more than one leading bit comes from operands at most one exponent
+  // apart, so it is exact and needs no rounding. That case is normalized apart from the others,
+  // which shift by at most one bit, to keep the leading-zero count and the rounding in parallel.
   function automatic logic [31:0] fp32_add_finish(input fadd_mid_t m);
     logic        [27:0] sum;
     logic        [26:0] norm;
     logic signed [11:0] exp;
-    logic        [ 4:0] lz;
+    logic        [ 4:0] shift;
     if (m.done) begin
       return {m.sign, m.exp, m.major[22:0]};
     end
     exp = $signed({4'd0, m.exp});
     if (m.sub) begin
-      sum = {1'b0, m.major, 3'b000} - {1'b0, m.minor};
+      sum = prefix_add({1'b0, m.major, 3'b000}, ~{1'b0, m.minor}, 1'b1);
       if (sum == 28'd0) begin
         return 32'd0;
+      end else if (sum[26]) begin
+        return fp32_pack(m.sign, exp, sum[26:3], sum[2], |sum[1:0]);
+      end else if (sum[25]) begin
+        return fp32_pack(m.sign, exp - 12'sd1, sum[25:2], sum[1], sum[0]);
       end
-      lz = '0;
-      for (int i = 0; i < 27; i++) begin
+
+      // Exact difference
+      shift = '0;
+      for (int i = 0; i < 25; i++) begin
         if (sum[i]) begin
-          lz = 5'(27 - i);
+          shift = 5'(26 - i);
         end
       end
-      norm = sum[26:0] << (lz - 5'd1);
-      exp  = exp - 12'(lz - 5'd1);
-    end else begin
-      sum = {1'b0, m.major, 3'b000} + {1'b0, m.minor};
-      if (sum[27]) begin
-        norm = {sum[27:2], sum[1] | sum[0]};
-        exp  = exp + 12'sd1;
-      end else begin
-        norm = sum[26:0];
+      norm = sum[26:0] << shift;
+      exp  = exp - 12'(shift);
+      if (exp <= 0) begin
+        return {m.sign, 31'd0};
       end
+      return {m.sign, exp[7:0], norm[25:3]};
+    end
+    sum = prefix_add({1'b0, m.major, 3'b000}, {1'b0, m.minor}, 1'b0);
+    if (sum[27]) begin
+      norm = {sum[27:2], sum[1] | sum[0]};
+      exp  = exp + 12'sd1;
+    end else begin
+      norm = sum[26:0];
     end
     return fp32_pack(m.sign, exp, norm[26:3], norm[2], |norm[1:0]);
   endfunction

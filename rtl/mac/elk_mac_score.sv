@@ -9,6 +9,7 @@ module elk_mac_score
     // GROUP SUMS
     input logic      [QHEADS-1:0][31:0] gsum_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
+    input mac_slot_t                    pre_slot_i,
     input mac_slot_t                    gsum_slot_i,
     /* verilator lint_on UNUSEDSIGNAL */
     /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
@@ -49,19 +50,35 @@ module elk_mac_score
   // TOKEN SUMS
   // Each context keeps its own partial sums, because the groups of one token may be interleaved
   // with other contexts' groups. The next group of the same token can follow in the next cycle,
-  // so the chain is one FP32 adder a cycle.
+  // so the chain is one FP32 adder a cycle. The step's partial sum is selected one stage ahead,
+  // and the sum written in that cycle is taken from chain_q instead.
   logic [NUM_CTX-1:0][QHEADS-1:0][31:0] token_q;
+  logic [ QHEADS-1:0][      31:0]       chain_q;  // last sum of the chain, of any context
+  logic [ QHEADS-1:0][      31:0]       select_q;
+  logic [ QHEADS-1:0][      31:0]       operand;
+  logic [ QHEADS-1:0][      31:0]       sum;
+  logic                                 same_q;
   logic [NUM_CTX-1:0]                   open_q;  // a token of the context is partly summed
   logic                                 gsum_live;
 
   assign gsum_live = gsum_slot_i.valid && gsum_slot_i.live && gsum_slot_i.kind == SLOT_QK;
 
   always_ff @(posedge clk_i) begin
+    same_q   <= gsum_live && gsum_slot_i.ctx == pre_slot_i.ctx;
+    select_q <= token_q[pre_slot_i.ctx];
+  end
+
+  always_comb begin
+    for (int h = 0; h < QHEADS; h++) begin
+      operand[h] = same_q ? chain_q[h] : select_q[h];
+      sum[h] = gsum_slot_i.tok_first ? gsum_i[h] : fp32_add(operand[h], gsum_i[h]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
     if (gsum_live) begin
-      for (int h = 0; h < QHEADS; h++) begin
-        token_q[gsum_slot_i.ctx][h] <= gsum_slot_i.tok_first ? gsum_i[h] :
-            fp32_add(token_q[gsum_slot_i.ctx][h], gsum_i[h]);
-      end
+      token_q[gsum_slot_i.ctx] <= sum;
+      chain_q <= sum;
     end
   end
 
@@ -82,6 +99,7 @@ module elk_mac_score
   logic [NUM_SBUF-1:0][SCORES-1:0][31:0] score_q;
   logic                                  token_done;
 
+  // The token's last sum left the chain in the cycle before, so chain_q holds it.
   assign token_done = token_slot_i.valid && token_slot_i.live && token_slot_i.kind == SLOT_QK &&
       token_slot_i.tok_last;
 
@@ -89,9 +107,8 @@ module elk_mac_score
     if (token_done) begin
       for (int h = 0; h < QHEADS; h++) begin
         score_q[token_slot_i.sbuf][32'(token_slot_i.token) * QHEADS + h] <=
-            (token_slot_i.fmt == KV_INT8) ?
-            fp32_mul_bf16(token_q[token_slot_i.ctx][h], token_slot_i.kscale) :
-            token_q[token_slot_i.ctx][h];
+            (token_slot_i.fmt == KV_INT8) ? fp32_mul_bf16(chain_q[h], token_slot_i.kscale) :
+            chain_q[h];
       end
     end
   end

@@ -1206,11 +1206,11 @@ module tb_mac;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (dut.g_lane[0].u_lane.fwd_align && dut.g_lane[0].u_lane.align_slot_i.valid &&
+      if (dut.g_lane[0].u_lane.fwd_align_q && dut.g_lane[0].u_lane.align_slot_i.valid &&
           dut.g_lane[0].u_lane.align_slot_i.live) begin
         fwd_align_cnt[int'(dut.g_lane[0].u_lane.align_slot_i.kind)]++;
       end
-      if (dut.g_lane[0].u_lane.fwd_acc && dut.g_lane[0].u_lane.acc_slot_i.valid &&
+      if (dut.g_lane[0].u_lane.fwd_acc_q && dut.g_lane[0].u_lane.acc_slot_i.valid &&
           dut.g_lane[0].u_lane.acc_slot_i.live) begin
         fwd_acc_cnt[int'(dut.g_lane[0].u_lane.acc_slot_i.kind)]++;
       end
