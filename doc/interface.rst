@@ -471,6 +471,21 @@ The query image holds query head ``h``, dimension ``d`` at BF16 element ``h * 12
 
 ``ACCCLR`` sets every accumulator to +0 and records the current ``fmt`` as the accumulators' format.
 
+The accumulators of a context are held in ``R = 128 / GB`` rows (2 in the large build, 8 in the small one), each with four positions of every head in every lane. Element group ``g`` of a token (``g`` counted from 0 inside the token) of a ``PV`` adds into the row and positions below, ``RESCALE`` and ``ACCCLR`` take the rows in order from row 0, one a step, and ``ACCRD`` reads the row of the dimensions it copies. Every instruction that writes the accumulators therefore sweeps the rows in order, so one context never writes a row in two consecutive steps of the array. The row layout has no effect on any result.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Row of group ``g``
+     - Positions of group ``g``
+   * - FP8, INT8
+     - ``g``
+     - 0 to 3
+   * - BF16
+     - ``g mod R``
+     - ``2 * floor(g / R)`` and the next
+
 Vector ALU
 ~~~~~~~~~~
 

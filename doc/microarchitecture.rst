@@ -789,7 +789,7 @@ The MAC array (``elk_mac``) streams one element group of K or V a cycle from the
    * - ``elk_mac_unpack``
      - KV element unpack to BF16 and query-group placement, one element group a cycle
    * - ``elk_mac_lane``
-     - query and accumulator slices of every context, QK products, PV multiply and two-stage accumulate, rescale, clear, readout words
+     - query slices and accumulator rows of every context, query operand select, QK products, two-stage PV multiply, row read and forwarding, two-stage accumulate, readout words
    * - ``elk_mac_reduce``
      - one head's block-aligned group sum, one instance per head
    * - ``elk_mac_score``
@@ -814,13 +814,13 @@ Lane ``i`` takes bytes ``4i`` to ``4i+3`` of every group. Group ``g`` of a token
    * - BF16
      - 2
      - ``g*(GB/2) + 2i + k``
-     - ``2g + k``
+     - row ``g mod R``, position ``2*floor(g/R) + k``
    * - FP8, INT8
      - 4
      - ``g*GB + 4i + k``
-     - ``4g + k``
+     - row ``g``, position ``k``
 
-Either way a lane holds ``128 / NUM_LANES`` dimensions of each head (8 in the large build, 32 in the small one). For each context and head a lane keeps that many BF16 query values and FP32 accumulators. The query layout follows the format recorded at ``QLOAD`` and the accumulator layout the format recorded at ``ACCCLR``. ``QK`` and ``PV`` take their format from the instruction, and an assertion checks that it equals the recorded one.
+Either way a lane holds ``128 / NUM_LANES`` dimensions of each head (8 in the large build, 32 in the small one), as ``R = 128 / GB`` rows of four positions (2 rows in the large build, 8 in the small one). For each context and head a lane keeps that many BF16 query values and FP32 accumulators. A row of one context holds the four positions of all eight heads, 1,024 bits of accumulators, and is what a step reads and writes. The BF16 layout puts consecutive groups in different rows, so that in every format a token's groups sweep the rows in order (once in FP8 and INT8, twice in BF16), and a context never writes one row in two consecutive steps. The query layout follows the format recorded at ``QLOAD`` and the accumulator layout the format recorded at ``ACCCLR``. ``QK`` and ``PV`` take their format from the instruction, and an assertion checks that it equals the recorded one.
 
 .. list-table::
    :header-rows: 1
@@ -834,6 +834,9 @@ Either way a lane holds ``128 / NUM_LANES`` dimensions of each head (8 in the la
    * - Accumulators, all contexts
      - 8,192 bits
      - 16,384 bits
+   * - Accumulator rows of 1,024 bits, all contexts
+     - 8
+     - 16
 
 ``QLOAD`` and ``ACCRD`` move a run of one head's dimensions. A query group carries ``GB/2`` BF16 values, which in the BF16 layout go to elements 2i and 2i+1 of each lane and in the 8-bit layout to half of the lanes, four each. The unpack stage does this placement, and a lane writes only its own slots. An ``ACCRD`` group carries ``GB/4`` FP32 values. Each lane presents the four (8-bit layout) or two (BF16 layout) accumulators of the addressed head and slot group, and the readout crossbar picks output element ``p`` from lane ``(off + p) / W``, where ``off`` is the offset of the run inside the lane span and ``W`` is 4 or 2. The register image is therefore in dimension order whatever the lane layout.
 
@@ -842,17 +845,17 @@ Stream slots
 
 A context's slot has ``MAC_SLOT_DEPTH`` (4) entries, used as a FIFO. The issue unit sends an instruction on ``mi`` when it holds a credit for the context, and we return one on ``mi_credit_o[c]`` in the cycle after an entry is freed. An entry is freed when its last step is picked, because the step takes its operands along. The instruction records its context's epoch (``epoch_i``) as it enters. A new entry is marked younger than every entry held, in a 16 x 16 age matrix (8 x 8 in the small build).
 
-A step is one KV or query group of ``QK``, ``PV`` or ``QLOAD`` (``4n`` steps), one readout group of ``ACCRD`` (``4n``), or the single step of ``RESCALE`` or ``ACCCLR``. Steps of one instruction go in register and group order, which is token order and, inside a token, group order. A group that arrives early waits for the ones before it.
+A step is one KV or query group of ``QK``, ``PV`` or ``QLOAD`` (``4n`` steps), one readout group of ``ACCRD`` (``4n``), or one accumulator row of ``RESCALE`` or ``ACCCLR`` (``R`` steps, rows 0 to ``R - 1``). Steps of one instruction go in register and group order, which is token order and, inside a token, group order. A group that arrives early waits for the ones before it.
 
 The pick is register to register. Every cycle each slot looks up the written bits of three groups of its head (the next one, the one after, and the first group of the entry behind the head), each ORed with the register file's write bypass of that cycle. One of them is registered as ``kv_ok``, chosen by whether the slot is picked and whether the step is its last. A slot is eligible when:
 
 - it holds an instruction whose operand reads have all returned,
 - its next group is written (``kv_ok``), if the step reads one,
 - a score buffer is free for the first step of a ``QK``, a readout-queue entry for an ``ACCRD`` step, and a completion-queue entry for the last step of a lane-state instruction,
-- it did not pick a ``RESCALE`` or ``ACCCLR`` in the last cycle, if the step is a ``PV`` group,
+- it did not pick a ``QLOAD`` step in the last cycle, if the step is a ``QK`` group,
 - every lane group is enabled.
 
-Of the eligible slots the one whose head arrived first is picked, and its step goes into the issue register. ``kv_valid_o`` and ``kv_addr_o`` come straight from that register, so the ALU sees the KV bank a cycle ahead and the request is always granted. A request that is refused all the same holds the issue register and stops the pick for that cycle, so that nothing is lost. ``cnt_kv_conflict_o`` counts such cycles and an assertion fails on them. Because a slot whose group is not written is not eligible, it costs no cycle, and the next picked slot follows with no bubble. Instructions of all contexts reach one group a cycle this way.
+Of the eligible slots the one whose head arrived first is picked, and its step goes into the issue register. ``kv_valid_o`` and ``kv_addr_o`` come straight from that register, so the ALU sees the KV bank a cycle ahead and the request is always granted. The pick therefore never waits for the grant. An assertion (``KvNeverRefused``) fails on a refused request, and ``cnt_kv_conflict_o`` counts such cycles. Because a slot whose group is not written is not eligible, it costs no cycle, and the next picked slot follows with no bubble. Instructions of all contexts reach one group a cycle this way.
 
 Auxiliary fetch
 ~~~~~~~~~~~~~~~
@@ -874,16 +877,18 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - 0
      - step in the issue register, KV request granted
    * - 2
-     - KV data returns, element unpack into the lane input registers
+     - KV data returns, element unpack into the lane input registers, query operands of the step selected and registered
    * - 3
-     - QK product records (sign, exponent sum, 8x8 significand product) and lane maximum exponent, PV product ``p * v`` rounded to FP32, ``QLOAD`` writes the query
+     - QK product records (sign, exponent sum, 8x8 significand product) and lane maximum exponent, PV 24 x 8 significand product, ``QLOAD`` writes the query
    * - 4
-     - PV accumulator read and FP32 add alignment, QK largest exponent over the lanes
+     - PV product rounded to FP32 and placed at its row positions, accumulator row read, QK largest exponent over the lanes
    * - 5
-     - PV add, normalize, round and accumulator write, ``RESCALE`` and ``ACCCLR`` write, ``ACCRD`` reads, QK alignment and truncation
+     - forwarding and FP32 add alignment, ``RESCALE`` exponent adjust and ``ACCCLR`` zero, QK alignment and truncation, lane-state completion queued
    * - 6
-     - ``ACCRD`` crossbar into the readout queue, lane-state completion queued, QK adder tree first level
-   * - 7, 8
+     - PV add, normalize and round, row write, ``ACCRD`` row taken, QK adder tree first level
+   * - 7
+     - ``ACCRD`` crossbar into the readout queue, QK adder tree
+   * - 8
      - QK adder tree, 64 terms to one in the large build, four terms a stage
    * - 9, 10
      - QK group sum normalized, then rounded to FP32
@@ -898,15 +903,19 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - Latency from the last step at stage 0
      - Cycles
    * - ``ACCRD``, last write request
-     - 8
+     - 9
    * - ``QK``, first of four write requests
      - 15
    * - lane-state instruction, completion
-     - 8
+     - 7
    * - accepted last write to completion
      - 1
 
-The two-stage accumulate reads a slot in stage 4 and writes it at the end of stage 5. The next token of the same context touches the same slot ``G`` groups later, and ``G`` is at least 2 with head dimension 128. Steps of other contexts only widen that distance, so the PV stream runs at one group a cycle. ``RESCALE`` and ``ACCCLR`` change all accumulators of the context in stage 5. A PV step of the same context in the very next cycle would read the old value in stage 4, so that slot skips one pick, and a rescale costs its own context two cycles at most while other contexts fill the gap. ``ACCRD`` reads in stage 5 and needs no gap. ``QLOAD`` writes and ``QK`` reads the query in the same stage 3, so their order needs nothing either.
+Each lane reads one accumulator row in stage 4, through one select, and writes one row at the end of stage 6, through one write port. The step two places ahead writes its row at the end of this step's stage 4, in the cycle of the read, so stage 5 takes that row from the write register instead, on a select decided in stage 4 from the two steps' contexts and rows. The next token of the same context meets the same row ``R`` steps later (two in the large build, eight in the small one), and steps of other contexts only widen that distance, so the PV stream runs at one group a cycle. No PV or rescale step comes one place behind a step that writes the same row, because every instruction that writes sweeps the rows in order, and an assertion (``RowDistance``) checks it. ``ACCRD`` takes its row in stage 6, where a write of the same row one place ahead is forwarded as well.
+
+``RESCALE`` and ``ACCCLR`` stream one row a cycle through stages 4 to 6, interleaved with the steps of other contexts. They cost their own context ``R`` cycles, which in the attention kernel of the large build is 2 cycles a 32-token block against 128 cycles of KV groups, and need no gap before a ``PV``. ``QLOAD`` writes the query in stage 3 and ``QK`` selects its query operands in stage 2, so a ``QK`` step waits one cycle after a ``QLOAD`` step of its own context, and other contexts fill that cycle.
+
+Lane state stays in flops. A row is 1,024 bits and a lane holds 8 rows (large) or 16 (small), so the RAM wrapper would map each lane onto 16 macros of 64 x 64 bits, 12% or 25% used. That is 256 macros in the large build and 64 in the small one, each of 229 um2 and about 200 pins, where the flops of a large-build lane's rows take about the same area. The small build's layout already fails at the register-file macros' pin edges, so we keep the rows in flops, and the Cell count section gives what they cost.
 
 Arithmetic
 ~~~~~~~~~~
@@ -917,8 +926,8 @@ The results are defined in the specification, section Numerics. The array comput
 - A QK product is kept as a record (nonzero, special, sign, ``x = eq + ek - 268``, ``M = Mq * Mk``) rather than as a float. The largest ``x`` of a group is found in two steps, within a lane and then across lanes.
 - Every product is aligned with ``floor(M * 2^14 >> (X - x))`` and its sign, zero at a shift of 30 or more, and the terms are summed exactly as 40-bit integers. The sum is converted to FP32 once, with one rounding, and a special operand forces NaN.
 - The group sums of a token arrive in group order, but other contexts' groups may come between them. Each context keeps its own partial sums, and they are chained through one single-cycle FP32 adder, since the next group of the same token can follow in the next cycle.
-- The PV multiplier forms a 24 x 8 significand product and rounds it to FP32. The accumulate adder keeps guard, round and sticky bits below the significand, which gives the correctly rounded sum.
-- ``RESCALE`` adds the latched factor to the accumulator exponent. The factor is converted to an integer by the rule of the specification, section Rescale, as it is latched.
+- The PV multiplier forms a 24 x 8 significand product in one stage and normalizes and rounds it to FP32 in the next. The accumulate adder keeps guard, round and sticky bits below the significand, which gives the correctly rounded sum. A difference that loses more than one leading bit comes from operands at most one exponent apart and is exact, so it is normalized without rounding, in parallel with the rounding of the other cases.
+- ``RESCALE`` adds the latched factor to the exponent of every accumulator of one row a cycle. The factor is converted to an integer by the rule of the specification, section Rescale, as it is latched.
 - Every NaN produced is ``0x7FC00000``.
 
 Flush, writes and completions
@@ -928,13 +937,13 @@ A flush of context ``c`` acts in its own cycle:
 
 - ``c``'s slot is emptied and ``kv_ok`` cleared, and no credit of ``c`` is sent in that cycle.
 - Operand reads of ``c`` in flight are marked dead, so their data never lands in an entry that has been refilled.
-- A pick of ``c`` in that cycle takes nothing, and a held KV request of ``c`` is withdrawn and its step flows on dead.
+- A pick of ``c`` in that cycle takes nothing.
 - ``live`` is cleared in every pipeline stage of ``c``, including the step that leaves the issue register, and in the readout and completion queues.
 - ``c``'s partial token sums are closed and its score buffers are freed. A dead step writes neither lane state nor score buffers, so a freed buffer can be handed to a new ``QK`` in the next cycle.
 
 Flushed steps keep flowing without effect, so that they return their queue credits. The flush does not reach the write data path. The write port is driven from a register, loaded from the score writer or the readout queue, alternately when both have a group, and a request that was not granted holds its payload. A write of ``c`` already in that register goes out with its old epoch, and the register file drops it. Completions come from the write register, after the last group of a ``QK`` or ``ACCRD`` is accepted, and from the lane-state completion queue, and a completion whose epoch is stale, or whose context is being flushed, is dropped. A write completion takes the completion port first.
 
-Every MAC instruction uses every lane, so all lane groups are requested together on ``lane_grp_req`` while an instruction is offered, held in a slot, or in stages 0 to 6. The pick waits until all enables are high, so the enables stay high until the last step has left the lanes.
+Every MAC instruction uses every lane, so all lane groups are requested together on ``lane_grp_req`` while an instruction is offered, held in a slot, or in stages 0 to 7. The pick waits until all enables are high, so the enables stay high until the last step has left the lanes.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -1268,13 +1277,53 @@ Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Eve
      - 16 entries each, 64 entries, 8 lines of 64 bytes, 16 x 64 bits a context, 8 lines of 64 bytes
      - flops
 
+MAC array after the lane-state redesign
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We synthesized the MAC array again after the lane state moved to rows, with the command of ``make synth-units-small`` and ``make synth-units-large`` run for one module. The small array was synthesized whole, with nothing kept. In the large build the lane was synthesized alone, and the array with its lanes kept as blocks, since the flat large array needs 14 GB. The figures before are those of the table above, measured with the lanes kept, on the design before the execution streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Area (um2)
+     - Ideal slack (ps)
+     - Estimate (ps)
+   * - Small ``elk_mac``, before
+     - 891,885
+     - 128,629
+     -
+     - -386
+     - -17
+   * - Small ``elk_mac``, whole, after
+     - 792,759
+     - 151,962
+     - 111,423
+     - -317
+     - +3.8
+   * - Large ``elk_mac_lane`` alone, after
+     - 127,279
+     - 20,590
+     - 17,274
+     - -320
+     - +4.0
+   * - Large ``elk_mac``, lanes kept, after
+     - 2,288,993
+     - 409,013
+     - 329,030
+     - -317
+     - +73
+
+The sixteen large lanes take 1,909,360 cells and 329,440 registers of the large array, against 1,906,688 and 249,024 before (``make synth``, lanes kept). The large build did not get smaller, because its lane state was only 12,288 bits a lane, and the row stages added about 10,000 pipeline registers a lane (product, addend, row read, operand, align and result registers). The small array's cell count fell by 11%. Its rows and query stay in flops, which is most of the rest (RTL causes below). The accumulator rows alone are 65,536 registers in either build, and with their hold multiplexers about three cells a bit. The worst path of the small run is the token chain (see Timing). The lane alone misses from its ``prob_i`` input, which a unit run leaves 60% of the period, where in the array that input comes straight from a register. Its worst internal path is the accumulate stage into the row write, -12 ps.
+
 RTL causes
 ~~~~~~~~~~
 
 The small build is as large as it is for these reasons, each a case for the owner of the unit.
 
-- MAC array, lane state. ``elk_mac_lane`` holds ``acc_q`` and ``query_q`` of every context in flops. Its depth is ``HEAD_DIM / NUM_LANES``, so a lane of the small build holds four times the dimensions of a large-build lane, and the four small lanes together hold 98,304 register bits, as many as the sixteen large ones (65,536 accumulator and 32,768 query bits). Each lane also reads these arrays at 33 places per cycle, up to 8,192 bits wide, and writes them from three sources. Suggested fix: hold the accumulators and queries in two-port RAM behind ``elk_ram_1r1w``, one row per context and element group, since a cycle reads and writes exactly one group.
-- MAC array, ``RESCALE``. The rescale applies ``fp32_scale2`` to every accumulator of a context in one cycle, which is 256 scale units per small-build lane (1,024 in all). Suggested fix: stream the rescale through the align and accumulate stages one element group a cycle, as ``PV`` does, which also lets the accumulators leave the flops.
+- MAC array, lane state. Each lane now reads and writes one accumulator row a cycle and ``RESCALE`` streams one row a cycle (see MAC array), but the rows and the query stay in flops. The four small lanes hold 98,304 register bits, as many as the sixteen large ones (65,536 accumulator and 32,768 query bits), and each bit also costs a hold multiplexer. The pipeline of the row stages added about 23,000 registers in the small build. The query operands are still selected element by element, 32 reads of the query array a lane, one stage ahead of the multiply. Suggested fix: select one query row of the context a cycle and take the BF16 half from it, as the accumulator read does.
 - Register counts that stay whole in the small build. The scheduler keeps 7,808 bits of class queues and the issue queues about 7,900 bits of uops in flops, for two contexts as for four. These are within what the architecture asks and are listed for comparison only.
 
 Timing
@@ -1348,11 +1397,11 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - -148
      - read addresses through the bank arbiters to ``cnt_rd_o``, an input-to-output path
    * - ``elk_mac``
-     - not run
-     - not run
-     - -386
-     - -17
-     - ``elem_q`` through the lane multiply to ``prod_o``; the group sums into ``token_q``, -340
+     - -317
+     - +73
+     - -317
+     - +3.8
+     - after the lane-state redesign (see Cell count), the accumulate stage into the row write on the large build; on the small build the group sums into ``token_q`` through the chain adder, the K scale into ``score_q``, -304, and the accumulate stage, -224
    * - ``elk_valu``
      - -122
      - +11
@@ -1378,7 +1427,7 @@ The paths below fail in the unit runs above. Each is a case for the unit's owner
 - Issue, ``safe_inum_i`` and ``cmt_inum_i`` into the scoreboard and the load queue: -186 ps ideal. Instruction-number compares of every entry hang on inputs that arrive late. Suggested fix: register both numbers at the issue unit, once it is checked that a ``safe_inum`` one cycle late is still safe across a flush.
 - Scatter unit, W data to ``m_axi_wdata_o``: the output takes ``data_q`` of the line at the head of the W queue through the beat select with no register, so the output budget also carries the launch clock's tree. It is the worst path of the small layout at every repair after clock tree synthesis (``make pnr``). Suggested fix: a W output register.
 - Register file, read addresses to ``cnt_rd_o``: -209 ps estimated on the large build. The count of granted reads leaves the unit combinationally from the addresses, through the written-bit lookup and the bank arbiters, so the path has a fifth of the period. Suggested fix: register ``cnt_rd_o``, which only feeds a performance counter.
-- MAC array, lane multiply to ``prod_o``: -386 ps ideal on the small build, where each lane multiplies against a query read through a 64-way select. The same fix as for the lane state in Cell count removes the select.
+- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still fail under an ideal clock. The INT8 K scale multiplies and rounds the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and a product stage like the lanes' would fix it. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. Suggested fix for the chain: interleave the chains of two tokens through a two-stage adder, with the group sums of the second token held meanwhile. Suggested fix for the accumulate stage: a leading-zero anticipator in the align stage, so the normalize shift starts with the difference.
 
 Whole block
 ~~~~~~~~~~~
