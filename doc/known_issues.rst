@@ -24,7 +24,6 @@ Weaknesses and open points
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
 - An imprecise bus error in the middle of a ``PV`` or ``RESCALE`` leaves the accumulators partly updated. The specification tells software to rebuild them (Traps and restart), and the block keeps no copy to restore.
 - The translator's next-line fetch stops at the last entry of the sequence, which the gather unit now sends with each request. The translator's unit test and the top-level AXI slave check every walk address against the end of its table.
-- The MAC array holds a refused KV request and stops its pick, but no test reaches that path, because the register file always grants the KV read and an assertion fails on a refusal.
 - The formal proof of the scheduler's credit-aware WFQ mode covers three of the eight classes with weights that are powers of two from 1 to 128 (k-induction), and two classes with every weight (k-induction). Its table mode is proved to a depth of 14 cycles only. The read-tag proof covers the tag table and pending counts at four tags and eight registers. The scheduler's proofs take most of the time of ``make formal``.
 - The protocol models (``make model``) were not rerun after the execution-stream changes to the read path.
 - The translator's pins are released by the first lookup of the pinned block by the same context after the walk's done, and that lookup may come from another gather of the context than the parked one, for example the ``V`` gather of a block whose ``K`` gather is parked. The parked gather then loses its protection until it retries. The entry was hit in that lookup, so it is among the last to be replaced, but the rule that no parked gather loses an entry before its retry holds only for gathers of different contexts. The translator cannot tell the gathers of one context apart at its ports.
@@ -33,5 +32,5 @@ Weaknesses and open points
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - Rename and the reorder buffer's dispatch register still carry the whole decoded instruction, including the 64-bit word and the configuration snapshot. The issue queues keep only the fields their units read (see the microarchitecture, section Issue queues).
-- The small build is 1.17 million cells, two thirds of its registers in the MAC array's lane state, which is held in flops, and ``RESCALE`` scales every accumulator of a context in one cycle. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
+- The small build is 1.17 million cells, two thirds of its registers in the MAC array's lane state. After the lane-state redesign the MAC array alone is 792,759 cells (synthesized whole, see the microarchitecture's Cell count) with 151,962 registers in the small build, against 891,885 and 128,629 before, because its accumulator rows and query stay in flops and the row stages added pipeline registers. The W channel's data leave the scatter unit without an output register. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
 - Mutant m25 is equivalent, as ``dv/mutants/waivers.tsv`` records. The configuration of its proof is not kept in the repository. Mutant m06 left the table when the line it changed in the gather unit's translation stage was removed, so the table holds 29 rows. Mutant m39 is waived: its changed cast gives the same value in both builds, but the equivalence run did not finish.

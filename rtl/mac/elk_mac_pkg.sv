@@ -19,11 +19,18 @@ package elk_mac_pkg;
   localparam int unsigned SLOT_PTR_W = $clog2(MAC_SLOT_DEPTH);
   localparam int unsigned RK_W = 9;  // rescale exponent, -255 to 255
 
+  // ACCUMULATOR ROWS
+  // A row holds one context's accumulators of all heads at LANE_ELEMS lane positions.
+  localparam int unsigned ACC_ROWS = LANE_DIMS / LANE_ELEMS;  // rows of one context
+  localparam int unsigned ROW_W = (ACC_ROWS > 1) ? $clog2(ACC_ROWS) : 1;
+  localparam int unsigned POS_W = $clog2(LANE_ELEMS);
+
   // PIPELINE STAGES, CYCLES AFTER THE KV GRANT
   localparam int unsigned ST_DATA = VRF_RD_LAT;  // read data on the KV port
   localparam int unsigned ST_MUL = ST_DATA + 1;  // lane multiply, query load
-  localparam int unsigned ST_ALIGN = ST_MUL + 1;  // accumulator read and align
-  localparam int unsigned ST_ACC = ST_ALIGN + 1;  // accumulator write, rescale, clear, readout
+  localparam int unsigned ST_PROD = ST_MUL + 1;  // product rounding, accumulator row read
+  localparam int unsigned ST_ALIGN = ST_PROD + 1;  // forwarding and align
+  localparam int unsigned ST_ACC = ST_ALIGN + 1;  // accumulator row write, readout
   localparam int unsigned ST_RD = ST_ACC + 1;  // readout words at the lane outputs
   localparam int unsigned ST_GSUM = ST_MUL + 8;  // group sums out of the reduction tree
   localparam int unsigned ST_TOKEN = ST_GSUM + 1;  // token dot products
@@ -151,6 +158,40 @@ package elk_mac_pkg;
     return r;
   endfunction
 
+  // PREFIX ADDER
+  // Sums on the accumulate and token loops are written as a Kogge-Stone carry network, because
+  // synthesis otherwise builds them as ripple chains that take half the period.
+  localparam int unsigned ADD_W = 28;
+
+  function automatic logic [ADD_W-1:0] prefix_add(input logic [ADD_W-1:0] a,
+                                                  input logic [ADD_W-1:0] b, input logic cin);
+    logic [ADD_W-1:0] gen;
+    logic [ADD_W-1:0] prop;
+    logic [ADD_W-1:0] gen_next;
+    logic [ADD_W-1:0] prop_next;
+    logic [ADD_W-1:0] carry;
+    gen  = a & b;
+    prop = a ^ b;
+    for (int d = 1; d < ADD_W; d = d * 2) begin
+      for (int i = 0; i < ADD_W; i++) begin
+        if (i >= d) begin
+          gen_next[i]  = gen[i] | (prop[i] & gen[i-d]);
+          prop_next[i] = prop[i] & prop[i-d];
+        end else begin
+          gen_next[i]  = gen[i];
+          prop_next[i] = prop[i];
+        end
+      end
+      gen  = gen_next;
+      prop = prop_next;
+    end
+    carry[0] = cin;
+    for (int i = 0; i < ADD_W - 1; i++) begin
+      carry[i+1] = gen[i] | (prop[i] & cin);
+    end
+    return (a ^ b) ^ carry;
+  endfunction
+
   // FP32 PACK WITH ROUNDING
   // The significand has its leading one in bit 23. The exponent is biased and may be out of range.
   function automatic logic [31:0] fp32_pack(input logic sign, input logic signed [11:0] exp,
@@ -158,7 +199,7 @@ package elk_mac_pkg;
                                             input logic sticky);
     logic        [24:0] rounded;
     logic signed [11:0] e;
-    rounded = {1'b0, sig} + 25'(round_bit && (sticky || sig[0]));
+    rounded = 25'(prefix_add(ADD_W'(sig), '0, round_bit && (sticky || sig[0])));
     e = exp;
     if (rounded[24]) begin
       e = e + 12'sd1;
@@ -172,36 +213,67 @@ package elk_mac_pkg;
   endfunction
 
   // FP32 TIMES BF16
-  function automatic logic [31:0] fp32_mul_bf16(input logic [31:0] a, input logic [15:0] b);
-    logic               a_zero;
-    logic               b_zero;
-    logic               a_inf;
-    logic               b_inf;
-    logic               a_nan;
-    logic               b_nan;
-    logic               sign;
-    logic        [31:0] prod;
-    logic signed [11:0] exp;
+  // The product is split in two stages: significand product, then normalize and round.
+  typedef enum logic [1:0] {
+    MUL_NORMAL = 2'd0,
+    MUL_ZERO   = 2'd1,
+    MUL_INF    = 2'd2,
+    MUL_NAN    = 2'd3
+  } mul_class_e;
+
+  typedef struct packed {
+    mul_class_e        cls;
+    logic              sign;
+    logic signed [9:0] exp;   // biased exponent of the product, before normalizing
+    logic [31:0]       prod;
+  } mul_raw_t;
+
+  function automatic mul_raw_t fp32_mul_bf16_raw(input logic [31:0] a, input logic [15:0] b);
+    mul_raw_t r;
+    logic     a_zero;
+    logic     b_zero;
+    logic     a_inf;
+    logic     b_inf;
+    logic     a_nan;
+    logic     b_nan;
     a_zero = a[30:23] == 8'd0;
     b_zero = b[14:7] == 8'd0;
     a_inf  = a[30:23] == 8'hff && a[22:0] == 23'd0;
     b_inf  = b[14:7] == 8'hff && b[6:0] == 7'd0;
     a_nan  = a[30:23] == 8'hff && a[22:0] != 23'd0;
     b_nan  = b[14:7] == 8'hff && b[6:0] != 7'd0;
-    sign   = a[31] ^ b[15];
+    r.sign = a[31] ^ b[15];
+    r.prod = {1'b1, a[22:0]} * {1'b1, b[6:0]};
+    r.exp  = $signed({2'd0, a[30:23]}) + $signed({2'd0, b[14:7]}) - 10'sd127;
     if (a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero)) begin
-      return FP32_QNAN;
+      r.cls = MUL_NAN;
     end else if (a_inf || b_inf) begin
-      return {sign, 8'hff, 23'd0};
+      r.cls = MUL_INF;
     end else if (a_zero || b_zero) begin
-      return {sign, 31'd0};
+      r.cls = MUL_ZERO;
+    end else begin
+      r.cls = MUL_NORMAL;
     end
-    prod = {1'b1, a[22:0]} * {1'b1, b[6:0]};
-    exp  = $signed({4'd0, a[30:23]}) + $signed({4'd0, b[14:7]}) - 12'sd127;
-    if (prod[31]) begin
-      return fp32_pack(sign, exp + 12'sd1, prod[31:8], prod[7], |prod[6:0]);
+    return r;
+  endfunction
+
+  function automatic logic [31:0] fp32_mul_round(input mul_raw_t r);
+    logic signed [11:0] exp;
+    exp = 12'(r.exp);
+    unique case (r.cls)
+      MUL_NAN:  return FP32_QNAN;
+      MUL_INF:  return {r.sign, 8'hff, 23'd0};
+      MUL_ZERO: return {r.sign, 31'd0};
+      default:  ;
+    endcase
+    if (r.prod[31]) begin
+      return fp32_pack(r.sign, exp + 12'sd1, r.prod[31:8], r.prod[7], |r.prod[6:0]);
     end
-    return fp32_pack(sign, exp, prod[30:7], prod[6], |prod[5:0]);
+    return fp32_pack(r.sign, exp, r.prod[30:7], r.prod[6], |r.prod[5:0]);
+  endfunction
+
+  function automatic logic [31:0] fp32_mul_bf16(input logic [31:0] a, input logic [15:0] b);
+    return fp32_mul_round(fp32_mul_bf16_raw(a, b));
   endfunction
 
   // FP32 ADD, FIRST HALF
@@ -258,36 +330,48 @@ package elk_mac_pkg;
   endfunction
 
   // FP32 ADD, SECOND HALF
+  // A difference that loses more than one leading bit comes from operands at most one exponent
+  // apart, so it is exact and needs no rounding. That case is normalized apart from the others,
+  // which shift by at most one bit, to keep the leading-zero count and the rounding in parallel.
   function automatic logic [31:0] fp32_add_finish(input fadd_mid_t m);
     logic        [27:0] sum;
     logic        [26:0] norm;
     logic signed [11:0] exp;
-    int unsigned        lz;
+    logic        [ 4:0] shift;
     if (m.done) begin
       return {m.sign, m.exp, m.major[22:0]};
     end
     exp = $signed({4'd0, m.exp});
     if (m.sub) begin
-      sum = {1'b0, m.major, 3'b000} - {1'b0, m.minor};
+      sum = prefix_add({1'b0, m.major, 3'b000}, ~{1'b0, m.minor}, 1'b1);
       if (sum == 28'd0) begin
         return 32'd0;
+      end else if (sum[26]) begin
+        return fp32_pack(m.sign, exp, sum[26:3], sum[2], |sum[1:0]);
+      end else if (sum[25]) begin
+        return fp32_pack(m.sign, exp - 12'sd1, sum[25:2], sum[1], sum[0]);
       end
-      lz = 0;
-      for (int i = 26; i >= 0; i--) begin
-        if (sum[i] && lz == 0) begin
-          lz = 27 - i;
+
+      // Exact difference
+      shift = '0;
+      for (int i = 0; i < 25; i++) begin
+        if (sum[i]) begin
+          shift = 5'(26 - i);
         end
       end
-      norm = sum[26:0] << (lz - 1);
-      exp  = exp - 12'(lz - 1);
-    end else begin
-      sum = {1'b0, m.major, 3'b000} + {1'b0, m.minor};
-      if (sum[27]) begin
-        norm = {sum[27:2], sum[1] | sum[0]};
-        exp  = exp + 12'sd1;
-      end else begin
-        norm = sum[26:0];
+      norm = sum[26:0] << shift;
+      exp  = exp - 12'(shift);
+      if (exp <= 0) begin
+        return {m.sign, 31'd0};
       end
+      return {m.sign, exp[7:0], norm[25:3]};
+    end
+    sum = prefix_add({1'b0, m.major, 3'b000}, {1'b0, m.minor}, 1'b0);
+    if (sum[27]) begin
+      norm = {sum[27:2], sum[1] | sum[0]};
+      exp  = exp + 12'sd1;
+    end else begin
+      norm = sum[26:0];
     end
     return fp32_pack(m.sign, exp, norm[26:3], norm[2], |norm[1:0]);
   endfunction
