@@ -810,7 +810,7 @@ The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, ac
      - see Memory QoS
      - see there
 
-Each ``CAPS`` field limits what one context may hold of a shared pool. A context needs four free entries of a pool before its next word is decoded, so a field below 4 would stop the context for good. A write is therefore clamped field by field into the range below, without ``PSLVERR``, and the register reads back the clamped value.
+Each ``CAPS`` field limits what one context may hold of a shared pool. A context needs four free entries of every other pool before its next word is decoded, and room for the registers that the word writes (see Register room). A word writes at most four registers, so a field below 4 could stop the context for good. A write is therefore clamped field by field into the range below, without ``PSLVERR``, and the register reads back the clamped value.
 
 .. list-table::
    :header-rows: 1
@@ -830,6 +830,40 @@ Each ``CAPS`` field limits what one context may hold of a shared pool. A context
    * - store-data entries
      - 4 to 16
      - 4 to 16
+
+Register room
+~~~~~~~~~~~~~
+
+Decode takes a context's next word only when the context can get as many free physical registers as the word writes. The count is given by the opcode alone, as below, where ``n`` is the group size of the word.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Registers
+     - Opcodes
+   * - none
+     - ``QLOAD``, ``PV``, ``RESCALE``, ``ACCCLR``, ``SCATTER``, ``FENCE``, every configuration instruction and every opcode that is not listed
+   * - 1
+     - ``QK``, ``SGATHER``, ``RMAX``, ``RSUM``, ``RSUMB``
+   * - ``n``
+     - ``GATHER``, ``LOAD``, ``ACCRD``, ``VADD``, ``VMUL``, ``VMAX``, ``VADDR``, ``VMULR``, ``VMAXR``, ``VADDI``, ``VMULI``, ``VMAXI``, ``EXP2``, ``RECIP``, ``CEIL``, ``VMOV``, ``CVTFB``, ``CVTBF``
+   * - ``(n + 1) / 2``, rounded down
+     - ``EXP2B``
+
+A word that traps at decode is counted by its opcode in the same way, although it writes nothing. A word that writes ``k`` registers needs ``k`` free registers and room under the renamed-register field of its ``CAPS``: the registers its context has renamed and not yet committed, plus ``k``, must not exceed the field. A word that writes none never waits for registers.
+
+Registers come free when the instruction that replaced their mapping commits, or when the instruction that took them is discarded, and no burst targets them any more (see Memory ordering). Words that write one register could take every register as it comes free and hold back a word of another context that needs four. To avoid this, contexts that wait for registers queue in a line, and the context at its head holds a claim on the registers that come free.
+
+- A context is waiting for registers in a cycle in which its next word writes at least one register, the context is not trapped and not being flushed, it has room in every other pool and under its register cap, and decode still cannot take the word, either for lack of free registers or because another context holds the claim.
+- A context joins the back of the line in the cycle after it first waits. Contexts that join in the same cycle are placed in the order of their context numbers.
+- It stays in line until decode takes its word, or until it stops meeting one of the conditions other than the lack of registers and the claim. That happens when the context is flushed (a precise trap or an imprecise bus error flushes it), when it loses room in another pool, or when its cap no longer has room for the word. It leaves the line in the cycle after. If it waits again later, it joins at the back.
+- The context at the head of the line holds the claim. While a claim is held, decode takes no word that writes registers from any other context. Words that write none are taken from every context as usual.
+- When the holder leaves the line, the claim passes to the next context in line in the same cycle.
+
+While a context is in line, the other contexts together take at most ``4 * N`` registers, where ``N`` is the number of contexts (16 in the large build, 8 in the small). A word that writes ``k`` registers therefore gets them no later than when ``4 * N + k`` registers have come free after its context joined the line, as long as the context stays in line. Once its context holds the claim and the registers are free, the word is among the next ``N`` words that decode takes. A register that comes free can be taken from the second cycle after the commit or flush that frees it, or after the last burst to it, whichever is later. Note that the bound depends on the other contexts committing. A claim held by a context that stays in line stops the register allocations of the others for as long as registers do not come free.
+
+A cycle in which a word waits for another context's claim counts in ``CNT_STALL_PREG``, as one that waits for free registers or cap room does.
 
 Counters and targets
 ~~~~~~~~~~~~~~~~~~~~
