@@ -29,12 +29,16 @@ module elk_preg_free_list
     output logic [NUM_PREGS-1:0]            free_o,
     output logic [NUM_PREGS-1:0]            spec_o,
     output logic [NUM_PREGS-1:0]            deferred_o,
-    output logic [NUM_PREGS-1:0][CTX_W-1:0] owner_o
+    output logic [NUM_PREGS-1:0][CTX_W-1:0] owner_o,
+
+    // REFILL ROOM
+    output logic plenty_o  // four candidates are certain next cycle
 );
 
   `include "elk_assert.svh"
 
   localparam int unsigned MAPPED = NUM_AREGS * NUM_CTX;
+  localparam int unsigned PLENTY = 2 * SLOTS;
 
   logic [   NUM_PREGS-1:0]             free_q;
   logic [   NUM_PREGS-1:0]             spec_q;  // allocated to an uncommitted instruction
@@ -155,6 +159,19 @@ module elk_preg_free_list
 
   assign release_mask = cmt_pold_mask | flush_mask;
 
+  // PLENTY FLAG
+  // Eight free registers in one cycle leave at least four after the next refill, whatever is
+  // allocated in between, so the flag can be registered and still promise a full refill.
+  logic plenty_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plenty_q <= 1'b0;
+    end else begin
+      plenty_q <= $countones(free_q) >= PLENTY;
+    end
+  end
+
   // STATE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -188,6 +205,7 @@ module elk_preg_free_list
   assign spec_o       = spec_q;
   assign deferred_o   = deferred_q;
   assign owner_o      = owner_q;
+  assign plenty_o     = plenty_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -233,6 +251,7 @@ module elk_preg_free_list
   `ELK_ASSERT_KNOWN(a_pending_known, preg_pending_i)
   `ELK_COVER(c_deferred, |deferred_q)
   `ELK_COVER(c_deferred_freed, |(deferred_q & ~preg_pending_i))
+  `ELK_ASSERT(a_plenty_refill, plenty_q |=> cand_count_q == SLOT_COUNT_W'(SLOTS))
   `ELK_COVER(c_empty, cand_count_q == '0)
 `endif
 

@@ -24,6 +24,9 @@ module elk_rename
 
     // CAPS AND ROOM
     input  logic [NUM_CTX-1:0][7:0] cap_preg_i,
+    input  logic [NUM_CTX-1:0]      head_valid_i,  // next word has room in every other pool
+    input  logic [NUM_CTX-1:0][2:0] head_regs_i,
+    input  logic [NUM_CTX-1:0]      head_take_i,
     output logic [NUM_CTX-1:0]      preg_room_o
 );
 
@@ -31,8 +34,11 @@ module elk_rename
 
   localparam int unsigned SLOTS = MAX_GROUP_REGS;
   localparam int unsigned SLOT_COUNT_W = $clog2(SLOTS + 1);
-  localparam int unsigned SLOT_W = $clog2(SLOTS);
   localparam int unsigned HELD_W = PREG_W + 1;
+  localparam int unsigned FIT_SIZES = 2 * SLOTS;  // a head word behind one of its own context
+  localparam int unsigned FIT_W = $clog2(FIT_SIZES + 1);
+  localparam int unsigned FIT_INDEX_W = $clog2(FIT_SIZES);
+  localparam int unsigned OTHERS_BOUND = SLOTS * NUM_CTX;
 
   typedef logic [NUM_AREGS-1:0][PREG_W-1:0] map_t;
 
@@ -55,6 +61,7 @@ module elk_rename
   logic [   NUM_PREGS-1:0]             spec;
   logic [   NUM_PREGS-1:0]             deferred;
   logic [   NUM_PREGS-1:0][ CTX_W-1:0] owner;
+  logic                                plenty;
   logic                                accept;
 
   assign cmt_count = cmt_i.dst.valid ? SLOT_COUNT_W'(cmt_i.dst.n) : '0;
@@ -77,25 +84,90 @@ module elk_rename
       .free_o        (free),
       .spec_o        (spec),
       .deferred_o    (deferred),
-      .owner_o       (owner)
+      .owner_o       (owner),
+      .plenty_o      (plenty)
   );
 
   // PER-CONTEXT CAP
-  // Whether one more group of 1 to 4 registers fits under the cap is registered, so the
-  // ready path does not wait for an add and a compare.
-  logic [     NUM_CTX-1:0][HELD_W-1:0] held_q;  // registers renamed and not yet committed
-  logic [     NUM_CTX-1:0][ SLOTS-1:0] fits_q;
-  logic [SLOT_COUNT_W-1:0]             need;
-  logic                                cap_ok;
+  // Whether groups of 1 to 8 registers fit under the cap is registered, so the ready path and
+  // the decode pick do not wait for an add and a compare.
+  logic [     NUM_CTX-1:0][   HELD_W-1:0] held_q;  // registers renamed and not yet committed
+  logic [     NUM_CTX-1:0][FIT_SIZES-1:0] fits_q;
+  logic [SLOT_COUNT_W-1:0]                need;
+  logic                                   cap_ok;
 
   assign need   = dec_i.dst.valid ? SLOT_COUNT_W'(dec_i.dst.n) : '0;
-  assign cap_ok = (need == '0) || fits_q[dec_i.ctx][SLOT_W'(need-1'b1)];
+  assign cap_ok = (need == '0) || fits_q[dec_i.ctx][FIT_INDEX_W'(need-1'b1)];
+
+  // ROOM FOR THE HEAD WORDS
+  // The word in the decode register is taken in any cycle in which decode picks another, so
+  // its registers are counted as gone. Candidates refill by the next cycle from a free list of
+  // eight or more, which leaves four.
+  logic [SLOT_COUNT_W-1:0]              pending_regs;
+  logic [     NUM_CTX-1:0]              cap_room;
+  logic [     NUM_CTX-1:0]              free_room;
+  logic [     NUM_CTX-1:0]              permitted;
+  logic [     NUM_CTX-1:0]              want;
+  logic [     NUM_CTX-1:0]              line_q;
+  logic [     NUM_CTX-1:0]              line_d;
+  logic [     NUM_CTX-1:0][NUM_CTX-1:0] older_q;  // [i][j]: i joined the line before j
+  logic [     NUM_CTX-1:0]              claim;
+
+  assign pending_regs = dec_valid_i ? need : '0;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_room
-    logic [8:0] held_margin;
-    assign held_margin = 9'(held_q[c]) + 9'(ROOM_MARGIN);
-    assign preg_room_o[c] = (cand_count == SLOT_COUNT_W'(SLOTS))
-                         && ((held_q[c] == '0) || (held_margin <= 9'(cap_preg_i[c])));
+    logic [SLOT_COUNT_W-1:0] regs;
+    logic [       FIT_W-1:0] own_regs;
+    logic [       FIT_W-1:0] size;
+
+    assign regs = SLOT_COUNT_W'(head_regs_i[c]);
+    assign own_regs = (dec_i.ctx == CTX_W'(c)) ? FIT_W'(pending_regs) : '0;
+    assign size = own_regs + FIT_W'(regs);
+    assign cap_room[c] = (size != '0) && fits_q[c][FIT_INDEX_W'(size-1'b1)];
+    assign free_room[c] = plenty || (FIT_W'(cand_count) >= FIT_W'(pending_regs) + FIT_W'(regs));
+    assign permitted[c] = !(|line_q) || claim[c];
+    assign preg_room_o[c] = (regs == '0) || (cap_room[c] && free_room[c] && permitted[c]);
+
+    assign want[c] = head_valid_i[c] && (regs != '0) && cap_room[c]
+                  && !(flush_valid_i && (flush_ctx_i == CTX_W'(c)));
+    assign line_d[c] = want[c] && !head_take_i[c] && (line_q[c] || !preg_room_o[c]);
+  end
+
+  // LINE AND CLAIM
+  // The head of the line holds the claim. Contexts that join together are ordered by number.
+  logic [NUM_CTX-1:0]              join_line;
+  logic [NUM_CTX-1:0][NUM_CTX-1:0] older_d;
+
+  assign join_line = line_d & ~line_q;
+
+  always_comb begin
+    for (int i = 0; i < NUM_CTX; i++) begin
+      claim[i] = line_q[i];
+      for (int j = 0; j < NUM_CTX; j++) begin
+        if (j != i && line_q[j] && older_q[j][i]) begin
+          claim[i] = 1'b0;
+        end
+        if (j == i) begin
+          older_d[i][j] = 1'b0;
+        end else if (join_line[i]) begin
+          older_d[i][j] = join_line[j] && (i < j);
+        end else if (join_line[j]) begin
+          older_d[i][j] = 1'b1;
+        end else begin
+          older_d[i][j] = older_q[i][j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      line_q  <= '0;
+      older_q <= '0;
+    end else begin
+      line_q  <= line_d;
+      older_q <= older_d;
+    end
   end
 
   // STAGE
@@ -191,12 +263,13 @@ module elk_rename
   end
 
   // HELD COUNTS
-  // A context below its cap by fewer registers than a group needs may still rename one
-  // instruction when it holds none, so a small cap cannot stop it for good.
-  function automatic logic [SLOTS-1:0] fits(input logic [HELD_W-1:0] held, input logic [7:0] cap);
-    logic [SLOTS-1:0] result;
-    for (int k = 1; k <= SLOTS; k++) begin
-      result[k-1] = (held == '0) || ((9'(held) + 9'(k)) <= 9'(cap));
+  // A context that holds no register may always rename one group, so a cap written below the
+  // clamp of the register block cannot stop it for good.
+  function automatic logic [FIT_SIZES-1:0] fits(input logic [HELD_W-1:0] held,
+                                                input logic [7:0] cap);
+    logic [FIT_SIZES-1:0] result;
+    for (int k = 1; k <= FIT_SIZES; k++) begin
+      result[k-1] = ((held == '0) && (k <= SLOTS)) || ((9'(held) + 9'(k)) <= 9'(cap));
     end
     return result;
   endfunction
@@ -217,7 +290,7 @@ module elk_rename
         fits_q[c] <= '1;
       end else if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
         held_q[c] <= '0;
-        fits_q[c] <= '1;
+        fits_q[c] <= fits('0, cap_preg_i[c]);
       end else if (taken) begin
         held_q[c] <= held_taken;
         fits_q[c] <= fits(held_taken, cap_preg_i[c]);
@@ -296,6 +369,27 @@ module elk_rename
   `ELK_ASSERT_KNOWN(a_ctrl_known, {dec_valid_i, ren_ready_i, cmt_valid_i, flush_valid_i})
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_check
     `ELK_ASSERT(a_held_count, held_q[c] == owned[c])
+  end
+  `ELK_ASSERT(a_taken_room, dec_valid_i |-> need <= cand_count)
+  `ELK_ASSERT(a_one_claim, $onehot0(claim) && ((line_q != '0) == (claim != '0)))
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_claim_check
+    logic [7:0] others_taken_q;  // registers taken by other contexts while this one is in line
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        others_taken_q <= '0;
+      end else if (!line_q[c]) begin
+        others_taken_q <= '0;
+      end else if (accept && (dec_i.ctx != CTX_W'(c))) begin
+        others_taken_q <= others_taken_q + 8'(need);
+      end
+    end
+
+    `ELK_ASSERT(a_take_room, head_take_i[c] |-> preg_room_o[c])
+    `ELK_ASSERT(a_claim_bound, others_taken_q <= 8'(OTHERS_BOUND))
+    `ELK_COVER(c_claim_waits_other, claim[c] && (want & ~claim) != '0)
+    `ELK_COVER(c_claim_lapse_flush, claim[c] && flush_valid_i && (flush_ctx_i == CTX_W'(c)))
+    `ELK_COVER(c_claim_passes, claim[c] && !line_d[c] && ((line_q & ~claim) != '0))
   end
   `ELK_COVER(c_cap_stall, dec_valid_i && !cap_ok)
   `ELK_COVER(c_free_stall, dec_valid_i && need > cand_count)
