@@ -36,6 +36,11 @@ module elk_frontend
     input logic [NUM_CTX-1:0] arith_room_i,
     input logic [NUM_CTX-1:0] store_data_room_i,
 
+    // REGISTER ROOM
+    output logic [NUM_CTX-1:0]      head_valid_o,  // next word has room in every other pool
+    output logic [NUM_CTX-1:0][2:0] head_regs_o,
+    output logic [NUM_CTX-1:0]      head_take_o,
+
     // DECODED INSTRUCTIONS
     output logic     dec_valid_o,
     output elk_dec_t dec_o,
@@ -159,8 +164,22 @@ module elk_frontend
       .flush_ctx_i  (flush_ctx_i)
   );
 
+  // Registers a word writes, from the opcode and group size alone.
+  function automatic logic [2:0] op_dst_regs(input elk_op_e op, input logic [2:0] nreg);
+    case (op)
+      OP_SGATHER, OP_QK, OP_RMAX, OP_RSUM, OP_RSUMB: return 3'd1;
+      OP_GATHER, OP_LOAD, OP_ACCRD: return nreg;
+      OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR, OP_VADDI, OP_VMULI, OP_VMAXI:
+      return nreg;
+      OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_CVTFB, OP_CVTBF: return nreg;
+      OP_EXP2B: return (nreg + 3'd1) >> 1;
+      default: return 3'd0;
+    endcase
+  endfunction
+
   // DECODE, ONE DECODER A CONTEXT
   elk_dec_t [NUM_CTX-1:0] head_dec;
+  logic     [NUM_CTX-1:0] other_room;  // every pool but the registers
   logic     [NUM_CTX-1:0] eligible;
   logic     [NUM_CTX-1:0] waits_rob;  // a word ready to decode, held by one pool
   logic     [NUM_CTX-1:0] waits_preg;
@@ -170,7 +189,6 @@ module elk_frontend
     elk_op_e    head_op;
     elk_queue_e head_queue;
     logic       queue_room;
-    logic       preg_ok;
     logic       effect_ok;
 
     elk_decoder u_decoder (
@@ -208,14 +226,15 @@ module elk_frontend
       endcase
     end
 
-    assign preg_ok = !op_has_dst(head_op) || preg_room_i[c];
     assign effect_ok = !op_has_effect(head_op) || effect_room[c];
-    assign eligible[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !flush_now[c]
-                      && rob_room_i[c] && preg_ok && queue_room && effect_ok;
+    assign other_room[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !flush_now[c]
+                        && rob_room_i[c] && queue_room && effect_ok;
+    assign eligible[c] = other_room[c] && preg_room_i[c];
+    assign head_regs_o[c] = op_dst_regs(head_op, word_nreg(head_word[c]));
 
-    assign waits_rob[c]  = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !rob_room_i[c];
-    assign waits_preg[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !preg_ok;
-    assign waits_iq[c]   = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !queue_room;
+    assign waits_rob[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !rob_room_i[c];
+    assign waits_preg[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !preg_room_i[c];
+    assign waits_iq[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !queue_room;
   end
 
   // ROUND-ROBIN PICK
@@ -247,6 +266,9 @@ module elk_frontend
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_pop
     assign pop[c] = fire && (pick_ctx == CTX_W'(c));
   end
+
+  assign head_valid_o = other_room;
+  assign head_take_o  = pop;
 
   // OUTPUT REGISTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -314,8 +336,8 @@ module elk_frontend
 
   // REGISTER BLOCK AND COUNTERS
   logic [COUNTER_SLOTS-1:0][63:0] count;
-  logic                          count_clear;
-  logic [     NUM_CTX-1:0]       drained;
+  logic                           count_clear;
+  logic [      NUM_CTX-1:0]       drained;
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_drained
     assign drained[c] = queue_empty[c] && (next_inum_q[c] == cmt_next_q[c]);
