@@ -143,6 +143,9 @@ module elk_vpu
   logic [NUM_CTX-1:0][7:0]       cap_store;
   logic [NUM_CTX-1:0]            rob_room;
   logic [NUM_CTX-1:0]            preg_room;
+  logic [NUM_CTX-1:0]            head_valid;
+  logic [NUM_CTX-1:0][2:0]       head_regs;
+  logic [NUM_CTX-1:0]            head_take;
   logic [NUM_CTX-1:0]            load_room;
   logic [NUM_CTX-1:0]            store_room;
   logic [NUM_CTX-1:0]            arith_room;
@@ -322,6 +325,9 @@ module elk_vpu
     .quiesce_i          (quiesce),
     .rob_room_i         (rob_room),
     .preg_room_i        (preg_room),
+    .head_valid_o       (head_valid),
+    .head_regs_o        (head_regs),
+    .head_take_o        (head_take),
     .load_room_i        (load_room),
     .store_room_i       (store_room),
     .arith_room_i       (arith_room),
@@ -379,6 +385,9 @@ module elk_vpu
     .flush_ctx_i     (flush_ctx),
     .preg_pending_i  (preg_pending),
     .cap_preg_i      (cap_preg),
+    .head_valid_i    (head_valid),
+    .head_regs_i     (head_regs),
+    .head_take_i     (head_take),
     .preg_room_o     (preg_room)
   );
 
