@@ -144,11 +144,11 @@ Pick
 Every context has its own decoder working on its queue head. Decode therefore runs in parallel with the pick, and the pick only selects a finished result. A context is eligible when its queue holds a word, it is not trapped, no earlier word of it trapped at decode, it is not being flushed, and it has room:
 
 - ``rob_room_i`` always,
-- ``preg_room_i`` when the opcode writes a register group,
 - ``load_room_i``, ``store_room_i`` or ``arith_room_i`` for the opcode's queue, and ``store_data_room_i`` as well for ``SCATTER``,
-- a free entry in its pending-effect queue for configuration instructions and ``SCATTER``.
+- a free entry in its pending-effect queue for configuration instructions and ``SCATTER``,
+- ``preg_room_i``, which rename computes for the registers the word writes.
 
-Room is judged from the opcode field alone, to keep the legality checks off the pick path. A word that later decodes as illegal may have waited for room it does not need, which costs time only. We ask for ``preg_room_i`` only where registers are allocated, so that configuration instructions, scatters and fences are not held behind gathers that fill the register pool.
+Room is judged from the opcode and group-size fields alone, to keep the legality checks off the pick path. A word that later decodes as illegal may have waited for room it does not need, which costs time only. For each context the front end sends rename ``head_regs_o`` (0 to 4 registers, by the table of the specification's section Register room), ``head_valid_o`` (the word has room in every pool but the registers) and ``head_take_o`` (the pick). Rename answers ``preg_room_i`` high for a word that writes none, so configuration instructions, scatters, fences, ``PV`` and ``RESCALE`` never wait behind gathers that fill the register pool.
 
 The pick is round-robin from the context after the last one picked. The decode register loads whenever it is empty, is taken by rename in the same cycle, or holds an instruction of the context being flushed. A flush of the context in the register withdraws ``dec_valid_o`` in the flush cycle. Once a word decodes with a trap, its context is not picked again until its flush. Its younger words would only be discarded, and holding them back keeps them out of the shared pools.
 
@@ -345,9 +345,26 @@ Commit clears the speculative bit of ``cmt_i.pdst`` and releases ``cmt_i.pold``.
 Caps and room
 ~~~~~~~~~~~~~
 
-Rename counts, per context, the registers renamed and not yet committed. An instruction that needs ``k`` registers is taken when the count plus ``k`` is at most ``CAPS[c]`` bits 23:16, or when the count is zero. The second condition lets a context with a cap below four rename one group at a time instead of stopping for good. For each context we register whether a group of 1, 2, 3 or 4 registers fits, computed from the next count and the cap, so the ready path holds no adder. A ``CAPS`` write therefore reaches rename one cycle after the register changes. An instruction also needs ``k`` filled slots, and the rename register must be free.
+Rename counts, per context, the registers renamed and not yet committed. An instruction that needs ``k`` registers is taken when the count plus ``k`` is at most ``CAPS[c]`` bits 23:16, or when the count is zero and ``k`` is at most 4. The second condition only matters in the unit testbench, because the register block clamps every cap to at least 4. For each context we register whether groups of 1 to 8 registers fit, computed from the next count and the cap, so neither the ready path nor the decode pick holds an adder. A ``CAPS`` write therefore reaches rename one cycle after the register changes. An instruction also needs ``k`` filled slots, and the rename register must be free.
 
-``preg_room_o[c]`` is high when all four slots are filled and the context can take ``ROOM_MARGIN`` (4) more registers under its cap, or holds none.
+``preg_room_o[c]`` tells decode whether the head word of context ``c``, writing ``k = head_regs_i[c]`` registers, can be taken in this cycle. It is high when ``k`` is zero, and otherwise when all of these hold:
+
+- the cap has room for ``k`` plus the registers of a word of the same context waiting in the decode register,
+- the slots can supply ``k`` next cycle: either ``plenty`` is set, or the filled slots less the registers of the word in the decode register are at least ``k``,
+- no other context holds the claim.
+
+The decode register's word is counted as gone because decode only picks in a cycle in which that word is taken by rename or withdrawn by a flush. ``plenty`` is a register of the free list, set when the free vector held eight or more registers in the cycle before. At most four are taken in one cycle, so the refill is certain to fill all four slots. With these rules rename never has to refuse a word that decode picked for lack of slots, which an assertion checks. Only a ``CAPS`` write can still hold one word in the rename register for a cycle.
+
+Line and claim
+~~~~~~~~~~~~~~
+
+Contexts that wait for registers queue in the line of the specification's section Register room. Rename keeps it as a membership bit per context and an age matrix (``older_q[i][j]`` set when ``i`` joined before ``j``), both in flops. A context that joins takes a cleared row and sets its column in every other row, and two that join together are ordered by number. The claim belongs to the member with no older member, found by an AND-OR over the registered matrix, so the claim adds two gate levels to the pick and none to the membership update. The membership of the next cycle is
+
+``line_d[c] = want[c] && !head_take_i[c] && (line_q[c] || !preg_room_o[c])``
+
+where ``want[c]`` is ``head_valid_i[c]`` for a word that writes registers and has cap room, outside a flush of the context. The front end drops ``head_valid_o`` for a trapped context and for a context being flushed, which covers precise traps and bus errors alike, since commit flushes the context for both.
+
+The claim stops other contexts from taking registers, not from decoding words that write none. While a context is in line, the registers taken by others are the one word that may already sit in the decode register when it joins, plus one word of each context ahead of it, at most ``4 * contexts``. An assertion counts them for every context in line and checks the bound.
 
 Flush
 ~~~~~
