@@ -1251,7 +1251,7 @@ The throughput target assumes that software is written as follows, for the large
 - The running maximum ``m`` of each head is kept as a whole number in the log2 domain, so every ``RESCALE`` is by a power of two and is exact.
 - Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2B``, so no separate multiply pass is needed.
 - KV is read through a ring of five four-register groups. Item ``i`` (one eight-token K or V group, in the order the MAC array reads them) goes to group ``i mod 5``, and the ``GATHER`` of item ``i + 5`` directly follows the ``QK`` or ``PV`` that reads item ``i``. Renaming removes the write-after-read hazard, so the refill goes out as soon as its reader is decoded.
-- The renamed-register field of every ``CAPS`` register is written to 11 before the kernel starts. Note that ALU destinations take free registers from decode until they commit, as gathers do. With the reset cap of 16, a context that holds a whole softmax block and its refills keeps free registers from the gathers of the other contexts.
+- The renamed-register field of every ``CAPS`` register is written to 13 before the kernel starts. Decode asks each word only for the registers it writes (see Register room), but ALU results and refills keep their registers until they commit in order, behind the ``QK`` or ``PV`` that waits for its data. With the reset cap of 16, a context that holds a whole softmax block and its refills keeps free registers from the gathers of the other contexts.
 - The running-sum steps come after the second ``PV`` of the block rather than after ``EXP2B``. Decode is in order, so ahead of the ``PV`` instructions they would hold up the ``PV`` instructions and their refills until free registers are found for them.
 
 .. list-table::
