@@ -120,7 +120,7 @@ Attention kernel
 
 - KV goes through a ring of five four-register groups, refilled right after each group's reader. A block is four groups, 32 tokens in INT8 and FP8 and 16 in BF16 on the large build (8 and 4 on the small one).
 - Each block runs QK, the block maximum, the new integer running maximum through ``CEIL``, ``RESCALE`` by ``d = m - m'``, ``EXP2B`` with the input scale 0x3E0293EE, and ``PV``, with the running sum (``RSUMB``) placed after the second ``PV``.
-- On the large build the test writes the kernel's cap of 11 renamed registers into every context's ``CAPS`` before it issues the program.
+- On the large build the test writes the kernel's cap of 13 renamed registers into every context's ``CAPS`` before it issues the program.
 - A partial last group is reduced with ``vl`` cut to its tokens, so the zero tokens that the gather fills in take no part in the maximum or the sum.
 - After the last block each head's accumulator row is read out, converted to BF16 and written to a staging ring. After a ``FENCE`` the accumulators are cleared in BF16 and one ``PV`` per group of staged tokens, with ``1/l`` on the diagonal of the probabilities, divides. The result is read out and scattered to ring 0, whose base, size and write pointer are random, so the output can wrap.
 
