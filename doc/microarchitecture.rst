@@ -141,7 +141,7 @@ Each context has a flop queue of 16 words (``elk_frontend_fifo``). ``cmd_ready_o
 Pick
 ~~~~
 
-Every context has its own decoder working on its queue head. Decode therefore runs in parallel with the pick, and the pick only selects a finished result. A context is eligible when its queue holds a word, it is not trapped, no earlier word of it trapped at decode, it is not being flushed, and it has room:
+Every context has its own decoder working on its queue head. Decode therefore runs in parallel with the pick, and the pick only selects a finished result. A context is eligible when its queue holds a word, it is not trapped, no earlier word of it trapped at decode, and it has room:
 
 - ``rob_room_i`` always,
 - ``load_room_i``, ``store_room_i`` or ``arith_room_i`` for the opcode's queue, and ``store_data_room_i`` as well for ``SCATTER``,
@@ -150,7 +150,7 @@ Every context has its own decoder working on its queue head. Decode therefore ru
 
 Room is judged from the opcode and group-size fields alone, to keep the legality checks off the pick path. A word that later decodes as illegal may have waited for room it does not need, which costs time only. For each context the front end sends rename ``head_regs_o`` (0 to 4 registers, by the table of the specification's section Register room), ``head_valid_o`` (the word has room in every pool but the registers) and ``head_take_o`` (the pick). Rename answers ``preg_room_i`` high for a word that writes none, so configuration instructions, scatters, fences, ``PV`` and ``RESCALE`` never wait behind gathers that fill the register pool.
 
-The pick is round-robin from the context after the last one picked. The decode register loads whenever it is empty, is taken by rename in the same cycle, or holds an instruction of the context being flushed. A flush of the context in the register withdraws ``dec_valid_o`` in the flush cycle. Once a word decodes with a trap, its context is not picked again until its flush. Its younger words would only be discarded, and holding them back keeps them out of the shared pools.
+The pick is round-robin from the context after the last one picked. A context being flushed can still win the pick, and then nothing is decoded in that cycle. Leaving the flush out of the round robin keeps ``flush_ctx_i`` off the long path to ``head_take_o`` at the cost of one cycle per flush. The decode register loads whenever it is empty, is taken by rename in the same cycle, or holds an instruction of the context being flushed. A flush of the context in the register withdraws ``dec_valid_o`` in the flush cycle. Once a word decodes with a trap, its context is not picked again until its flush. Its younger words would only be discarded, and holding them back keeps them out of the shared pools.
 
 Decode
 ~~~~~~

@@ -227,8 +227,8 @@ module elk_frontend
     end
 
     assign effect_ok = !op_has_effect(head_op) || effect_room[c];
-    assign other_room[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && !flush_now[c]
-                        && rob_room_i[c] && queue_room && effect_ok;
+    assign other_room[c] = !queue_empty[c] && !trapped_q[c] && !blocked_q[c] && rob_room_i[c]
+                        && queue_room && effect_ok;
     assign eligible[c] = other_room[c] && preg_room_i[c];
     assign head_regs_o[c] = op_dst_regs(head_op, word_nreg(head_word[c]));
 
@@ -261,7 +261,9 @@ module elk_frontend
   assign pick_dec = head_dec[pick_ctx];
   assign out_kill = out_valid_q && flush_now[out_q.ctx];
   assign out_free = !out_valid_q || dec_ready_i || out_kill;
-  assign fire     = pick_valid && out_free;
+  // A context being flushed is kept out of the fire rather than the pick, so that the flush does
+  // not pass through the round robin. The cycle's pick is lost, which a flush can afford.
+  assign fire     = pick_valid && out_free && !flush_now[pick_ctx];
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_pop
     assign pop[c] = fire && (pick_ctx == CTX_W'(c));
