@@ -1326,3 +1326,4 @@ We kept to the architecture except in these points, each of which the microarchi
 - The row sum of the softmax is taken by ``RSUMB`` over the BF16 probabilities that ``EXP2B`` writes, not over FP32 probabilities. The sum then covers exactly the values that ``PV`` multiplies, and the ALU reads half as many groups.
 - ``RMAX``, ``RSUM`` and ``RSUMB`` write one register whatever the size of their source group, so a reduction over four registers costs no ALU beats for zero groups.
 - A combining line waits for the older reads of its whole context, tracked by store generations. The architecture left the choice between this and a check per address open.
+- A context waits in the register line only while its word has room in every other pool, and leaves the line when it loses that room. A context held back by a full issue queue would otherwise stop the register allocations of every other context while it could not use the registers.
