@@ -362,7 +362,7 @@ Contexts that wait for registers queue in the line of the specification's sectio
 
 ``line_d[c] = want[c] && !head_take_i[c] && (line_q[c] || !preg_room_o[c])``
 
-where ``want[c]`` is ``head_valid_i[c]`` for a word that writes registers and has cap room, outside a flush of the context. The front end drops ``head_valid_o`` for a trapped context and for a context being flushed, which covers precise traps and bus errors alike, since commit flushes the context for both.
+where ``want[c]`` is ``head_valid_i[c]`` for a word that writes registers and has cap room, outside a flush of the context. Rename applies the flush itself, and the front end drops ``head_valid_o`` while the context stays trapped. This covers precise traps and bus errors alike, since commit flushes the context for both.
 
 The claim stops other contexts from taking registers, not from decoding words that write none. While a context is in line, the registers taken by others are the one word that may already sit in the decode register when it joins, plus one word of each context ahead of it, at most ``4 * contexts``. An assertion counts them for every context in line and checks the bound.
 
