@@ -267,8 +267,8 @@ module tb_rename;
           head[c]         = random_dec(c);
           head_present[c] = 1'b1;
         end
-        head_valid[c] <= head_present[c] && !stopped[c] && !(do_flush && fctx == CTX_W'(c))
-                      && ($urandom_range(
+        // As in the front end, a flush reaches rename on its own port and not through this.
+        head_valid[c] <= head_present[c] && !stopped[c] && ($urandom_range(
             1, 100
         ) <= other_room_pct);
         head_regs[c] <= 3'(dst_count(head[c].dst));
@@ -294,6 +294,7 @@ module tb_rename;
         if (pick < 0 && out_free && head_valid[c] && preg_room[c]) pick = c;
       end
       head_take = '0;
+      if (pick >= 0 && do_flush && fctx == CTX_W'(pick)) pick = -1;
       if (pick >= 0) begin
         head_take[pick] = 1'b1;
         last_pick       = pick;
@@ -332,8 +333,8 @@ module tb_rename;
         if (head_take[c] && k != 0 && !cap_room(c, k)) begin
           fail($sformatf("context %0d takes %0d registers past its cap %0d", c, k, cap_preg[c]));
         end
-        waiting[c] = head_valid[c] && (k != 0) && cap_room(c, k) && !head_take[c] &&
-            (in_line[c] || !preg_room[c]);
+        waiting[c] = head_valid[c] && !(flush_valid && flush_ctx == CTX_W'(c)) && (k != 0) &&
+            cap_room(c, k) && !head_take[c] && (in_line[c] || !preg_room[c]);
         if (others_taken[c] > OTHERS_BOUND) begin
           fail($sformatf(
                "others took %0d registers while context %0d was in line", others_taken[c], c));
