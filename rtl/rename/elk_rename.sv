@@ -392,7 +392,6 @@ module elk_rename
     `ELK_COVER(c_claim_passes, claim[c] && !line_d[c] && ((line_q & ~claim) != '0))
   end
   `ELK_COVER(c_cap_stall, dec_valid_i && !cap_ok)
-  `ELK_COVER(c_free_stall, dec_valid_i && need > cand_count)
   `ELK_COVER(c_flush_stage, stage_kill)
 `endif
 

@@ -82,6 +82,7 @@ module tb_rename;
   int unsigned claim_cycles;
   int unsigned claim_blocks;  // cycles in which the claim held back another context's word
   int unsigned lapses;
+  int unsigned cap_waits;  // cycles a picked word waited in rename for a lowered cap
   int unsigned takes[NUM_CTX];
   logic [NUM_CTX-1:0][7:0] cap_mid;  // cap in force during the cycle
   logic [NUM_CTX-1:0][7:0] cap_seen;  // cap that rename's fit flags were computed from
@@ -340,6 +341,8 @@ module tb_rename;
                "others took %0d registers while context %0d was in line", others_taken[c], c));
         end
       end
+
+      if (dec_valid && !dut.cap_ok) cap_waits++;
 
       // accepted decode
       if (dec_valid && dec_ready) begin
@@ -711,6 +714,26 @@ module tb_rename;
     drain();
   endtask
 
+  // A cap lowered while a picked word waits in the decode register holds that word in rename.
+  task automatic cap_drop_test();
+    int unsigned start;
+    for (int c = 0; c < NUM_CTX; c++) ctx_on[c] = (c == 0);
+    head_size[0] = MAX_GROUP_REGS;
+    ready_pct    = 100;
+    traffic_on   = 1'b1;
+    forever begin
+      @(negedge clk);
+      #3;
+      if (head_take[0] && held_regs[0] != 0) break;
+    end
+    traffic_on  = 1'b0;
+    cap_preg[0] = 8'(held_regs[0]);
+    start       = cap_waits;
+    wait_cycles(10);
+    if (cap_waits == start) fail("word not held in rename by the lowered cap");
+    drain();
+  endtask
+
   initial begin
     int unsigned free_count;
     errors         = 0;
@@ -724,6 +747,7 @@ module tb_rename;
     claim_cycles   = 0;
     claim_blocks   = 0;
     lapses         = 0;
+    cap_waits      = 0;
     traffic_on     = 1'b0;
     commit_on      = 1'b0;
     flush_on       = 1'b0;
@@ -780,6 +804,7 @@ module tb_rename;
     cap_test(0, 9, 1, 9);
     cap_test(1 % NUM_CTX, 10, 3, 3);
     none_test();
+    cap_drop_test();
 
     // the line and its claim
     claim_test();
@@ -811,6 +836,7 @@ module tb_rename;
     if (flushes == 0) fail("no flush happened");
     if (claim_blocks == 0) fail("the claim never held back another context");
     if (lapses == 0) fail("no claim ever lapsed");
+    if (cap_waits == 0) fail("no word ever waited in rename for cap room");
     $display("renamed %0d, committed %0d, flushes %0d, deferred releases %0d", renamed, committed,
              flushes, deferred_seen);
     $display("claim held %0d cycles, held back another context %0d times, lapsed %0d times",
