@@ -18,8 +18,8 @@ Failing tests and missed targets
 Weaknesses and open points
 --------------------------
 
-- Decode picks a context only when four physical registers are free and the context's cap has room for four more, even for an instruction that writes one register. Together with ALU results that hold registers until commit, this is what limits the read-bandwidth run. A room check sized by the instruction, or a small separate allowance for ALU results, would address it.
-- A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger. With the reset caps of the small build (8 of 16 free registers a context), the other context can then be left without the four free registers decode needs until the class drains. Software that blocks a class for long should lower the caps.
+- Registers are released only when their context commits in order, so the result of a completed ALU instruction or gather waits behind the oldest ``QK`` or ``PV`` of its context. This is what limits the read-bandwidth run. The early release of the architecture's second step (the mapping of an arithmetic instruction committed once it is in its stream slot, with reader and pending-write counts for every register) is not built. It changes the MAC array, the ALU, the issue unit, the register file and commit.
+- A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger. With the reset caps of the small build (8 of 16 free registers a context), the other context can then be left without the free registers its words need until the class drains, because registers come free only as contexts commit. Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
 - An imprecise bus error in the middle of a ``PV`` or ``RESCALE`` leaves the accumulators partly updated. The specification tells software to rebuild them (Traps and restart), and the block keeps no copy to restore.
