@@ -20,6 +20,14 @@ module tb_commit;
   localparam int P_MAC = 2;
   localparam int P_ALU = 3;
 
+  // Steps of the full reorder-buffer case
+  localparam int F_OFF = 0;
+  localparam int F_FILL = 1;
+  localparam int F_FULL = 2;
+  localparam int F_OLDEST = 3;
+  localparam int F_DONE = 4;
+  localparam int FULL_HOLD = 16;  // cycles a word waits at a full buffer before the oldest completes
+
   typedef struct {
     elk_uop_t          uop;
     int                kind;
@@ -146,6 +154,18 @@ module tb_commit;
   bit reset_done;
   int exp_epoch[NUM_CTX];  // flushes seen, before this cycle
   int n_epoch_wraps;
+
+  // Full reorder buffer
+  int fill_state;
+  int fill_sent;
+  int fill_ctx;  // context of the oldest entry
+  int fill_held[NUM_CTX];  // entries of each context when the buffer filled
+  int full_start;
+  int n_full_cycles;
+  int oldest_cpl_cycle;
+  int first_cmt_cycle;
+  int resume_cycle;
+  int oldest_commits;
 
   function automatic void fail(input string msg);
     errors++;
@@ -485,6 +505,57 @@ module tb_commit;
         end
       end
     end
+
+    if (fill_state != F_OFF) check_full();
+  endtask
+
+  function automatic int entries_held();
+    int n;
+    n = 0;
+    for (int c = 0; c < NUM_CTX; c++) n += ins[c].size();
+    return n;
+  endfunction
+
+  // A full buffer takes no word and commits nothing until the oldest instruction completes.
+  // That commit frees the entry the waiting word takes, in the cycle the commit is shown.
+  task automatic check_full();
+    case (fill_state)
+      F_FULL: begin
+        n_full_cycles++;
+        if (ren_valid && ren_ready) fail("word taken while the reorder buffer is full");
+        if (cmt_valid) fail("commit while the reorder buffer is full and no head is complete");
+        if ((cycle > full_start + 1) && (rob_room != '0))
+          fail($sformatf("rob_room %b while the reorder buffer is full", rob_room));
+        if (rob_empty) fail("rob_empty while the reorder buffer is full");
+      end
+      F_OLDEST: begin
+        if (cmt_valid) begin
+          if (int'(cmt.ctx) != fill_ctx)
+            fail($sformatf("ctx %0d committed before the oldest context %0d", cmt.ctx, fill_ctx));
+          else oldest_commits++;
+          if (first_cmt_cycle < 0) begin
+            first_cmt_cycle = cycle;
+            if (cycle > oldest_cpl_cycle + 2)
+              fail($sformatf("oldest committed at %0d, completed at %0d", cycle, oldest_cpl_cycle));
+          end
+        end
+        if (ren_valid && ren_ready) begin
+          resume_cycle = cycle;
+          if (first_cmt_cycle < 0) fail("word taken before any entry was freed");
+          else if (cycle != first_cmt_cycle)
+            fail($sformatf("word taken at %0d, first commit shown at %0d", cycle, first_cmt_cycle));
+        end
+        if ((first_cmt_cycle >= 0) && (resume_cycle < 0) && (cycle > first_cmt_cycle))
+          fail("allocation did not resume after the oldest committed");
+        if (cycle > oldest_cpl_cycle + fill_held[fill_ctx] + 8) begin
+          fail($sformatf("ctx %0d committed %0d of %0d completed entries", fill_ctx,
+                         oldest_commits, fill_held[fill_ctx]));
+          fill_state = F_DONE;
+        end
+        if ((oldest_commits == fill_held[fill_ctx]) && (resume_cycle >= 0)) fill_state = F_DONE;
+      end
+      default: ;
+    endcase
   endtask
 
   // NEXT INPUTS
@@ -503,6 +574,11 @@ module tb_commit;
         err_seen[c] = 1'b0;
         last_cmt_cycle[c] = 0;
       end
+    end
+
+    if ((fill_state != F_OFF) && (fill_state != F_DONE)) begin
+      drive_full();
+      return;
     end
 
     // the rename stage drops a word of a flushed context, else holds it until taken
@@ -575,6 +651,86 @@ module tb_commit;
     end
   endtask
 
+  // FULL REORDER BUFFER
+  function automatic bit is_head(input job_t j);
+    return (ins[j.ctx].size() > 0) && (int'(ins[j.ctx][0].uop.dec.inum) == j.inum);
+  endfunction
+
+  task automatic offer_word(input int ctx, input int kind);
+    ren_valid <= 1'b1;
+    ren <= make_word(ctx, kind);
+    next_inum[ctx]++;
+    sent++;
+  endtask
+
+  // Words of every context without traps, then completions of everything but the heads.
+  // The word offered after the 64th waits at ren until the oldest commits.
+  task automatic drive_full();
+    int waiting;
+
+    dsp_ready <= 1'b1;
+    rd_err_valid <= 1'b0;
+    wr_err_valid <= 1'b0;
+    cpl_valid <= '0;
+
+    if ((fill_state == F_FILL) && (entries_held() == NUM_ROB)) begin
+      fill_state = F_FULL;
+      full_start = cycle + 1;
+      for (int c = 0; c < NUM_CTX; c++) fill_held[c] = ins[c].size();
+    end
+
+    // words
+    if (!ren_valid || ren_ready) begin
+      ren_valid <= 1'b0;
+      if (fill_state == F_FILL) begin
+        offer_word(fill_sent % NUM_CTX, (fill_sent % 2 == 0) ? K_ALU : K_MAC);
+        fill_sent++;
+      end else if ((fill_state == F_FULL) && !ren_valid) begin
+        offer_word((fill_ctx + 1) % NUM_CTX, K_ALU);
+      end
+    end
+
+    // completions
+    waiting = 0;
+    for (int c = 0; c < NUM_CTX; c++) waiting += fwd[c].size();
+    if (fill_state == F_FULL) begin
+      for (int p = 0; p < 4; p++) begin
+        for (int k = 0; k < jobs[p].size(); k++) begin
+          if (!is_head(jobs[p][k])) begin
+            cpl_valid[p] <= 1'b1;
+            cpl[p].ctx   <= CTX_W'(jobs[p][k].ctx);
+            cpl[p].rob   <= ROB_W'(jobs[p][k].rob);
+            cpl[p].trap  <= TRAP_NONE;
+            cpl[p].info  <= '0;
+            jobs[p].delete(k);
+            waiting++;
+            break;
+          end
+        end
+      end
+      for (int p = 0; p < 4; p++) begin
+        for (int k = 0; k < jobs[p].size(); k++) if (!is_head(jobs[p][k])) waiting++;
+      end
+      if ((waiting == 0) && (cycle + 1 >= full_start + FULL_HOLD)) begin
+        for (int p = 0; p < 4; p++) begin
+          for (int k = 0; k < jobs[p].size(); k++) begin
+            if (jobs[p][k].ctx == fill_ctx) begin
+              cpl_valid[p] <= 1'b1;
+              cpl[p].ctx   <= CTX_W'(fill_ctx);
+              cpl[p].rob   <= ROB_W'(jobs[p][k].rob);
+              cpl[p].trap  <= TRAP_NONE;
+              cpl[p].info  <= '0;
+              jobs[p].delete(k);
+              break;
+            end
+          end
+        end
+        fill_state = F_OLDEST;
+        oldest_cpl_cycle = cycle + 1;
+      end
+    end
+  endtask
+
   // MAIN
   always @(posedge clk) begin
     if (rst_n) begin
@@ -623,6 +779,7 @@ module tb_commit;
     sent = 0;
     draining = 1'b0;
     reset_done = 1'b0;
+    fill_state = F_OFF;
     last_flush_cycle = -10;
     for (int c = 0; c < NUM_CTX; c++) begin
       next_inum[c] = 0;
@@ -669,6 +826,28 @@ module tb_commit;
         end
       end
     end
+
+    // fill every entry from an empty buffer, with the caps out of the way
+    for (int c = 0; c < NUM_CTX; c++) cap_rob[c] = 8'(NUM_ROB);
+    fill_ctx = 0;
+    fill_sent = 0;
+    first_cmt_cycle = -1;
+    resume_cycle = -1;
+    oldest_commits = 0;
+    n_full_cycles = 0;
+    fill_state = F_FILL;
+    done = 1'b0;
+    while (!done) begin
+      @(posedge clk);
+      if (cycle > WATCHDOG_CYCLES) $fatal(1, "FAIL: watchdog after %0d cycles", cycle);
+      done = (fill_state == F_DONE) && !ren_valid && rob_empty;
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (ins[c].size() != 0) done = 1'b0;
+      end
+      for (int p = 0; p < 4; p++) begin
+        if (jobs[p].size() != 0) done = 1'b0;
+      end
+    end
     repeat (4) @(posedge clk);
 
     if (!rob_empty) fail("reorder buffer not empty at the end");
@@ -681,6 +860,10 @@ module tb_commit;
     $display("errors aimed at a trap: same cycle %0d, cycle after %0d; two errors at once %0d",
              n_err_at_due, n_err_after_due, n_two_errors);
     $display("epoch wraps %0d", n_epoch_wraps);
+    $display("full reorder buffer: %0d cycles, ctx %0d committed %0d entries, word taken at %0d",
+             n_full_cycles, fill_ctx, oldest_commits, resume_cycle);
+    if (n_full_cycles < FULL_HOLD) fail("the reorder buffer was not held full");
+    if (resume_cycle < 0) fail("allocation never resumed after the buffer was full");
     if (errors == 0) $display("PASS tb_commit");
     else $display("FAIL tb_commit: %0d errors, first ones above", errors);
     $finish;
