@@ -1,4 +1,6 @@
 // Unit testbench of the register file: bank skew, reader and writer priority, epoch drops and written bits.
+`include "elk_assert.svh"
+
 module tb_vrf;
   import elk_pkg::*;
 
@@ -110,6 +112,9 @@ module tb_vrf;
   int n_stale_drop[2];
   int n_flush_drop[2];
   int n_write_lost_bank[2];
+  int n_three_banks_written;  // drain, MAC and ALU writes taken in one cycle
+  int n_three_banks_read;
+  elk_vrf_addr_t three_banks[$];  // groups of those writes, to read back
 
   function automatic void fail(input string msg);
     errors++;
@@ -232,6 +237,15 @@ module tb_vrf;
       if (exp_take[w] && ((wr_done[w].preg != wr_r[w].preg) || (wr_done[w].group != wr_r[w].group)))
         fail($sformatf("writer %0d bypass address differs", w));
       if ((w > 0) && wr_v[w] && !wr_stale[w] && !exp_take[w]) n_write_lost_bank[w-1]++;
+    end
+    if (exp_take[0] && exp_take[1] && exp_take[2]) begin
+      n_three_banks_written++;
+      for (int w = 0; w < NUM_WRITERS; w++) begin
+        elk_vrf_addr_t a;
+        a.preg = wr_r[w].preg;
+        a.group = wr_r[w].group;
+        three_banks.push_back(a);
+      end
     end
     if (gw_valid && !exp_take[0]) fail("drain write refused");
     if (mw_valid && (mw_ready != (exp_take[1] || wr_stale[1]))) fail($sformatf("mw_ready %0d", mw_ready));
@@ -392,7 +406,20 @@ module tb_vrf;
     rd_valid <= '0;
     if (!filling) begin
       pattern = $urandom_range(0, 19);
-      if (pattern == 0) begin
+      if (three_banks.size() >= NUM_WRITERS) begin
+        // the groups of the last three-bank write, on ALU A, ALU B and MAC aux
+        bit all;
+        all = 1'b1;
+        for (int r = 1; r <= NUM_WRITERS; r++) begin
+          elk_vrf_addr_t a;
+          a = three_banks.pop_front();
+          rd_valid[r] <= written_m[a.preg][a.group];
+          rd_addr[r] <= a;
+          all &= written_m[a.preg][a.group];
+        end
+        three_banks.delete();
+        if (all) n_three_banks_read++;
+      end else if (pattern == 0) begin
         // four groups of one register on the four banks
         int p;
         p = $urandom_range(0, NUM_PREGS - 1);
@@ -436,6 +463,9 @@ module tb_vrf;
       end
     end
   endtask
+
+  // Each write port writes one bank a cycle, so three banks is the most the writes can reach.
+  `ELK_COVER(cover_three_bank_writes, &wr_done_valid, clk, rst_n)
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -489,6 +519,8 @@ module tb_vrf;
     $display("dropped MAC writes: stale %0d, flushed %0d; ALU: stale %0d, flushed %0d; bank lost %0d %0d",
              n_stale_drop[0], n_flush_drop[0], n_stale_drop[1], n_flush_drop[1],
              n_write_lost_bank[0], n_write_lost_bank[1]);
+    $display("drain, MAC and ALU writes in one cycle %0d, read back %0d", n_three_banks_written,
+             n_three_banks_read);
     if (n_refused[0] != 0) fail("a KV read was refused");
     if ((n_one_reg_all_banks == 0) || (n_group0_all_banks == 0) || (n_five_on_one_bank == 0))
       fail("a bank pattern was not reached");
@@ -496,6 +528,8 @@ module tb_vrf;
         (n_flush_drop[1] == 0))
       fail("an epoch drop was not reached");
     if ((n_write_lost_bank[0] == 0) || (n_write_lost_bank[1] == 0)) fail("no write lost its bank");
+    if ((n_three_banks_written == 0) || (n_three_banks_read == 0))
+      fail("no three-bank write was read back");
     if (errors == 0) $display("PASS tb_vrf");
     else $display("FAIL tb_vrf: %0d errors, first ones above", errors);
     $finish;
