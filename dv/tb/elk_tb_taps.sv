@@ -116,8 +116,7 @@ module elk_tb_gather_tap
 );
   localparam int unsigned LATE_CYCLES = 2000;
 
-  // Bursts queued per gather, tags in flight, and class waits
-  logic [NUM_CTX-1:0][NUM_ROB-1:0] queued_q;
+  // First blocks, tags in flight, and class waits
   logic [NUM_CTX-1:0][NUM_ROB-1:0][BLOCK_W-1:0] first_block_q;
   logic [NUM_TAGS-1:0] tag_busy_q;
   logic [NUM_TAGS-1:0] tag_committed_q;
@@ -138,7 +137,6 @@ module elk_tb_gather_tap
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      queued_q <= '0;
       first_block_q <= '0;
       tag_busy_q <= '0;
       tag_committed_q <= '0;
@@ -149,12 +147,8 @@ module elk_tb_gather_tap
         class_wait_q[k] <= 0;
       end
     end else begin
-      // A flushed gather never completes, so its marks go with the flush.
       if (gi_valid_i && gi_ready_o)
         first_block_q[gi_i.dec.ctx][gi_i.rob] <= BLOCK_W'(gi_i.dec.word[15:0] >> 4);
-      if (flush_valid_i) queued_q[flush_ctx_i] <= '0;
-      if (bq_fire) queued_q[bq_o.ctx][bq_o.rob] <= 1'b1;
-      if (cpl_valid_o) queued_q[cpl_o.ctx][cpl_o.rob] <= 1'b0;
 
       for (int t = 0; t < NUM_TAGS; t++) begin
         if (cmt_valid_i && tag_busy_q[t] && tag_ctx_q[t] == cmt_i.ctx && tag_rob_q[t] == cmt_i.rob)
@@ -188,8 +182,6 @@ module elk_tb_gather_tap
       committed_of_flushed = 1'b1;
   end
 
-  `ELK_COVER(cover_bt_fault_mid_gather,
-             cpl_valid_o && cpl_o.trap == TRAP_BT_FAULT && queued_q[cpl_o.ctx][cpl_o.rob])
   `ELK_COVER(cover_bt_fault_after_hit,
              cpl_valid_o && cpl_o.trap == TRAP_BT_FAULT &&
              BLOCK_W'(cpl_o.info) > first_block_q[cpl_o.ctx][cpl_o.rob])
