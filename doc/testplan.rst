@@ -124,9 +124,6 @@ Each corner case of the requirements is a cover property of the top-level testbe
    * - Block-table entry invalid halfway through a gather
      - ``cover_bt_fault_after_hit``
      - the gather unit completes a gather with a block-table fault at a block after the gather's first
-   * - The same, with a burst already queued
-     - ``cover_bt_fault_mid_gather``
-     - the gather unit completes a gather with a block-table fault after it queued a burst of that gather
    * - Ring wrap inside one burst
      - ``cover_ring_wrap_in_burst``
      - a scatter commits whose write pointer plus ``vl * 2^es`` runs past the ring size, so its data is split into a write at the end and a write at the base
@@ -139,6 +136,8 @@ Each corner case of the requirements is a cover property of the top-level testbe
    * - Class whose credits return after thousands of cycles
      - ``cover_credits_return_late``
      - a class is granted after holding queued bursts for at least 2,000 cycles with no grant. A flush restarts the count, because it removes queued bursts unseen
+
+The gather unit translates every block of a gather before it generates the first burst (microarchitecture, Gather unit), so a block-table fault is always found before any burst of its gather is queued. We therefore have no cover point for a fault with a burst already queued, because it cannot be hit in this design. ``cover_bt_fault_after_hit`` is the corner case as the design shows it, and the directed test ``fault_mid_gather`` hits it.
 
 The models' same-cycle cases are also cover points in the gather unit: a grant in its gather's commit cycle, a commit and a flush of one context in one cycle, a burst closing a line to combining, a wait ending by B on a line whose entry is then reused, and R beats of two tags interleaved.
 
@@ -156,7 +155,7 @@ Random programs miss some cover points of the units, so each of these has a dire
      - Program
    * - Full reorder buffer (64 entries)
      - ``rob_full``
-     - Every context has the register cap at its maximum and a reorder-buffer cap of 64. Its oldest instruction is a gather whose walk takes 4,000 cycles, and behind it come configuration words, one-register loads, fences and ``ACCCLR``, more than the buffer holds. The large build must count stall cycles in ``CNT_STALL_ROB``. The small build runs the same program, but its issue queues and 16 free registers take fewer than 64 instructions of two contexts. Decode keeps four entries free, so the commit unit's full point is not reached this way.
+     - Every context has the register cap at its maximum and a reorder-buffer cap of 64. Its oldest instruction is a gather whose walk takes 4,000 cycles, and behind it come configuration words, one-register loads, fences and ``ACCCLR``, more than the buffer holds. The large build must count stall cycles in ``CNT_STALL_ROB``. The small build runs the same program, but its issue queues and 16 free registers take fewer than 64 instructions of two contexts. Decode keeps four entries free, so the commit unit's full point (``c_full``) is reached in the commit unit testbench instead.
    * - Strict store of the scatter
      - ``store_strict``
      - Ten gathers and scatters of one context alternate while every gather's reads take 3,000 cycles, so all eight store generations have reads when the eighth scatter commits. A ``LOAD`` of the ring line after the last scatter must see every store.
@@ -166,11 +165,14 @@ Random programs miss some cover points of the units, so each of these has a dire
    * - Block-table fault after a gather's first block
      - ``fault_mid_gather``
      - Block 7 is cached and block 8 starts a line whose walk takes 1,500 cycles and finds the entry invalid, then the same with an error response on that walk. The record is a fault at block 8 and nothing younger changes state.
-   * - All four register-file banks written in one cycle
-     - none
-     - The register file has three write ports (gather drain, MAC array and ALU), each writing one bank a cycle, so at most three banks are written in a cycle.
+   * - Full reorder buffer in the commit unit (``c_full``)
+     - ``unit-commit``
+     - After the random run, with the buffer empty and every ``cap_rob`` at 64, ALU and MAC words of every context in turn are offered until all 64 entries are taken, and the next word is held on the rename port. Every instruction except the head of each context then completes, and the buffer is held full for at least 16 cycles. While it is full no word may be taken, nothing may commit, ``rob_room`` must be low for every context and ``rob_empty`` low. The oldest instruction then completes. It must commit two cycles later, the held word must be taken in the cycle that commit is shown, and the rest of the oldest context must commit in order while the other contexts, whose heads are not complete, commit nothing. The test then completes everything and checks that the buffer drains.
+   * - Drain, MAC and ALU writes in one cycle (``cover_three_bank_writes``)
+     - ``unit-vrf``
+     - Random writes on the three write ports, with random groups and epochs. A cycle in which all three writes are taken writes three different banks. The testbench reads the three groups back in the next cycle on the ALU and MAC auxiliary read ports and compares the data with its model. The test fails unless such a cycle was seen and read back.
 
-The gather unit translates every block of a gather before it generates the first burst (microarchitecture, Gather unit), so ``cover_bt_fault_mid_gather`` cannot be hit in this design. ``cover_bt_fault_after_hit`` states the corner case of the requirements as the design can show it.
+The register file has three write ports (gather drain, MAC array and ALU), each writing one bank a cycle, so all four banks are never written in one cycle. The point for four banks was dropped for that reason, and three banks in one cycle is the most the design can reach.
 
 Register room
 -------------
