@@ -9,7 +9,6 @@ Failing tests and missed targets
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.864 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel, 0.862 after the kernel's register plan was tuned, 0.864 once the ALU could read its second source two cycles after the pick, and 0.885 with the translator of 64 separately tagged entries and the ALU before that change (``make top-large-attn_perf``, seed 1, 132 walks, translation stalls in 0.016 of cycles against 0.144 before). The figures that follow are of the 0.864 run. The run keeps 44.5 read tags in use on average, where about 45 are needed, the MAC array is busy in 0.85 of cycles and the ALU in 0.40, and no KV read is lost to a bank conflict. Decode waits for free physical registers in 0.74 of cycles. Every ALU result takes a free register from decode until its context commits in order, which is often behind a ``PV`` waiting on memory, so the 32 free registers of the large build run out before the gathers do. The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.823.
 - Timing at 360 MHz is not met. ``make synth`` of the whole large build, run on the design before the execution streams, misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state, a path the top now starts at the R port register) with a layout estimate of +9.9 ps, and units synthesized alone miss by up to 873 ps (``make synth-units-large``, see the microarchitecture's Timing section). The whole block has not been rerun on the present design. Of the units, the front end, commit, issue, the scatter unit and the register file were rerun on it alone (``make synth-units-large`` and ``make synth-units-small``). Each has a layout estimate of zero or more, and the worst ideal-clock slack among them is -85 ps (the front end's configuration state). Unit runs during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts) and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), as synthesis estimates of the layout.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
-- ``room_at_cap`` fails on both builds and ``room_blocked_class`` on the small build, because the register-room rule of the specification (Register room) is not yet in this design. With context 0 at its register cap and a four-register gather waiting, the other contexts commit nothing in 12,000 cycles (``make top-large-room_at_cap``, ``make top-small-room_at_cap``). With context 0 held by a blocked class and the reset caps, context 1 does not finish its one-register work, because decode still wants four free registers and three are left (``make top-small-room_blocked_class``). ``room_bound`` and ``room_bus_error`` pass.
 - ``make coverage`` was not rerun after the directed cover tests were added. We read their points from coverage builds with the options of ``make coverage`` on seed 1. In the top-level testbench ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block. In the unit testbenches on both builds the commit unit's full point (``c_full``) and ``cover_three_bank_writes`` of the register file are hit.
 - ``make pnr`` fails on the small build at detailed routing, in a run on the design before the execution streams. The router left 1,199 violations (535 metal spacing, 251 shorts and 302 end-of-line violations on M4, and 111 others on M4, M5 and V5) and some nets unrouted, so no final layout, extraction, sign-off slack or GDS exists. Every violation lies at the pin edges of the register-file macros. The macro placer packs the eight of them into three columns 0.7 um apart, so up to 636 M4 pins of a column face one 10 um channel (``make pnr``, 10 um halos, 45% utilization, about 110 minutes on 6 cores). Before routing the layout met timing at both corners, +6.8 ps setup and +6.2 ps hold with global-route parasitics, after 62,514 hold buffers. The clock tree's latency of 374 to 744 ps against the 139 ps minimum input delay calls for them. The earlier run with 2 um halos routed every net and left 229 violations at the same macros. We made one attempt at a new floorplan. A second did not fit in the time, because a layout takes about two hours here, so the next step is untried: place the register-file macros by hand (``MACRO_PLACEMENT_TCL``) one to a column along a die edge, pins toward the core, with a hard blockage in front of the pins. The small build is 1.17 million cells, far past the 40,000 cells at which the layout may be cut down.
 - The routed netlist is not proved equal to its RTL, because routing did not finish. The flat synthesized netlist of the small build gave no answer within the equivalence checker's memory limit (``make signoff-equiv-synth``), which counts as a failure. Unit by unit, 11 of the 12 units prove equal and the MAC array gave no answer in 21 minutes. The synthesized netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``). All of these ran on the design before the execution streams.
