@@ -23,7 +23,7 @@ Weaknesses and open points
 - An imprecise bus error in the middle of a ``PV`` or ``RESCALE`` leaves the accumulators partly updated. The specification tells software to rebuild them (Traps and restart), and the block keeps no copy to restore.
 - The translator's next-line fetch stops at the last entry of the sequence, which the gather unit now sends with each request. The translator's unit test and the top-level AXI slave check every walk address against the end of its table.
 - The formal proof of the scheduler's credit-aware WFQ mode covers three of the eight classes with weights that are powers of two from 1 to 128 (k-induction), and two classes with every weight (k-induction). Its table mode is proved to a depth of 14 cycles only. The read-tag proof covers the tag table and pending counts at four tags and eight registers. The scheduler's proofs take most of the time of ``make formal``.
-- The protocol models (``make model``) were not rerun after the execution-stream changes to the read path.
+- The tag pipeline model does not hold the R beat in a register before the tag lookup, as the read-tag unit now does (see the protocol models document, What the models leave out).
 - The translator's pins are released by the first lookup of the pinned block by the same context after the walk's done, and that lookup may come from another gather of the context than the parked one, for example the ``V`` gather of a block whose ``K`` gather is parked. The parked gather then loses its protection until it retries. The entry was hit in that lookup, so it is among the last to be replaced, but the rule that no parked gather loses an entry before its retry holds only for gathers of different contexts. The translator cannot tell the gathers of one context apart at its ports.
 - The translator's pins of a two-block gather rely on the gather unit sending both blocks in consecutive cycles and leaving a cycle between gathers. A gather unit that sends them further apart gets only the pin of the block that missed.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.

@@ -66,7 +66,7 @@ The checks are those of the message model, and also that the pending bit of a re
 Results
 -------
 
-Both models pass with every rule in place: the message model in 303,519 states (244,629 with ``WAIT_BEFORE_QUEUE``) and the tag pipeline model in 361,207 states, each in under two minutes on two threads.
+Both models pass with every rule in place: the message model in 303,519 states (244,629 with ``WAIT_BEFORE_QUEUE``) and the tag pipeline model in 361,207 states, each in under two minutes on two threads. The last run of ``make model`` was on the present read path, with the same state counts, and every rule removed gave the counterexample below.
 
 .. list-table::
    :header-rows: 1
@@ -137,3 +137,4 @@ What the models leave out
 - Store-data entries, the register reads of the scatter unit, and the delay between a store's commit and its bytes reaching a line. In the RTL a probe is held until the committed stores of its context have reached the lines.
 - Consumers of gathered registers. The models check the register writes and the scoreboard pulse, and the register file's written bits are left to simulation.
 - Longer runs in the tag pipeline model, which stops at three gathers to stay under two minutes.
+- The R beat register of the read-tag unit. The tag pipeline model marks a beat in the tag table in the cycle it arrives, where the RTL holds it one cycle in a register first and looks its tag up in the next. The discard mark is still read when the drain reads the beat, so the extra cycle only moves the arrival later.
