@@ -238,8 +238,19 @@ module elk_mac_lane
   end
 
   // STAGE ACC
-  logic     acc_live;
-  acc_row_t row_late;
+  // The row of the write is decoded a stage early, to keep the decode off the result path.
+  logic                                 acc_live;
+  logic     [NUM_CTX-1:0][ACC_ROWS-1:0] row_sel_q;
+  acc_row_t                             row_late;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_sel_q <= '0;
+    end else begin
+      row_sel_q <= '0;
+      row_sel_q[align_slot_i.ctx][row_of(align_slot_i.grp)] <= 1'b1;
+    end
+  end
 
   assign acc_live  = acc_slot_i.valid && acc_slot_i.live;
   assign acc_write = acc_live && acc_slot_i.kind inside {SLOT_PV, SLOT_RESCALE, SLOT_CLEAR};
@@ -253,8 +264,14 @@ module elk_mac_lane
   end
 
   always_ff @(posedge clk_i) begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int r = 0; r < ACC_ROWS; r++) begin
+        if (acc_write && row_sel_q[c][r]) begin
+          acc_q[c][r] <= result;
+        end
+      end
+    end
     if (acc_write) begin
-      acc_q[acc_slot_i.ctx][row_of(acc_slot_i.grp)] <= result;
       result_q <= result;
     end
   end
@@ -285,6 +302,7 @@ module elk_mac_lane
 
   `ELK_ASSERT(AccSlotKnown, acc_slot_i.valid |-> !$isunknown(acc_slot_i.kind))
   `ELK_ASSERT(BfMask, bf16_slot |-> mask_q[3:2] == 2'b00)
+  `ELK_ASSERT(AccRow, acc_write |-> row_sel_q[acc_slot_i.ctx][row_of(acc_slot_i.grp)])
   `ELK_ASSERT(RowDistance,
               align_write && acc_write |-> !(acc_slot_i.ctx == align_slot_i.ctx && row_of(
               acc_slot_i.grp) == row_of(align_slot_i.grp)))

@@ -194,22 +194,25 @@ package elk_mac_pkg;
 
   // FP32 PACK WITH ROUNDING
   // The significand has its leading one in bit 23. The exponent is biased and may be out of range.
+  // Rounding carries out only from an all-ones significand and leaves zeros behind, so the carry
+  // is formed beside the increment and picks between range checks made on both exponents.
   function automatic logic [31:0] fp32_pack(input logic sign, input logic signed [11:0] exp,
                                             input logic [23:0] sig, input logic round_bit,
                                             input logic sticky);
-    logic        [24:0] rounded;
-    logic signed [11:0] e;
-    rounded = 25'(prefix_add(ADD_W'(sig), '0, round_bit && (sticky || sig[0])));
-    e = exp;
-    if (rounded[24]) begin
-      e = e + 12'sd1;
-    end
-    if (e <= 0) begin
+    logic        inc;
+    logic        carry;
+    logic [24:0] rounded;
+    logic [ 7:0] exp_up;
+    inc     = round_bit && (sticky || sig[0]);
+    carry   = inc && &sig;
+    rounded = 25'(prefix_add(ADD_W'(sig), '0, inc));
+    exp_up  = exp[7:0] + 8'd1;
+    if (carry ? exp <= -12'sd1 : exp <= 12'sd0) begin
       return {sign, 31'd0};
-    end else if (e >= 255) begin
+    end else if (carry ? exp >= 12'sd254 : exp >= 12'sd255) begin
       return {sign, 8'hff, 23'd0};
     end
-    return {sign, e[7:0], rounded[24] ? rounded[23:1] : rounded[22:0]};
+    return {sign, carry ? exp_up : exp[7:0], rounded[22:0]};
   endfunction
 
   // FP32 TIMES BF16

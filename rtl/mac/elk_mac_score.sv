@@ -51,31 +51,27 @@ module elk_mac_score
   // Each context keeps its own partial sums, because the groups of one token may be interleaved
   // with other contexts' groups. The next group of the same token can follow in the next cycle,
   // so the chain is one FP32 adder a cycle. The step's partial sum is selected one stage ahead,
-  // and the sum written in that cycle is taken from chain_q instead.
+  // and the sum written in that cycle is forwarded into that select, so the adder's input needs
+  // no multiplexer.
   logic [NUM_CTX-1:0][QHEADS-1:0][31:0] token_q;
   logic [ QHEADS-1:0][      31:0]       chain_q;  // last sum of the chain, of any context
   logic [ QHEADS-1:0][      31:0]       select_q;
-  logic [ QHEADS-1:0][      31:0]       operand;
   logic [ QHEADS-1:0][      31:0]       sum;
-  logic                                 same_q;
+  logic                                 same;
   logic [NUM_CTX-1:0]                   open_q;  // a token of the context is partly summed
   logic                                 gsum_live;
 
   assign gsum_live = gsum_slot_i.valid && gsum_slot_i.live && gsum_slot_i.kind == SLOT_QK;
-
-  always_ff @(posedge clk_i) begin
-    same_q   <= gsum_live && gsum_slot_i.ctx == pre_slot_i.ctx;
-    select_q <= token_q[pre_slot_i.ctx];
-  end
+  assign same = gsum_live && gsum_slot_i.ctx == pre_slot_i.ctx;
 
   always_comb begin
     for (int h = 0; h < QHEADS; h++) begin
-      operand[h] = same_q ? chain_q[h] : select_q[h];
-      sum[h] = gsum_slot_i.tok_first ? gsum_i[h] : fp32_add(operand[h], gsum_i[h]);
+      sum[h] = gsum_slot_i.tok_first ? gsum_i[h] : fp32_add(select_q[h], gsum_i[h]);
     end
   end
 
   always_ff @(posedge clk_i) begin
+    select_q <= same ? sum : token_q[pre_slot_i.ctx];
     if (gsum_live) begin
       token_q[gsum_slot_i.ctx] <= sum;
       chain_q <= sum;
@@ -96,19 +92,52 @@ module elk_mac_score
   end
 
   // SCORES
+  // The K scale is multiplied in its own stage and the score is written a cycle later. The
+  // buffer turns ready with that write, and a flush of the context drops it.
   logic [NUM_SBUF-1:0][SCORES-1:0][31:0] score_q;
   logic                                  token_done;
+  logic                                  scale_valid_q;
+  logic                                  scale_last_q;
+  logic [  SBUF_W-1:0]                   scale_sbuf_q;
+  logic [   TOK_W-1:0]                   scale_token_q;
+  logic [   CTX_W-1:0]                   scale_ctx_q;
+  logic [  QHEADS-1:0][      31:0]       scaled_q;
 
   // The token's last sum left the chain in the cycle before, so chain_q holds it.
   assign token_done = token_slot_i.valid && token_slot_i.live && token_slot_i.kind == SLOT_QK &&
       token_slot_i.tok_last;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scale_valid_q <= 1'b0;
+      scale_last_q  <= 1'b0;
+      scale_sbuf_q  <= '0;
+      scale_token_q <= '0;
+      scale_ctx_q   <= '0;
+    end else begin
+      scale_valid_q <= token_done && !(flush_valid_i && flush_ctx_i == token_slot_i.ctx);
+      if (token_done) begin
+        scale_last_q  <= token_slot_i.last;
+        scale_sbuf_q  <= token_slot_i.sbuf;
+        scale_token_q <= token_slot_i.token;
+        scale_ctx_q   <= token_slot_i.ctx;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (token_done) begin
       for (int h = 0; h < QHEADS; h++) begin
-        score_q[token_slot_i.sbuf][32'(token_slot_i.token) * QHEADS + h] <=
-            (token_slot_i.fmt == KV_INT8) ? fp32_mul_bf16(chain_q[h], token_slot_i.kscale) :
-            chain_q[h];
+        scaled_q[h] <= (token_slot_i.fmt == KV_INT8) ?
+            fp32_mul_bf16(chain_q[h], token_slot_i.kscale) : chain_q[h];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (scale_valid_q) begin
+      for (int h = 0; h < QHEADS; h++) begin
+        score_q[scale_sbuf_q][32'(scale_token_q)*QHEADS+h] <= scaled_q[h];
       end
     end
   end
@@ -166,8 +195,8 @@ module elk_mac_score
         preg_q[free_idx_o]  <= alloc_slot_i.preg;
         ntok_q[free_idx_o]  <= alloc_ntok_i;
       end
-      if (token_done && token_slot_i.last) begin
-        state_q[token_slot_i.sbuf] <= BUF_READY;
+      if (scale_valid_q && scale_last_q) begin
+        state_q[scale_sbuf_q] <= BUF_READY;
       end
 
       if (!active_q && pick) begin
@@ -226,6 +255,9 @@ module elk_mac_score
   `ELK_ASSERT(
       TokenOwner,
       token_done |-> ctx_q[token_slot_i.sbuf] == token_slot_i.ctx && epoch_q[token_slot_i.sbuf] == token_slot_i.epoch)
+  `ELK_ASSERT(
+      ScaleBusy,
+      scale_valid_q |-> state_q[scale_sbuf_q] == BUF_BUSY && ctx_q[scale_sbuf_q] == scale_ctx_q)
   `ELK_ASSERT(TokenOpen, gsum_live && !gsum_slot_i.tok_first |-> open_q[gsum_slot_i.ctx])
 
 endmodule
