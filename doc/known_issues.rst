@@ -7,7 +7,7 @@ Failing tests and missed targets
 --------------------------------
 
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.864 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel, 0.862 after the kernel's register plan was tuned, 0.864 once the ALU could read its second source two cycles after the pick, and 0.885 with the translator of 64 separately tagged entries and the ALU before that change (``make top-large-attn_perf``, seed 1, 132 walks, translation stalls in 0.016 of cycles against 0.144 before). The figures that follow are of the 0.864 run. The run keeps 44.5 read tags in use on average, where about 45 are needed, the MAC array is busy in 0.85 of cycles and the ALU in 0.40, and no KV read is lost to a bank conflict. Decode waits for free physical registers in 0.74 of cycles. Every ALU result takes a free register from decode until its context commits in order, which is often behind a ``PV`` waiting on memory, so the 32 free registers of the large build run out before the gathers do. The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.823.
-- Timing at 360 MHz is not met. ``make synth`` of the whole large build, run on the design before the execution streams, misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state, a path the top now starts at the R port register) with a layout estimate of +9.9 ps, and units synthesized alone miss by up to 873 ps (``make synth-units-large``, see the microarchitecture's Timing section). The whole block has not been rerun on the present design. Of the units, the front end, commit, issue, the scatter unit and the register file were rerun on it alone (``make synth-units-large`` and ``make synth-units-small``). Each has a layout estimate of zero or more, and the worst ideal-clock slack among them is -85 ps (the front end's configuration state). Unit runs during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts) and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), as synthesis estimates of the layout.
+- Timing at 360 MHz is not met. ``make synth`` of the whole large build, run on the design before the execution streams, misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state, a path the top now starts at the R port register) with a layout estimate of +9.9 ps, and units synthesized alone miss by up to 873 ps (``make synth-units-large``, see the microarchitecture's Timing section). The whole block has not been rerun on the present design. Of the units, the front end, commit, issue, the scatter unit and the register file were rerun on it alone (``make synth-units-large`` and ``make synth-units-small``). Each has a layout estimate of zero or more, and the worst ideal-clock slack among them is -85 ps (the front end's configuration state). Unit runs during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts) and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), as synthesis estimates of the layout. After the lane-state redesign the MAC array synthesized whole missed by 317 ps under an ideal clock in either build, on the token chain in the small build and the accumulate stage in the large one, with layout estimates of +3.8 ps (small) and +73 ps (large, lanes kept). The second timing pass shortened the K scale, the chain and the accumulate stage. Synthesized alone (``make synth-units-large`` and ``make synth-units-small`` run for one module), the large lane's accumulate stage went from -12 to +24 ps and the score module's worst path, an input path, from -264 to -229 ps, but the whole array has not been synthesized since.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - ``room_at_cap`` fails on both builds and ``room_blocked_class`` on the small build, because the register-room rule of the specification (Register room) is not yet in this design. With context 0 at its register cap and a four-register gather waiting, the other contexts commit nothing in 12,000 cycles (``make top-large-room_at_cap``, ``make top-small-room_at_cap``). With context 0 held by a blocked class and the reset caps, context 1 does not finish its one-register work, because decode still wants four free registers and three are left (``make top-small-room_blocked_class``). ``room_bound`` and ``room_bus_error`` pass.
 - A full reorder buffer is still not reached. Decode takes a word only while four entries are free, so ``rob_full`` stalls decode for reorder-buffer room with at most three entries free, and the commit unit's full point stays at zero. It needs a case in the commit unit's testbench. The directed tests reach the scatter's strict store (``store_strict``), a flush with every read tag outstanding (``flush_every_tag``) and a fault after a gather's first block (``fault_mid_gather``). We read these points from a coverage build of the top-level testbench with the options of ``make coverage``, running those four tests on seed 1. ``make coverage`` itself was not rerun.

@@ -969,7 +969,9 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - 11
      - token chain of the step's context, the first group taken as it is and later groups added in FP32
    * - 12
-     - INT8 K scale and score buffer write
+     - INT8 K scale multiplied and rounded into a product register
+   * - 13
+     - score buffer write, the buffer ready after the token's last score
 
 .. list-table::
    :header-rows: 1
@@ -979,13 +981,13 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - ``ACCRD``, last write request
      - 9
    * - ``QK``, first of four write requests
-     - 15
+     - 16
    * - lane-state instruction, completion
      - 7
    * - accepted last write to completion
      - 1
 
-Each lane reads one accumulator row in stage 4, through one select, and writes one row at the end of stage 6, through one write port. The step two places ahead writes its row at the end of this step's stage 4, in the cycle of the read, so stage 5 takes that row from the write register instead, on a select decided in stage 4 from the two steps' contexts and rows. The next token of the same context meets the same row ``R`` steps later (two in the large build, eight in the small one), and steps of other contexts only widen that distance, so the PV stream runs at one group a cycle. No PV or rescale step comes one place behind a step that writes the same row, because every instruction that writes sweeps the rows in order, and an assertion (``RowDistance``) checks it. ``ACCRD`` takes its row in stage 6, where a write of the same row one place ahead is forwarded as well.
+Each lane reads one accumulator row in stage 4, through one select, and writes one row at the end of stage 6, through one write port. The row to write is decoded in stage 5 and registered, so the row enables wait only for the slot's live bit. The step two places ahead writes its row at the end of this step's stage 4, in the cycle of the read, so stage 5 takes that row from the write register instead, on a select decided in stage 4 from the two steps' contexts and rows. The next token of the same context meets the same row ``R`` steps later (two in the large build, eight in the small one), and steps of other contexts only widen that distance, so the PV stream runs at one group a cycle. No PV or rescale step comes one place behind a step that writes the same row, because every instruction that writes sweeps the rows in order, and an assertion (``RowDistance``) checks it. ``ACCRD`` takes its row in stage 6, where a write of the same row one place ahead is forwarded as well.
 
 ``RESCALE`` and ``ACCCLR`` stream one row a cycle through stages 4 to 6, interleaved with the steps of other contexts. They cost their own context ``R`` cycles, which in the attention kernel of the large build is 2 cycles a 32-token block against 128 cycles of KV groups, and need no gap before a ``PV``. ``QLOAD`` writes the query in stage 3 and ``QK`` selects its query operands in stage 2, so a ``QK`` step waits one cycle after a ``QLOAD`` step of its own context, and other contexts fill that cycle.
 
@@ -999,7 +1001,7 @@ The results are defined in the specification, section Numerics. The array comput
 - Unpack converts every KV element to BF16 exactly. FP8 E4M3 subnormals become normal BF16 by their leading one, and INT8 becomes sign, exponent ``127 + p`` of the leading one, and the remaining bits.
 - A QK product is kept as a record (nonzero, special, sign, ``x = eq + ek - 268``, ``M = Mq * Mk``) rather than as a float. The largest ``x`` of a group is found in two steps, within a lane and then across lanes.
 - Every product is aligned with ``floor(M * 2^14 >> (X - x))`` and its sign, zero at a shift of 30 or more, and the terms are summed exactly as 40-bit integers. The sum is converted to FP32 once, with one rounding, and a special operand forces NaN.
-- The group sums of a token arrive in group order, but other contexts' groups may come between them. Each context keeps its own partial sums, and they are chained through one single-cycle FP32 adder, since the next group of the same token can follow in the next cycle.
+- The group sums of a token arrive in group order, but other contexts' groups may come between them. Each context keeps its own partial sums, and they are chained through one single-cycle FP32 adder, since the next group of the same token can follow in the next cycle. The partial sum of the next step is selected a stage ahead, and a sum written in that cycle is forwarded into that register, so the adder's operands come straight from registers.
 - The PV multiplier forms a 24 x 8 significand product in one stage and normalizes and rounds it to FP32 in the next. The accumulate adder keeps guard, round and sticky bits below the significand, which gives the correctly rounded sum. A difference that loses more than one leading bit comes from operands at most one exponent apart and is exact, so it is normalized without rounding, in parallel with the rounding of the other cases.
 - ``RESCALE`` adds the latched factor to the exponent of every accumulator of one row a cycle. The factor is converted to an integer by the rule of the specification, section Rescale, as it is latched.
 - Every NaN produced is ``0x7FC00000``.
@@ -1013,7 +1015,7 @@ A flush of context ``c`` acts in its own cycle:
 - Operand reads of ``c`` in flight are marked dead, so their data never lands in an entry that has been refilled.
 - A pick of ``c`` in that cycle takes nothing.
 - ``live`` is cleared in every pipeline stage of ``c``, including the step that leaves the issue register, and in the readout and completion queues.
-- ``c``'s partial token sums are closed and its score buffers are freed. A dead step writes neither lane state nor score buffers, so a freed buffer can be handed to a new ``QK`` in the next cycle.
+- ``c``'s partial token sums are closed and its score buffers are freed. A dead step writes neither lane state nor score buffers, so a freed buffer can be handed to a new ``QK`` in the next cycle. A score held in the product register is dropped when its context is flushed in the cycle it is loaded.
 
 Flushed steps keep flowing without effect, so that they return their queue credits. The flush does not reach the write data path. The write port is driven from a register, loaded from the score writer or the readout queue, alternately when both have a group, and a request that was not granted holds its payload. A write of ``c`` already in that register goes out with its old epoch, and the register file drops it. Completions come from the write register, after the last group of a ``QK`` or ``ACCRD`` is accepted, and from the lane-state completion queue, and a completion whose epoch is stale, or whose context is being flushed, is dropped. A write completion takes the completion port first.
 
@@ -1563,7 +1565,7 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - +73
      - -317
      - +3.8
-     - after the lane-state redesign (see Cell count), the accumulate stage into the row write on the large build; on the small build the group sums into ``token_q`` through the chain adder, the K scale into ``score_q``, -304, and the accumulate stage, -224
+     - after the lane-state redesign (see Cell count) and before the second pass (see MAC array, second pass), the accumulate stage into the row write on the large build; on the small build the group sums into ``token_q`` through the chain adder, the K scale into ``score_q``, -304, and the accumulate stage, -224
    * - ``elk_valu``
      - -240
      - +5
@@ -1708,13 +1710,56 @@ The worst paths before, and what changed:
 - Scatter unit: ``ord_i`` through the probe compare to the line state (-209 and -244 ps), and ``si_i`` through the entry search into the store buffer (-221 ps on the small build). Probed lines now close from the registered hits, the probe compares line addresses for equality, the entry search no longer waits for the scatter's size, and the piece addresses are registered a stage early. W data now leave through an output register. The remaining path, ``si_i`` to ``si_ready_o``, has a fifth of the period here, and in the block its input comes from the issue unit's port register.
 - Register file: no path failed with the unit alone. The bank macros' read enables and addresses now come from registers, and ``cnt_rd_o`` from a register, for the whole-block path below.
 
+MAC array, second pass
+~~~~~~~~~~~~~~~~~~~~~~
+
+The second timing pass on the MAC array left every result bit-exact and changed four things. The INT8 K scale now has a product register of its own, and the score is written a cycle later, which adds a cycle to the ``QK`` latency and none to its throughput. The token chain forwards a sum into the select register of the next step's partial sum instead of into the adder's operand, so the chain adder is fed from registers alone. The lanes decode the row of the accumulator write a stage early. FP32 rounding, shared by the accumulate adder, the chain, the PV products and the K scale, now forms the carry out of the rounding increment beside it and checks the exponent range on both outcomes in parallel.
+
+The whole array was not synthesized again. The modules that hold these paths were synthesized alone before and after, with the command of ``make synth-units-small`` (``elk_mac_score``) and ``make synth-units-large`` (``elk_mac_lane``) run for one module. A module alone has 40% of the period outside at every port, so a path from an input is pessimistic. In the array, ``gsum_i`` comes from the reduction tree's rounding register and ``token_slot_i`` from the slot pipeline.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before (ps)
+     - After (ps)
+   * - ``elk_mac_score``, worst ideal slack
+     - -264
+     - -229
+   * - ``token_slot_i`` (K scale) to ``score_q``, after the change to ``scaled_q``
+     - -264
+     - -194
+   * - ``gsum_i`` to ``token_q``
+     - -235
+     - -218
+   * - ``gsum_i`` to ``select_q``, new with the forwarding
+     -
+     - -229
+   * - ``elk_mac_score``, layout estimate
+     - +6.2
+     - +14.3
+   * - ``elk_mac_lane``, worst ideal slack (``prob_i`` to ``mul_q``)
+     - -320
+     - -295
+   * - ``mid_q`` to ``acc_q``, internal
+     - -11.6
+     - +24.1
+   * - ``mid_q`` to ``result_q``, internal
+     - -0.4
+     - +40.2
+   * - ``elk_mac_lane``, layout estimate
+     - +4.0
+     - +54.8
+
+Every failing path of ``elk_mac_score`` starts at an input. No path from ``scaled_q`` to ``score_q`` is among the 2,000 worst endpoints, and the failing endpoints among them fell from 2,000 to 1,240. The score module has 27,144 cells and 3,418 registers, against 28,383 and 3,158, and the lane 126,784 cells and 20,598 registers, against 127,279 and 20,590.
+
 Failing paths
 ~~~~~~~~~~~~~
 
 The paths below still fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
 
 - ALU, ``flush_valid_i`` to ``inflight_q``: -240 ps ideal and +5 ps estimated on the large build. The flush takes its context out of the pick, and the pick adds to the count of writing beats in flight in the same cycle. The row reduction's ``acc_q`` is written from the adder's last stage before its register (-113 ps ideal on the small build, -91 ps on the large). Both meet the clock in the estimate. Suggested fix for the first: add a picked beat to the count a cycle later, from the register after the pick, and let the room check count the beat held there.
-- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still fail under an ideal clock. The INT8 K scale multiplies and rounds the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and a product stage like the lanes' would fix it. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. Suggested fix for the chain: interleave the chains of two tokens through a two-stage adder, with the group sums of the second token held meanwhile. Suggested fix for the accumulate stage: a leading-zero anticipator in the align stage, so the normalize shift starts with the difference.
+- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. Suggested fix for the chain: interleave the chains of two tokens through a two-stage adder, with the group sums of the second token held meanwhile. Suggested fix for the accumulate stage: a leading-zero anticipator in the align stage, so the normalize shift starts with the difference. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage without these fixes, and the whole array has not been synthesized since, so these figures are of the design before it.
 
 Whole block
 ~~~~~~~~~~~
