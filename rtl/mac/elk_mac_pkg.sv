@@ -201,18 +201,18 @@ package elk_mac_pkg;
                                             input logic sticky);
     logic        inc;
     logic        carry;
-    logic [24:0] rounded;
+    logic [22:0] rounded;
     logic [ 7:0] exp_up;
     inc     = round_bit && (sticky || sig[0]);
     carry   = inc && &sig;
-    rounded = 25'(prefix_add(ADD_W'(sig), '0, inc));
+    rounded = 23'(prefix_add(ADD_W'(sig), '0, inc));
     exp_up  = exp[7:0] + 8'd1;
     if (carry ? exp <= -12'sd1 : exp <= 12'sd0) begin
       return {sign, 31'd0};
     end else if (carry ? exp >= 12'sd254 : exp >= 12'sd255) begin
       return {sign, 8'hff, 23'd0};
     end
-    return {sign, carry ? exp_up : exp[7:0], rounded[22:0]};
+    return {sign, carry ? exp_up : exp[7:0], rounded};
   endfunction
 
   // FP32 TIMES BF16
