@@ -1513,11 +1513,11 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - +4.3
      - ``elk_cfg_state``, the command queue's read pointer into the speculative configuration
    * - ``elk_rename``
-     - +8
-     - +12
+     - +62
+     - +30
      - -58
      - +7
-     - ``dec_i`` to ``dec_ready_o``; on the small build the free-list refill
+     - none failing on the large build after the room change; the small build's figures are from before it, the free-list refill
    * - ``elk_commit``
      - +145
      - +57
