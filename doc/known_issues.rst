@@ -33,4 +33,4 @@ Weaknesses and open points
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - Rename and the reorder buffer's dispatch register still carry the whole decoded instruction, including the 64-bit word and the configuration snapshot. The issue queues keep only the fields their units read (see the microarchitecture, section Issue queues).
 - The small build is 1.17 million cells, two thirds of its registers in the MAC array's lane state. After the lane-state redesign the MAC array alone is 792,759 cells (synthesized whole, see the microarchitecture's Cell count) with 151,962 registers in the small build, against 891,885 and 128,629 before, because its accumulator rows and query stay in flops and the row stages added pipeline registers. The W channel's data leave the scatter unit without an output register. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
-- Mutant m25 is equivalent, as ``dv/mutants/waivers.tsv`` records. The configuration of its proof is not kept in the repository. Mutant m06 left the table when the line it changed in the gather unit's translation stage was removed, so the table holds 29 rows. Mutant m39 is waived: its changed cast gives the same value in both builds, but the equivalence run did not finish.
+- Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 35 rows, since m06 and m39 left it when their lines were removed.

@@ -344,6 +344,37 @@ The gather unit testbench sets the same-cycle cases of the test plan itself afte
 
 ``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
 
+Mutants
+-------
+
+A mutant is a deliberate one-line test bug. ``dv/mutants/mutants.tsv`` holds one row for each, with its id, the file and line, the old and new text of the line, and the test that should catch it. ``make mutants`` runs every row through ``dv/mutants/run.sh``, which copies the RTL and the testbenches to ``build/mutants/ID``, changes the line in the copy and runs the test there. The product RTL is never changed.
+
+``dv/mutants/draw.sh`` draws the lines. It lists the logic lines of the units in two classes, control and datapath, shuffles each list with a stream seeded from its first argument and gives each line the fault of the first operator in a fixed list that applies. The next two arguments are the numbers of control and datapath rows, and any further arguments name the files to draw from. We aim for about half the rows in control logic. A draw only adds rows, with ids after the highest the table has ever held, and the new rows are committed before they are run. A row leaves the table only when it does not build or its line is gone.
+
+Every test first runs on an unchanged copy, and a row whose test fails there gets no verdict. The verdicts are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Verdict
+     - Meaning
+   * - killed
+     - The test fails, including a stop by the testbench's cycle watchdog
+   * - survived
+     - The test passes
+   * - equivalent
+     - The test passes and eqy proves the changed module equal to the original (``dv/formal/MODULE_ID.eqy``)
+   * - waived
+     - The test passes, no proof was found, and ``dv/mutants/waivers.tsv`` gives the reason
+   * - no build, time-out
+     - The copy does not compile, or the test runs past 300 s of wall-clock time (``MUTANT_TIMEOUT``). Neither counts as a kill
+
+A survivor gets a new test in its unit's testbench, with expected values from the testbench's model, or an equivalence proof, and at most two rows may be waived. The design is never weakened to catch a fault. An equivalence configuration reads the mutant from the runner's copy, so the mutant runs first, from the repository root::
+
+   MUTANT_DIR=build/mutants dv/mutants/run.sh m25
+   eqy -f dv/formal/elk_mac_out_m25.eqy -d build/eqy/m25
+
 Netlist sign-off
 ----------------
 
