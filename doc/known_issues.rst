@@ -6,8 +6,8 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.864 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel, 0.862 after the kernel's register plan was tuned, 0.864 once the ALU could read its second source two cycles after the pick, and 0.885 with the translator of 64 separately tagged entries and the ALU before that change (``make top-large-attn_perf``, seed 1, 132 walks, translation stalls in 0.016 of cycles against 0.144 before). The figures that follow are of the 0.864 run. The run keeps 44.5 read tags in use on average, where about 45 are needed, the MAC array is busy in 0.85 of cycles and the ALU in 0.40, and no KV read is lost to a bank conflict. Decode waits for free physical registers in 0.74 of cycles. Every ALU result takes a free register from decode until its context commits in order, which is often behind a ``PV`` waiting on memory, so the 32 free registers of the large build run out before the gathers do. The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.823.
-- Timing at 360 MHz is not met. ``make synth`` of the whole large build, run on the design before the execution streams, misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state, a path the top now starts at the R port register) with a layout estimate of +9.9 ps, and units synthesized alone miss by up to 873 ps (``make synth-units-large``, see the microarchitecture's Timing section). The whole block has not been rerun on the present design. Of the units, the front end, commit, issue, the scatter unit and the register file were rerun on it alone (``make synth-units-large`` and ``make synth-units-small``). Each has a layout estimate of zero or more, and the worst ideal-clock slack among them is -85 ps (the front end's configuration state). Unit runs during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts) and the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers), as synthesis estimates of the layout. After the lane-state redesign the MAC array synthesized whole missed by 317 ps under an ideal clock in either build, on the token chain in the small build and the accumulate stage in the large one, with layout estimates of +3.8 ps (small) and +73 ps (large, lanes kept). The second timing pass shortened the K scale, the chain and the accumulate stage. Synthesized alone (``make synth-units-large`` and ``make synth-units-small`` run for one module), the large lane's accumulate stage went from -12 to +24 ps and the score module's worst path, an input path, from -264 to -229 ps, but the whole array has not been synthesized since.
+- ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.892 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel and 0.862 after the kernel's register plan was tuned. Four changes then moved it: the translator of 64 separately tagged entries (0.885 alone, and translation stalls down from 0.144 of cycles to 0.006 in the present run), the register room sized by the word with the waiting line and its claim (0.886 alone, with the kernel's register cap retuned to 13), the gather unit's translation slots and the scheduler's grant a cycle (no gain alone), and the MAC array's second timing pass (0.883 before it and 0.892 after, a step we have not traced to its cause). Decode still waits for free physical registers in about 0.73 of cycles while some 47 of 64 read tags are in use, so registers remain the limit. They are released only when their context commits in order, and a probe of the run found about 24 of the 29 speculative registers held by finished gathers and ALU or ``QK`` results waiting behind the oldest ``QK`` or ``PV`` of their context. The early release of the architecture's second step would free most of them and is not built (see below). The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.864.
+- Timing at 360 MHz is not shown for the whole block. ``make synth`` of the whole large build last ran on the design before the execution streams (-492 ps under an ideal clock, +9.9 ps as the layout estimate). Its rerun on the present design was stopped for lack of memory beside the running layout, so there is no whole-block figure. Every unit was synthesized alone during this work, the front end once with its counter change and once with its room change but not with both (the rule of ``make synth-units-large`` and ``make synth-units-small``, see the microarchitecture's Timing section). All meet the clock by the layout estimate, and all but the MAC array stay within 278 ps of it under an ideal clock, the worst being the ALU at -240 ps (``flush_valid_i`` to its count of beats in flight). The MAC array synthesized whole missed by 317 ps under an ideal clock in both builds after the lane-state redesign, on the token chain (small) and the accumulate stage (large). The second timing pass shortened the K scale, the chain and the accumulate stage, and its modules alone improved (the large lane's accumulate stage from -12 to +24 ps, the score module's worst input path from -264 to -229 ps), but the whole array has not been synthesized since.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - ``make coverage`` was not rerun after the directed cover tests were added. We read their points from coverage builds with the options of ``make coverage`` on seed 1. In the top-level testbench ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block. In the unit testbenches on both builds the commit unit's full point (``c_full``) and ``cover_three_bank_writes`` of the register file are hit.
 - ``make pnr`` fails on the small build at detailed routing, in a run on the design before the execution streams. The router left 1,199 violations (535 metal spacing, 251 shorts and 302 end-of-line violations on M4, and 111 others on M4, M5 and V5) and some nets unrouted, so no final layout, extraction, sign-off slack or GDS exists. Every violation lies at the pin edges of the register-file macros. The macro placer packs the eight of them into three columns 0.7 um apart, so up to 636 M4 pins of a column face one 10 um channel (``make pnr``, 10 um halos, 45% utilization, about 110 minutes on 6 cores). Before routing the layout met timing at both corners, +6.8 ps setup and +6.2 ps hold with global-route parasitics, after 62,514 hold buffers. The clock tree's latency of 374 to 744 ps against the 139 ps minimum input delay calls for them. The earlier run with 2 um halos routed every net and left 229 violations at the same macros. We made one attempt at a new floorplan. A second did not fit in the time, because a layout takes about two hours here, so the next step is untried: place the register-file macros by hand (``MACRO_PLACEMENT_TCL``) one to a column along a die edge, pins toward the core, with a hard blockage in front of the pins. The small build is 1.17 million cells, far past the 40,000 cells at which the layout may be cut down.
@@ -16,8 +16,8 @@ Failing tests and missed targets
 Weaknesses and open points
 --------------------------
 
-- Registers are released only when their context commits in order, so the result of a completed ALU instruction or gather waits behind the oldest ``QK`` or ``PV`` of its context. This is what limits the read-bandwidth run. The early release of the architecture's second step (the mapping of an arithmetic instruction committed once it is in its stream slot, with reader and pending-write counts for every register) is not built. It changes the MAC array, the ALU, the issue unit, the register file and commit.
-- A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger. With the reset caps of the small build (8 of 16 free registers a context), the other context can then be left without the free registers its words need until the class drains, because registers come free only as contexts commit. Software that blocks a class for long should lower the caps.
+- Registers are released only when their context commits in order, so the result of a completed ALU instruction or gather waits behind the oldest ``QK`` or ``PV`` of its context. This is what limits the read-bandwidth run. The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room). The early release of the architecture's second step (the mapping of an arithmetic instruction committed once it is in its stream slot, with reader and pending-write counts for every register) is not built. It changes the MAC array, the ALU, the issue unit, the register file and commit.
+- A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger until the class drains. With the reset caps of the small build the other context still gets the registers its words need and finishes (``room_blocked_class``). Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
 - An imprecise bus error in the middle of a ``PV`` or ``RESCALE`` leaves the accumulators partly updated. The specification tells software to rebuild them (Traps and restart), and the block keeps no copy to restore.
@@ -30,5 +30,5 @@ Weaknesses and open points
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - Rename and the reorder buffer's dispatch register still carry the whole decoded instruction, including the 64-bit word and the configuration snapshot. The issue queues keep only the fields their units read (see the microarchitecture, section Issue queues).
-- The small build is 1.17 million cells, two thirds of its registers in the MAC array's lane state. After the lane-state redesign the MAC array alone is 792,759 cells (synthesized whole, see the microarchitecture's Cell count) with 151,962 registers in the small build, against 891,885 and 128,629 before, because its accumulator rows and query stay in flops and the row stages added pipeline registers. The W channel's data leave the scatter unit without an output register. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
+- The small build is 1.17 million cells, two thirds of its registers in the MAC array's lane state. After the lane-state redesign the MAC array alone is 792,759 cells (synthesized whole, see the microarchitecture's Cell count) with 151,962 registers in the small build, against 891,885 and 128,629 before, because its accumulator rows and query stay in flops and the row stages added pipeline registers. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
 - Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 35 rows, since m06 and m39 left it when their lines were removed.

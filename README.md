@@ -43,7 +43,9 @@ Elkhorn-VPU is an out-of-order vector unit for language-model decode attention. 
 - Two builds from one RTL, chosen by file list: large (4 contexts, 16 lanes, 512-bit AXI, 160 physical registers, 64 read tags) and small (2 contexts, 4 lanes, 128-bit AXI, 80 registers, 16 tags). Every unit of the architecture is in the top level in both.
 - KV in BF16, FP8 E4M3 or INT8 with a per-page BF16 scale, BF16 queries, FP32 accumulation in the reduction order the specification fixes, with query and accumulators held in the MAC lanes.
 - Per-context execution streams in the MAC array and the vector ALU, released one element group at a time by the register file's written bits, so a MAC starts on the first returned group and a context waiting on memory holds up no other.
-- Hardware block-table translation with four walks in flight and next-line fetch, page-split bursts, 64 read tags and a read reorder buffer allocated at grant.
+- Register room sized by the instruction, with a waiting line whose head holds a claim on freed registers, so a four-register gather is never starved by one-register results of other contexts.
+- MAC lane accumulators read and written one row a cycle, with the rescale, clear and readout streamed a row a step.
+- Hardware block-table translation through a 64-entry fully associative cache tagged by sequence and logical block, with four walks in flight, next-line fetch and invalidate by sequence, then page-split bursts, 64 read tags and a read reorder buffer allocated at grant.
 - Ring-buffer scatter with wrap inside a burst, write combining of committed bytes, and store-to-gather ordering in both directions.
 - Credit-aware weighted fair queueing over bytes, and a two-level arbitration table mode.
 - Precise traps on block-table fault, bounds, ring misalignment and illegal instructions, imprecise bus errors, and restart by instruction number.
@@ -58,7 +60,7 @@ make lint       # Verilator -Wall and slang on both builds
 make test       # unit and top-level tests on fixed seeds, both builds, and the NumPy checks
 make elab       # synthesis reads the design: no latch, loop, undriven or multiply driven net
 make formal     # SymbiYosys proofs of read-tag reuse and of the scheduler
-make mutants    # thirty deliberate one-line test bugs, each run against its test
+make mutants    # deliberate one-line test bugs, each run against its test
 make coverage   # line and branch coverage under Verilator
 make model      # Murphi models of the read-tag and store-ordering rules (outside CI)
 make synth      # synthesis of the large build at the slow corner (outside CI)
@@ -73,15 +75,15 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.2e-3 to 3.3e-3 | `make test` (top-*-attn_*, py-attn) |
-| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.862, missed (0.833 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.892, missed (0.864 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) |
 | Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) |
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
 | Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) |
 | Line and branch coverage | 90% | 98.9% lines, 97.1% branches; 101 cover points hit, 5 missed | `make coverage` |
-| Mutants | every one caught, at most two waived | 27 killed, 2 equivalent, 1 waived | `make mutants` |
+| Mutants | every one caught, at most two waived | 35 rows: 33 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
-| Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required when last run, not rerun since the execution streams | `make model` |
-| Clock, large build | 360 MHz at the slow corner | missed by 492 ps under an ideal clock, +9.9 ps as the layout estimate, 2.75 million cells, on the design before the execution streams; not rerun | `make synth` |
+| Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
+| Clock, large build | 360 MHz at the slow corner | whole block not synthesized on the present design (last run, before the execution streams: -492 ps under an ideal clock, +9.9 ps as the layout estimate); every unit alone meets the clock by the layout estimate, and all but the MAC array (-317 ps) lie within 278 ps of it under an ideal clock | `make synth`, `make synth-units-large` |
 | Layout, small build | routed, no DRC, no negative slack | not routed: 1,199 router violations at the register-file macros, on the design before the execution streams | `make pnr` |
 | Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | equivalence not shown (no routed netlist, and no answer on the synthesized one); smoke test and reset check pass on the synthesized netlist of the design before the execution streams | `make signoff` |
