@@ -1259,7 +1259,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit, the register file and the ALU are from the present design, and the others from the design before the execution streams. The large MAC array alone was stopped for lack of memory while the layout ran, so its large-build figures are missing. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
+The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit, the register file and the ALU are from the present design, that of the MAC array from its lane-state redesign before the second timing pass, and those of rename and the power controller from the design before the execution streams. The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
 
 .. list-table::
    :header-rows: 1
@@ -1315,10 +1315,10 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 25,354
      - 5,518
    * - ``elk_mac``
-     - 891,885
-     - 128,629
-     - not run (1,906,688 in the lanes alone)
-     - not run (249,024 in the lanes alone)
+     - 792,759
+     - 151,962
+     - 2,288,993 (lanes kept)
+     - 409,013 (lanes kept)
    * - ``elk_valu``
      - 68,384
      - 13,627
@@ -1330,10 +1330,10 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 271
      - 48
    * - Sum of units
-     - 1,305,883
-     - 219,750
-     - 685,222 without the MAC array
-     - 135,432 without the MAC array
+     - 1,158,507
+     - 230,721
+     - 2,913,335
+     - 534,057
 
 The five rerun units changed as below for timing (see Timing, Rerun units) and, in the issue unit, for the queue entries (see Issue queues, Entries). Both columns are from the present design, before and after those changes.
 
