@@ -7,7 +7,7 @@ Failing tests and missed targets
 --------------------------------
 
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.892 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel and 0.862 after the kernel's register plan was tuned. Four changes then moved it: the translator of 64 separately tagged entries (0.885 alone, and translation stalls down from 0.144 of cycles to 0.006 in the present run), the register room sized by the word with the waiting line and its claim (0.886 alone, with the kernel's register cap retuned to 13), the gather unit's translation slots and the scheduler's grant a cycle (no gain alone), and the MAC array's second timing pass (0.883 before it and 0.892 after, a step we have not traced to its cause). Decode still waits for free physical registers in about 0.73 of cycles while some 47 of 64 read tags are in use, so registers remain the limit. They are released only when their context commits in order, and a probe of the run found about 24 of the 29 speculative registers held by finished gathers and ALU or ``QK`` results waiting behind the oldest ``QK`` or ``PV`` of their context. The early release of the architecture's second step would free most of them and is not built (see below). The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.864.
-- Timing at 360 MHz is not shown for the whole block. ``make synth`` of the whole large build last ran on the design before the execution streams (-492 ps under an ideal clock, +9.9 ps as the layout estimate). Its rerun on the present design was stopped for lack of memory beside the running layout, so there is no whole-block figure. Every unit was synthesized alone during this work, the front end once with its counter change and once with its room change but not with both (the rule of ``make synth-units-large`` and ``make synth-units-small``, see the microarchitecture's Timing section). All meet the clock by the layout estimate, and all but the MAC array stay within 278 ps of it under an ideal clock, the worst being the ALU at -240 ps (``flush_valid_i`` to its count of beats in flight). The MAC array synthesized whole missed by 317 ps under an ideal clock in both builds after the lane-state redesign, on the token chain (small) and the accumulate stage (large). The second timing pass shortened the K scale, the chain and the accumulate stage, and its modules alone improved (the large lane's accumulate stage from -12 to +24 ps, the score module's worst input path from -264 to -229 ps), but the whole array has not been synthesized since.
+- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design meets the clock by the layout estimate (+2.6 ps) but misses by 359 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,901 of the 2,000 worst endpoints are in the MAC array. The ALU follows at -284 ps (its beat register into a lane's multiplier). No other unit has a path among the 2,000 worst (see the microarchitecture's Timing section, Whole block). Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate. The front end was synthesized once with its counter change and once with its room change, not with both. We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. The accumulate stage needs a further split of its add, with the forwarding extended to match.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - ``make coverage`` was not rerun after the directed cover tests were added. We read their points from coverage builds with the options of ``make coverage`` on seed 1. In the top-level testbench ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block. In the unit testbenches on both builds the commit unit's full point (``c_full``) and ``cover_three_bank_writes`` of the register file are hit.
 - ``make pnr`` fails on the small build at detailed routing, in a run on the design before the execution streams. The router left 1,199 violations (535 metal spacing, 251 shorts and 302 end-of-line violations on M4, and 111 others on M4, M5 and V5) and some nets unrouted, so no final layout, extraction, sign-off slack or GDS exists. Every violation lies at the pin edges of the register-file macros. The macro placer packs the eight of them into three columns 0.7 um apart, so up to 636 M4 pins of a column face one 10 um channel (``make pnr``, 10 um halos, 45% utilization, about 110 minutes on 6 cores). Before routing the layout met timing at both corners, +6.8 ps setup and +6.2 ps hold with global-route parasitics, after 62,514 hold buffers. The clock tree's latency of 374 to 744 ps against the 139 ps minimum input delay calls for them. The earlier run with 2 um halos routed every net and left 229 violations at the same macros. We made one attempt at a new floorplan. A second did not fit in the time, because a layout takes about two hours here, so the next step is untried: place the register-file macros by hand (``MACRO_PLACEMENT_TCL``) one to a column along a die edge, pins toward the core, with a hard blockage in front of the pins. The small build is 1.17 million cells, far past the 40,000 cells at which the layout may be cut down.

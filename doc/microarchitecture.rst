@@ -1764,7 +1764,7 @@ The paths below still fail in the unit runs above. Each is a case for the unit's
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. On main's RTL it gives 2,752,236 cells, 414,315 of them registers, 88 macros and 404,257 um2 of cell area, of which the sixteen MAC lanes take 1,906,688 cells and 249,024 registers. The worst setup slack at the slow corner is -492 ps under an ideal clock, and the layout estimate is +9.9 ps (``slot_q`` of the MAC array into a lane's slot input). Every one of the 2,000 worst endpoints that it reports fails, so the figures below rank paths and do not count them.
+``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. On the present design it gives 2,896,501 cells, 533,061 of them registers, 88 macros and 440,545 um2 of cell area, of which the sixteen MAC lanes take 1,893,120 cells and 329,568 registers and the sixteen ALU lanes 122,576 cells. The worst setup slack at the slow corner is -359 ps under an ideal clock, and the layout estimate is +2.6 ps (inside a head's reduction tree of the MAC array). The run took 9 minutes on three threads. Every one of the 2,000 worst endpoints fails under the ideal clock, so the figures below rank paths and do not count them.
 
 .. list-table::
    :header-rows: 1
@@ -1773,24 +1773,16 @@ Whole block
      - Failing of the 2,000 worst
      - Worst slack (ps)
      - Worst path
-   * - ``u_gather``
-     - 129
-     - -492
-     - ``m_axi_rid_i`` to ``u_tags.arrived_q``
    * - ``u_mac``
-     - 1,847
-     - -475
-     - ``slot_q`` to a lane's ``mid_q``, through the accumulator select
-   * - ``u_frontend``
-     - 16
-     - -377
-     - ``m_axi_rid_i`` to a per-class beat counter ``count_q``
-   * - ``u_vrf``
-     - 8
-     - -337
-     - the MAC array's ``rd_ptr_q`` to the read enable of a bank macro
+     - 1,901
+     - -359
+     - a lane's ``mid_q`` to ``result_q``, the accumulate stage
+   * - ``u_valu``
+     - 99
+     - -284
+     - the beat stage's operand register ``s0_opnd_o`` into a lane's multiplier (``s1_part_q``)
 
-The gather and front-end paths are the R beat case above, seen from the port. The MAC path is the lane-state case of Cell count, and the register-file path adds the MAC array's read request to the bank arbitration in one cycle. The register file now reaches its banks from registered grants (see Register file), which ends that path at a register, and the front-end counters register their events, but the whole block has not been rerun.
+No other unit has a path among the 2,000 worst. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 81 ps beyond the 278 ps we allow under the ideal clock, and the ALU path 6 ps.
 
 The whole small build (the synthesis of ``make pnr``) misses by 684 ps under an ideal clock on the R beat path, and its layout estimate is +10 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
 

@@ -84,6 +84,6 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 | Mutants | every one caught, at most two waived | 35 rows: 33 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
-| Clock, large build | 360 MHz at the slow corner | whole block not synthesized on the present design (last run, before the execution streams: -492 ps under an ideal clock, +9.9 ps as the layout estimate); every unit alone meets the clock by the layout estimate, and all but the MAC array (-317 ps) lie within 278 ps of it under an ideal clock | `make synth`, `make synth-units-large` |
+| Clock, large build | 360 MHz at the slow corner | +2.6 ps as the layout estimate, but -359 ps under an ideal clock (the MAC array's accumulate stage), past the 278 ps that repair may close; 2.90 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | not routed: 1,199 router violations at the register-file macros, on the design before the execution streams | `make pnr` |
 | Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | equivalence not shown (no routed netlist, and no answer on the synthesized one); smoke test and reset check pass on the synthesized netlist of the design before the execution streams | `make signoff` |
