@@ -26,15 +26,39 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
+# 45% gives a die of about 612 um square, with room for the hold buffers. The margin holds the
+# power ring, and the placement density spreads the MAC lanes enough for the repair steps.
 export CORE_UTILIZATION  ?= 45
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
-# Every pin of the register file macros sits on M4 along one short edge, some 210 pins in 34 um.
-# The halo leaves room to fan them out and keeps standard cells off that edge
-# (MACRO_BLOCKAGE_HALO).
-export MACRO_PLACE_HALO ?= 10 10
+# MACRO PLACEMENT
+# Every signal pin of a register-file macro sits on M4 along one long edge, 210 pins in 32 um.
+# The script stacks the macros in one column on the left edge with those pins toward the core
+# and a hard blockage in front of them. Macros packed side by side, with pins facing the next
+# macro, left hundreds of router violations in the channel between them.
+export MACRO_PLACEMENT_TCL = $(ELK_ROOT)/syn/macro_place.tcl
+
+# Space between the macros of the column (um)
+export ELK_MACRO_SPACING = 12
+
+# Blockage in front of the pins (um), where the router fans them out on M4 and M5
+export ELK_MACRO_KEEPOUT = 12
+
+# Blockage above and below each macro (um)
+export ELK_MACRO_HALO = 2
+
+# Rows and taps stop this far (um) from a macro's sides
+export MACRO_ROWS_HALO_X = 2
+export MACRO_ROWS_HALO_Y = 2
+
+# The automatic macro placer keeps this halo (um), but finds every macro placed by the script
+export MACRO_PLACE_HALO = 10 10
+
+# PORTS
+# The left edge holds the macro column, so no port is placed there.
+export PLACE_PINS_ARGS = -exclude left:*
 
 # Timing of the reset recovery starts at clock tree synthesis, once the reset net is buffered.
 export PRE_CTS_TCL = $(ELK_ROOT)/syn/time_resets.tcl
