@@ -38,7 +38,8 @@ FV_TESTS := fv-qos fv-gather
 ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
 
 .PHONY: lint test elab formal mutants coverage model synth pnr pnr-report clean \
-  signoff signoff-equiv signoff-equiv-synth signoff-smoke signoff-reset
+  signoff signoff-equiv signoff-smoke signoff-reset signoff-equiv-synth signoff-smoke-synth \
+  signoff-reset-synth
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -141,28 +142,35 @@ pnr-report:
 	$(PNR_REPORT)
 
 # NETLIST SIGN-OFF OF THE SMALL BUILD (outside CI)
-# signoff-equiv proves the routed netlist of make pnr equal to the RTL. The synthesized netlist
-# runs the smoke test, and from unknown state it must leave reset with every control output known.
+# The routed netlist of make pnr must be equal to the RTL, pass the smoke test, and from unknown
+# state leave reset with every control output known. The -synth targets run the same checks on
+# the synthesized netlist, for a layout that did not finish routing.
 NETLIST_PACKAGES := +incdir+rtl $(shell grep -E '_pkg\.sv$$' rtl/elk_vpu_small.f)
 SMALL_TESTBENCH  := $(shell grep -v '^-f' dv/tb/tb_small.f)
+SMOKE_ARGS = $(GATESIM_FLAGS) $(NETLIST_PACKAGES) $(SMALL_TESTBENCH) --top tb_elk --seed $(SEED) +test=smoke
+RESET_ARGS = $(GATESIM_FLAGS) $(NETLIST_PACKAGES) syn/gatesim/tb_reset_x.sv --top tb_reset_x
 
 signoff: signoff-equiv signoff-smoke signoff-reset
 
 signoff-equiv:
 	$(EQUIV_RUN) rtl/elk_vpu_small.f $(ROUTED_NETLIST) $(PNR_DIR)/synth/stages $(SIGNOFF_DIR)/equiv
 
-# The synthesized netlist, for a layout that did not finish routing
+signoff-smoke:
+	@mkdir -p $(SIGNOFF_DIR)/smoke
+	$(GATESIM_RUN) smoke $(ROUTED_NETLIST) $(SMOKE_ARGS) +outdir=$(SIGNOFF_DIR)/smoke
+
+signoff-reset:
+	$(GATESIM_RUN) reset_x $(ROUTED_NETLIST) $(RESET_ARGS)
+
 signoff-equiv-synth: $(SYNTH_NETLIST)
 	$(EQUIV_RUN) rtl/elk_vpu_small.f $(SYNTH_NETLIST) $(PNR_DIR)/synth/stages $(SIGNOFF_DIR)/equiv-synth
 
-signoff-smoke: $(SYNTH_NETLIST)
-	@mkdir -p $(SIGNOFF_DIR)/smoke
-	$(GATESIM_RUN) smoke $(SYNTH_NETLIST) $(GATESIM_FLAGS) $(NETLIST_PACKAGES) $(SMALL_TESTBENCH) \
-	  --top tb_elk --seed $(SEED) +test=smoke +outdir=$(SIGNOFF_DIR)/smoke
+signoff-smoke-synth: $(SYNTH_NETLIST)
+	@mkdir -p $(SIGNOFF_DIR)/smoke-synth
+	$(GATESIM_RUN) smoke-synth $(SYNTH_NETLIST) $(SMOKE_ARGS) +outdir=$(SIGNOFF_DIR)/smoke-synth
 
-signoff-reset: $(SYNTH_NETLIST)
-	$(GATESIM_RUN) reset_x $(SYNTH_NETLIST) $(GATESIM_FLAGS) $(NETLIST_PACKAGES) syn/gatesim/tb_reset_x.sv \
-	  --top tb_reset_x
+signoff-reset-synth: $(SYNTH_NETLIST)
+	$(GATESIM_RUN) reset_x-synth $(SYNTH_NETLIST) $(RESET_ARGS)
 
 # PROTOCOL MODELS (outside CI)
 include dv/model/model.mk
