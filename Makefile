@@ -147,7 +147,7 @@ pnr-report:
 # the synthesized netlist, for a layout that did not finish routing.
 NETLIST_PACKAGES := +incdir+rtl $(shell grep -E '_pkg\.sv$$' rtl/elk_vpu_small.f)
 SMALL_TESTBENCH  := $(shell grep -v '^-f' dv/tb/tb_small.f)
-SMOKE_ARGS = $(GATESIM_FLAGS) $(NETLIST_PACKAGES) $(SMALL_TESTBENCH) --top tb_elk --seed $(SEED) +test=smoke
+SMOKE_ARGS = $(GATESIM_FLAGS) +define+ELK_NETLIST $(NETLIST_PACKAGES) $(SMALL_TESTBENCH) --top tb_elk --seed $(SEED) +test=smoke
 RESET_ARGS = $(GATESIM_FLAGS) $(NETLIST_PACKAGES) syn/gatesim/tb_reset_x.sv --top tb_reset_x
 
 signoff: signoff-equiv signoff-smoke signoff-reset

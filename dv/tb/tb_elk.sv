@@ -75,12 +75,15 @@ module tb_elk;
   bind elk_commit elk_tb_commit_tap commit_tap (.*);
   bind elk_gather elk_tb_gather_tap gather_tap (.*);
   // REGISTER-FILE PROBE
+  // A netlist has no hierarchy to probe or force, so these stay out of its simulation.
   elk_tb_vrf_if vrf_if (.clk(clk));
+`ifndef ELK_NETLIST
   assign vrf_if.kv_valid    = dut.u_vrf.mkv_valid_i;
   assign vrf_if.kv_gnt      = dut.u_vrf.mkv_gnt_o;
   assign vrf_if.kv_addr     = dut.u_vrf.mkv_addr_i;
   assign vrf_if.drain_valid = dut.u_vrf.gw_valid_i;
   assign vrf_if.drain       = dut.u_vrf.gw_i;
+`endif
 
   // CLOCK
   // Time units are left to the simulator, since the packages of the design set none.
@@ -101,10 +104,12 @@ module tb_elk;
   // COUNTER PRESET
   // A counter near a carry into its high word lets a test see the high-word latch at work.
   initial tb_if.cycles_load = 1'b0;
+`ifndef ELK_NETLIST
   always @(posedge tb_if.cycles_load) begin
     force dut.u_frontend.u_counters.g_slot[0].g_counter.count_q = tb_if.cycles_preset;
     #1 release dut.u_frontend.u_counters.g_slot[0].g_counter.count_q;
   end
+`endif
 
   // REGISTER-FILE RETENTION, AS THE SOC APPLIES IT
   // A bank is held from the edge after its retention request rises until ram_wake cycles after
@@ -112,6 +117,7 @@ module tb_elk;
   initial tb_if.ram_wake = 0;
   initial tb_if.ram_early = 0;
 
+`ifndef ELK_NETLIST
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_retention
     int unsigned waking = 0;
     always @(posedge clk) begin
@@ -127,6 +133,7 @@ module tb_elk;
       end
     end
   end
+`endif
 
   // PORT ASSERTIONS
   wire rst_n = tb_if.rst_n;
