@@ -199,7 +199,12 @@ if {$drc > 0} {
 }
 
 # SLACK PER CORNER
-# A slack this large means that nothing was timed.
+# Both sign-off corners must be timed. A slack this large means that nothing was timed.
+foreach corner {WC BC} {
+  if {$corner ni $::env(CORNERS)} {
+    fail "slack $corner" "corner not defined"
+  }
+}
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -max -corner $corner]
   set hold [worst_slack -min -corner $corner]
