@@ -33,6 +33,11 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
+# Global placement without its routability mode, whose congestion estimate took the placer past
+# 10 GB and out of the machine's memory. Congestion before it was moderate (top 1% of the
+# routing estimate at 0.98 of the target).
+export GPL_ROUTABILITY_DRIVEN = 0
+
 # MACRO PLACEMENT
 # Every signal pin of a register-file macro sits on M4 along one long edge, 210 pins in 32 um.
 # The script stacks the macros in one column on the left edge with those pins toward the core
