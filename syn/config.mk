@@ -33,10 +33,12 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
-# Global placement without its routability mode, whose congestion estimate took the placer past
-# 10 GB and out of the machine's memory. Congestion before it was moderate (top 1% of the
-# routing estimate at 0.98 of the target).
+# Global placement without its routability and timing modes. Their congestion estimate and
+# trial repairs took the placer past 10 GB on the machine that the layout shares, where it was
+# stopped for lack of memory three times. Congestion in those runs was moderate (top 1% of the
+# routing estimate at 0.98 of the target), and the repair steps after placement still time it.
 export GPL_ROUTABILITY_DRIVEN = 0
+export GPL_TIMING_DRIVEN      = 0
 
 # MACRO PLACEMENT
 # Every signal pin of a register-file macro sits on M4 along one long edge, 210 pins in 32 um.
