@@ -50,14 +50,10 @@ export MACRO_PLACEMENT_TCL = $(ELK_ROOT)/syn/macro_place.tcl
 # Space between the macros of the column (um)
 export ELK_MACRO_SPACING = 12
 
-# Blockage in front of the pins (um), where the router fans them out on M4 and M5
-export ELK_MACRO_KEEPOUT = 12
-
-# Blockage above and below each macro (um)
-export ELK_MACRO_HALO = 2
-
-# Rows and taps stop this far (um) from a macro's sides
-export MACRO_ROWS_HALO_X = 2
+# Rows, and so standard cells, stop 12 um in front of the pins, where the router fans them out
+# on M4 and M5, and 2 um above and below each macro (um). The script puts a hard blockage over
+# the same area.
+export MACRO_ROWS_HALO_X = 12
 export MACRO_ROWS_HALO_Y = 2
 
 # The automatic macro placer keeps this halo (um), but finds every macro placed by the script

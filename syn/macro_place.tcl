@@ -1,6 +1,6 @@
 # Register-file macros in one column along the left edge of the core, turned (MY) so that their
 # M4 pins face the core. The macros keep the order of their names, so the two halves of a bank
-# sit next to each other. Spacing and blockages come from syn/config.mk.
+# sit next to each other. The spacing and the halos come from syn/config.mk.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -10,8 +10,8 @@ set core_bottom [expr {[$core yMin] / double($dbu)}]
 set core_top [expr {[$core yMax] / double($dbu)}]
 
 set spacing $::env(ELK_MACRO_SPACING)
-set keepout $::env(ELK_MACRO_KEEPOUT)
-set halo $::env(ELK_MACRO_HALO)
+set halo_x $::env(MACRO_ROWS_HALO_X)
+set halo_y $::env(MACRO_ROWS_HALO_Y)
 
 # MACROS BY NAME
 set macros {}
@@ -37,9 +37,10 @@ if {$column_height > $core_top - $core_bottom} {
 }
 
 # PLACEMENT
-# The column is centred on the edge. Each macro gets a hard blockage over its own rows and
-# keepout um in front of its pins, so the router can fan the pins out on M4 and M5 without
-# standard cells in the way.
+# The column is centred on the edge. Each macro gets a hard blockage over itself and its halo,
+# so the router can fan the pins out on M4 and M5 without standard cells in the way. The blockage
+# must not reach past the halo, because the rows cut back by that halo end in fixed endcaps, and
+# a fixed cell under a hard blockage fails detailed placement.
 set y [expr {$core_bottom + ($core_top - $core_bottom - $column_height) / 2.0}]
 foreach entry $macros {
   lassign $entry name inst
@@ -59,9 +60,9 @@ foreach entry $macros {
     error "pins of $name do not face the core"
   }
 
-  set blockage_bottom [expr {max($core_bottom, $bottom - $halo)}]
-  set blockage_top [expr {min($core_top, $top + $halo)}]
-  create_blockage -region [list $core_left $blockage_bottom [expr {$right + $keepout}] $blockage_top]
+  set blockage_bottom [expr {max($core_bottom, $bottom - $halo_y)}]
+  set blockage_top [expr {min($core_top, $top + $halo_y)}]
+  create_blockage -region [list $core_left $blockage_bottom [expr {$right + $halo_x}] $blockage_top]
 
   set y [expr {$top + $spacing}]
 }
