@@ -1411,12 +1411,33 @@ Whole block
 
 The gather and front-end paths are the R beat case above, seen from the port. The MAC path is the lane-state case of Cell count, and the register-file path adds the MAC array's read request to the bank arbitration in one cycle. Suggested fix for the last: register the read request at the register file, or take ``ren_in`` from a flop.
 
-The whole small build (the synthesis of ``make pnr``) misses by 684 ps under an ideal clock on the R beat path, and its layout estimate is +10 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
+The whole small build of the present design (the synthesis of ``make pnr``) misses by 169.5 ps under an ideal clock, from a MAC lane's ``mid_q`` into its ``acc_q``, and its layout estimate is +85.9 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc`` at 45% utilization, a die of 612 um square. The clock tree has 198,437 sinks and a latency of 374 to 744 ps. Timing before detailed routing, with global-route parasitics, is below. Detailed routing did not close, so there is no sign-off figure (see the known issues).
+``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. On the present design its synthesis gives 1,193,645 cells, 204,024 of them registers, in 169,870 um2 of cell area, and at 45% utilization the die is 618 um square. The netlist holds ten register-file macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Count
+     - Instances
+   * - ``fakeregfile_128x64``
+     - 8
+     - ``u_vrf.g_bank[0]`` to ``g_bank[3]``, two 64-bit halves of each bank (``g_col[0]``, ``g_col[1]``)
+   * - ``fakeregfile_64x64``
+     - 2
+     - ``u_gather.u_tags.u_rrob``, the two halves of the read reorder buffer
+
+Every signal pin of these macros sits on M4 along one long edge, 210 pins in 32 um on a ``fakeregfile_128x64``. ``syn/macro_place.tcl``, which the flow runs as ``MACRO_PLACEMENT_TCL``, stacks the macros in one column on the left edge of the core, in the order of their names from the reorder buffer at the bottom to bank 3 at the top. They are 12 um apart and the column is centred on the edge (93 um to 526 um). Each macro is mirrored (``MY``) so that its pins face the core, and the script stops if they do not. The rows are cut back 12 um in front of the pins and 2 um above and below each macro (``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y``), and a hard placement blockage covers the same area, so the router fans the pins out where no standard cell or tap sits. No port is placed on the left edge.
+
+This floorplan replaces the automatic macro placer, which packed the eight bank macros into three columns 0.7 um apart. Up to 636 pins of a column then faced the back of the next column across a 10 um channel, and the router left 1,199 violations there (229 with 2 um halos). Note that the blockage must stay inside the rows' halo, because the cut rows end in fixed endcaps and a fixed cell under a hard blockage fails detailed placement.
+
+Global placement runs without its timing and routability modes (``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``). With them the placer grew past 10 GB and was stopped for lack of memory three times on the machine the layout shares. Timing is repaired from placement on, and clock tree synthesis peaked at 14.9 GB.
+
+Timing of the run on the present design is below (``make pnr``, slow corner for setup, fast corner for hold).
 
 .. list-table::
    :header-rows: 1
@@ -1425,21 +1446,34 @@ Layout of the small build
      - Worst setup slack (ps)
      - Worst hold slack (ps)
      - Worst endpoint
-   * - Floorplan, wire loads
-     - +107
+   * - Synthesis, ideal clock
+     - -169.5
      - not timed
-     - MAC lane ``mid_q``
-   * - Clock tree, before repair
-     - -518
-     - -577
-     - front-end counters, and ``aw_q`` of the scatter unit for hold
+     - MAC lane ``acc_q``, from ``mid_q``
+   * - Synthesis, layout estimate
+     - +85.9
+     - not timed
+     - MAC lane ``mid_q``, from ``slot_q``
+   * - Placement, after repair
+     - -621
+     - not timed
+     - MAC lane ``mid_q``, from ``slot_q``
    * - Clock tree, after repair
-     - +13
-     - +0.2
-     - ``m_axi_wdata_o``
-   * - Global route, after repair
-     - +6.8
+     - +4.2
      - +6.2
-     - ``m_axi_wdata_o``
+     - ``psel_i`` to ``qactive_o`` for setup, an ALU lane register for hold
+   * - Global route, after repair
+     - +64.7
+     - +4.0
+     - ``m_axi_wdata_o`` for setup, ``cmd_word_i`` into the command queue for hold
+   * - Routed, extracted (sign-off)
+     - -12.7
+     - -2.1
+     - ``psel_i`` to ``u_power.ret_q`` for setup, a MAC lane ``acc_q`` for hold
 
-Hold repair added 62,514 buffers (3.2% of the area). The worst hold violation before repair is about the clock latency less the 139 ps minimum input delay, as expected of a path from an input, because inputs are timed from the clock edge at the port and the registers see that edge 374 ps or more later.
+The run took 56 minutes on 5 cores. The router connected all 1,340,318 nets with no DRC violation, and the flow wrote the SPEF and the GDS. Setup at the fast corner has +306.6 ps and hold at the slow corner +26.4 ps. The block ends at 184,592 um2 of cells, 49% of the core. The clock tree has 204,018 sinks and 5,728 buffers, with a latency of 641 to 657 ps and 15.6 ps of skew as clock tree synthesis reports them. Hold repair added 13,335 buffers after clock tree synthesis and 10,944 after global routing. The placement figure is under an ideal clock with placement parasitics. Its worst path is the lane-state select of the MAC array (Cell count), which the repair after clock tree synthesis closes.
+
+Two paths keep the layout from sign-off.
+
+- ``psel_i`` to ``u_power.ret_q`` misses setup by 12.7 ps at the slow corner, the only failing endpoint. About 1,000 ps of the path are hold buffers. The input is timed from the clock edge at the port with a minimum delay of 139 ps, while the registers see the clock 360 to 410 ps later at the fast corner (567 ps at ``ret_q`` at the slow one). Hold repair pads the path at the fast corner, and the slow corner then pays for the padding. The logic itself is the APB decode into the power controller, some 20 cells deep. The same mismatch of port timing and clock latency drives most of the 24,279 hold buffers.
+- Two MAC lane accumulator registers (``g_lane[1].u_lane.acc_q``) miss hold by 2.1 ps and 0.1 ps at the fast corner, on three-cell paths with 51 ps of clock skew. Repair after global routing left them at +4 ps with estimated wires, and extraction took that away.
