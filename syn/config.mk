@@ -26,7 +26,7 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN AND PLACEMENT
-# 45% gives a die of about 612 um square, with room for the hold buffers. The margin holds the
+# 45% gives a die of 618 um square, with room for the hold buffers. The margin holds the
 # power ring, and the placement density spreads the MAC lanes enough for the repair steps.
 export CORE_UTILIZATION  ?= 45
 export CORE_ASPECT_RATIO  = 1
