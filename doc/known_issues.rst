@@ -11,8 +11,8 @@ Failing tests and missed targets
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle, so the test-plan case is not reached. ``cmt_grant_same_cycle`` of the test plan is not written. It needs the gather unit's testbench, where a grant and the commit of the same gather can be put in one cycle, and that testbench was not extended.
 - Timing at 360 MHz is not met. ``make synth`` of the whole large build, run on the design before the execution streams, misses by 492 ps under an ideal clock (``m_axi_rid_i`` to the gather unit's tag state, a path the top now starts at the R port register) with a layout estimate of +9.9 ps, and units synthesized alone miss by up to 873 ps (``make synth-units-large``, see the microarchitecture's Timing section). Neither has been rerun on the present design. Unit runs during the redesign gave the gather unit -799 ps (``rid_i`` to the beat counts), the small build's MAC array -580 ps (the probability register into the lanes' ``PV`` multipliers) and the issue unit -109 ps, as synthesis estimates of the layout.
 - Five cover points are missed in ``make coverage`` (seed 1): a full reorder buffer, the scatter's strict-order mode, all four register-file banks written in one cycle, a block-table fault found after a gather has queued a burst, and a context flushed with every read tag outstanding. ``rand_pressure`` aims at the first three and reaches at most 60 of the 64 reorder-buffer entries.
-- ``make pnr`` fails on the small build at detailed routing, in a run on the design before the execution streams. The router left 1,199 violations (535 metal spacing, 251 shorts and 302 end-of-line violations on M4, and 111 others on M4, M5 and V5) and some nets unrouted, so no final layout, extraction, sign-off slack or GDS exists. Every violation lies at the pin edges of the register-file macros. The macro placer packs the eight of them into three columns 0.7 um apart, so up to 636 M4 pins of a column face one 10 um channel (``make pnr``, 10 um halos, 45% utilization, about 110 minutes on 6 cores). Before routing the layout met timing at both corners, +6.8 ps setup and +6.2 ps hold with global-route parasitics, after 62,514 hold buffers. The clock tree's latency of 374 to 744 ps against the 139 ps minimum input delay calls for them. The earlier run with 2 um halos routed every net and left 229 violations at the same macros. We made one attempt at a new floorplan. A second did not fit in the time, because a layout takes about two hours here, so the next step is untried: place the register-file macros by hand (``MACRO_PLACEMENT_TCL``) one to a column along a die edge, pins toward the core, with a hard blockage in front of the pins. The small build is 1.17 million cells, far past the 40,000 cells at which the layout may be cut down.
-- The routed netlist is not proved equal to its RTL, because routing did not finish. The flat synthesized netlist of the small build gave no answer within the equivalence checker's memory limit (``make signoff-equiv-synth``), which counts as a failure. Unit by unit, 11 of the 12 units prove equal and the MAC array gave no answer in 21 minutes. The synthesized netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``). All of these ran on the design before the execution streams.
+- ``make pnr`` misses timing on the small build of the present design (1,193,645 cells) by two paths after extraction. Every one of the 1,340,318 nets is routed with no router DRC violation, and the SPEF and GDS exist. ``psel_i`` to ``u_power.ret_q`` misses setup by 12.7 ps at the slow corner, because about 1,000 ps of the path are hold buffers. Inputs are timed from the clock edge at the port with a minimum delay of 139 ps, while the registers see the clock 360 ps or more later at the fast corner, so hold repair pads the paths from inputs. Hold repair added 24,279 buffers in all. Two accumulator registers of MAC lane 1 (``acc_q``) miss hold by 2.1 ps and 0.1 ps at the fast corner, on short paths with 51 ps of clock skew, where repair with global-route wires had left +4 ps. The fixes to try are a clock latency on the port delays in the constraints, which needs the SoC clock tree as its reason, and a hold margin for the repairs before detailed routing. The run took 56 minutes on 5 cores with the register-file macros placed by hand (see the microarchitecture, Layout of the small build), and a second layout did not fit in the time. The automatic macro placer had left 1,199 router violations at those macros, on the design before the execution streams.
+- The routed netlist of the small build is not proved equal to its RTL. On the present design the equivalence checker gave no answer on the whole routed netlist in 34 minutes within 12 GB, when the run was stopped (``make signoff-equiv``), and that counts as a failure. A proof unit by unit needs a netlist that keeps the units, and the layout flattens it. On the design before the execution streams the flat synthesized netlist gave no answer within the same memory (``make signoff-equiv-synth``), and of the units synthesized alone 11 of 12 proved equal while the MAC array gave no answer in 21 minutes. The routed netlist of the present design passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
 
 Weaknesses and open points
 --------------------------

@@ -83,5 +83,5 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required when last run, not rerun since the execution streams | `make model` |
 | Clock, large build | 360 MHz at the slow corner | missed by 492 ps under an ideal clock, +9.9 ps as the layout estimate, 2.75 million cells, on the design before the execution streams; not rerun | `make synth` |
-| Layout, small build | routed, no DRC, no negative slack | not routed: 1,199 router violations at the register-file macros, on the design before the execution streams | `make pnr` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | equivalence not shown (no routed netlist, and no answer on the synthesized one); smoke test and reset check pass on the synthesized netlist of the design before the execution streams | `make signoff` |
+| Layout, small build | routed, no DRC, no negative slack | every net routed, no router DRC violation; missed by one setup endpoint at the slow corner (-12.7 ps) and two hold endpoints at the fast corner (-2.1 ps) after extraction; present design, 1,193,645 cells | `make pnr` |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the present design; equivalence not shown (no answer on the whole routed netlist in 34 minutes) | `make signoff` (signoff-smoke, signoff-reset, signoff-equiv) |
