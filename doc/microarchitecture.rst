@@ -1784,12 +1784,12 @@ Whole block
 
 No other unit has a path among the 2,000 worst. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 81 ps beyond the 278 ps we allow under the ideal clock, and the ALU path 6 ps.
 
-The whole small build of the design before this release's translator, register-room, MAC lane-state and retiming changes (the synthesis of ``make pnr``) misses by 169.5 ps under an ideal clock, from a MAC lane's ``mid_q`` into its ``acc_q``, and its layout estimate is +85.9 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
+The whole small build of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming (the synthesis of ``make pnr``) misses by 169.5 ps under an ideal clock, from a MAC lane's ``mid_q`` into its ``acc_q``, and its layout estimate is +85.9 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. On the design before this release's translator, register-room, MAC lane-state and retiming changes its synthesis gives 1,193,645 cells, 204,024 of them registers, in 169,870 um2 of cell area, and at 45% utilization the die is 618 um square. The netlist holds ten register-file macros.
+``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. On the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming its synthesis gives 1,193,645 cells, 204,024 of them registers, in 169,870 um2 of cell area, and at 45% utilization the die is 618 um square. The netlist holds ten register-file macros.
 
 .. list-table::
    :header-rows: 1

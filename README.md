@@ -85,5 +85,5 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner | +2.6 ps as the layout estimate, but -359 ps under an ideal clock (the MAC array's accumulate stage), past the 278 ps that repair may close; 2.90 million cells | `make synth` |
-| Layout, small build | routed, no DRC, no negative slack | every net routed, no router DRC violation; missed by one setup endpoint at the slow corner (-12.7 ps) and two hold endpoints at the fast corner (-2.1 ps) after extraction; on the design before this release's translator, register-room, MAC lane-state and retiming changes, 1,193,645 cells | `make pnr` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the design before this release's translator, register-room, MAC lane-state and retiming changes; equivalence not shown (no answer on the whole routed netlist in 34 minutes) | `make signoff` (signoff-smoke, signoff-reset, signoff-equiv) |
+| Layout, small build | routed, no DRC, no negative slack | every net routed, no router DRC violation; missed by one setup endpoint at the slow corner (-12.7 ps) and two hold endpoints at the fast corner (-2.1 ps) after extraction; on the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming, 1,193,645 cells | `make pnr` |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming; equivalence not shown (no answer on the whole routed netlist in 34 minutes) | `make signoff` (signoff-smoke, signoff-reset, signoff-equiv) |
