@@ -63,5 +63,14 @@ export MACRO_PLACE_HALO = 10 10
 # The left edge holds the macro column, so no port is placed there.
 export PLACE_PINS_ARGS = -exclude left:*
 
+# HIERARCHY
+# The netlist keeps the units and lanes as modules, and the layout keeps their ports.
+export OPENROAD_HIERARCHICAL = 1
+
+# HOLD
+# Hold repair before detailed routing aims 10 ps past the requirement, because routed wires and
+# extraction took up to 6 ps from paths that it had left just met.
+export HOLD_SLACK_MARGIN = 10
+
 # Timing of the reset recovery starts at clock tree synthesis, once the reset net is buffered.
 export PRE_CTS_TCL = $(ELK_ROOT)/syn/time_resets.tcl

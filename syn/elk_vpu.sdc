@@ -4,8 +4,14 @@ set clk_period 2778
 set clk_port [get_ports clk_i]
 
 create_clock -name clk -period $clk_period $clk_port
-set_clock_uncertainty -setup 60 [get_clocks clk]
-set_clock_uncertainty -hold 20 [get_clocks clk]
+
+# The registers beside the block in the SoC, on the same clock. The SoC balances its tree to the
+# block's registers, so the layout aligns this clock with the block's own tree. Port delays counted
+# from clk_i would leave every input a hold requirement of the whole insertion delay, which hold
+# repair paid for with buffers on all input paths.
+create_clock -name port_clk -period $clk_period
+set_clock_uncertainty -setup 60 [get_clocks {clk port_clk}]
+set_clock_uncertainty -hold 20 [get_clocks {clk port_clk}]
 
 # PORT BUDGETS
 # Logic outside the block takes 40% of the period at each port, so an input has 60% left to reach
@@ -19,10 +25,10 @@ set async_inputs [get_ports -quiet {rst_ni qreqn_i}]
 set inputs [delete_from_list [all_inputs] $clk_port]
 set data_inputs [delete_from_list $inputs $async_inputs]
 
-set_input_delay -max $io_max -clock clk $inputs
-set_input_delay -min $in_min -clock clk $inputs
-set_output_delay -max $io_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+set_input_delay -max $io_max -clock port_clk $inputs
+set_input_delay -min $in_min -clock port_clk $inputs
+set_output_delay -max $io_max -clock port_clk [all_outputs]
+set_output_delay -min $out_min -clock port_clk [all_outputs]
 
 # PORT-TO-PORT PATHS
 # Only the command valid and PSEL may reach an output without a register, and only qactive_o.
