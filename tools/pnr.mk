@@ -16,7 +16,8 @@ SYNTH_UNIT_TABLE = tclsh tools/synth_summary.tcl -units
 
 # LAYOUT
 # The stock OpenROAD flow, with the router's binary in place of openroad. The flow takes our netlist
-# as it stands (SYNTH_NETLIST_FILES) and skips its own synthesis.
+# as it stands (SYNTH_NETLIST_FILES) and skips its own synthesis. The port clock follows the
+# clock tree, and steps leave the modules' ports as they are.
 ROUTER_EXE := $(shell command -v $(ROUTER))
 PNR_DIR     = $(BUILD_DIR)/pnr
 PNR_WORK    = $(CURDIR)/$(PNR_DIR)/flow
@@ -27,7 +28,9 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   WORK_HOME=$(PNR_WORK) \
   OPENROAD_EXE=$(ROUTER_EXE) \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/elk_vpu.v \
-  NUM_CORES=$(PNR_CORES)
+  NUM_CORES=$(PNR_CORES) \
+  PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  PNR_KEEP_MODULES=1
 
 # Later calls leave the copied netlist alone, else every stage runs again.
 PNR_KEEP_SYNTH = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
