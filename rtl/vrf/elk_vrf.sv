@@ -373,7 +373,7 @@ module elk_vrf
   end
 
   `ELK_COVER(c_all_banks_read, &bank_re)
-  `ELK_COVER(c_all_banks_written, &bank_we)
+  `ELK_COVER(c_every_writer_written, $countones(bank_we) == NUM_VRF_WRITERS)
   `ELK_COVER(c_read_refused, |(rd_valid & ~rd_grant))
   `ELK_COVER(c_mac_write_dropped, mw_valid_i && wr_stale[WR_MAC])
   `ELK_COVER(c_alu_write_dropped, aw_valid_i && wr_stale[WR_ALU])
