@@ -1,5 +1,5 @@
-# Router settings that the stock flow has no variable for, set once after the floorplan reads the
-# design, and kept in the database for every later step.
+# Router settings that the stock flow has no variable for, set once as the floorplan starts, and
+# kept in the database for every later step.
 
 # The port clock takes the clock's arrival at the registers as its latency, at every step.
 align_virtual_clocks -follow
