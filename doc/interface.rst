@@ -37,7 +37,7 @@ Ports
 
 Every port is synchronous to ``clk_i`` except ``rst_ni`` and ``qreqn_i``. Widths that differ between the builds are given for both.
 
-Logic outside the block may take 40% of the clock period at each synchronous port. The constraints count that time from the clock at the registers beside the block, which the SoC's clock tree must deliver with the same latency as the block's own tree reaches its registers (``syn/elk_vpu.sdc``). The shortest path outside the block into an input must take 5% of the period, and each output holds its value for 2% of the period after the edge.
+Logic outside the block may take 40% of the clock period at each synchronous port. The constraints count that time from the clock at the registers beside the block, which the SoC's clock tree reaches 450 ps after ``clk_i``, about as late as the block's own tree reaches its registers at the fast corner (``syn/elk_vpu.sdc``). The shortest path outside the block into an input must take 5% of the period, and each output holds its value for 2% of the period after the edge.
 
 .. list-table::
    :header-rows: 1

@@ -5,11 +5,13 @@ set clk_port [get_ports clk_i]
 
 create_clock -name clk -period $clk_period $clk_port
 
-# The registers beside the block in the SoC, on the same clock. The SoC balances its tree to the
-# block's registers, so the layout aligns this clock with the block's own tree. Port delays counted
-# from clk_i would leave every input a hold requirement of the whole insertion delay, which hold
-# repair paid for with buffers on all input paths.
+# The registers beside the block in the SoC, on the same clock. The SoC's tree reaches them 450 ps
+# after clk_i, about the insertion delay of the block's own tree at the fast corner. Port delays
+# counted from clk_i would leave every input a hold requirement of the whole insertion delay,
+# which hold repair paid for with buffers on all input paths. One latency serves both corners, so
+# at the slow corner, where the block's tree is slower, inputs still get some hold buffers.
 create_clock -name port_clk -period $clk_period
+set_clock_latency -source 450 [get_clocks port_clk]
 set_clock_uncertainty -setup 60 [get_clocks {clk port_clk}]
 set_clock_uncertainty -hold 20 [get_clocks {clk port_clk}]
 
