@@ -22,6 +22,7 @@ package elk_tb_pkg;
   `include "elk_tb_prog.svh"
   `include "elk_tb_env.svh"
   `include "elk_tb_rand.svh"
+  `include "elk_tb_rows.svh"
 
   `include "elk_test_base.svh"
   `include "elk_test_formats.svh"
@@ -43,6 +44,7 @@ package elk_tb_pkg;
   `include "elk_test_streams.svh"
   `include "elk_test_cover_cases.svh"
   `include "elk_test_room.svh"
+  `include "elk_test_rows.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -146,6 +148,10 @@ package elk_tb_pkg;
       end
       "room_bound", "room_at_cap", "room_bus_error", "room_blocked_class": begin
         elk_test_room test = new(env, name);
+        return test;
+      end
+      "rows_pv", "rows_lane": begin
+        elk_test_rows test = new(env, name);
         return test;
       end
       "large_tables": begin

@@ -13,8 +13,11 @@ module elk_tb_vrf_tap
     input logic [NUM_VRF_WRITERS-1:0] wr_done_valid_o
 );
   import elk_tb_pkg::elk_reg_monitor;
+  import elk_tb_pkg::elk_row_monitor;
 
   always @(posedge clk_i) begin
+    if (elk_row_monitor::current != null && rst_ni && wr_done_valid_o[1])
+      elk_row_monitor::current.tap_mac_write(mw_i.ctx, mw_i.wr.preg);
     if (elk_reg_monitor::current != null) begin
       if (!rst_ni) begin
         elk_reg_monitor::current.tap_reset();
@@ -49,8 +52,13 @@ module elk_tb_commit_tap
     input elk_trap_rec_t             trap_rec_o
 );
   import elk_tb_pkg::elk_reg_monitor;
+  import elk_tb_pkg::elk_row_monitor;
 
   always @(posedge clk_i) begin
+    if (elk_row_monitor::current != null && rst_ni) begin
+      if (dsp_valid_o && dsp_ready_i) elk_row_monitor::current.tap_dispatch(dsp_o);
+      if (flush_valid_o) elk_row_monitor::current.tap_flush(flush_ctx_o);
+    end
     if (elk_reg_monitor::current != null && rst_ni) begin
       if (dsp_valid_o && dsp_ready_i) elk_reg_monitor::current.tap_entry(dsp_o);
       if (cmt_valid_o) elk_reg_monitor::current.tap_commit(cmt_o);
@@ -188,4 +196,14 @@ module elk_tb_gather_tap
   `ELK_COVER(cover_flush_every_tag, flush_valid_i && &tag_busy_q && committed_of_flushed)
   `ELK_COVER(cover_credits_return_late,
              grant_valid_i && class_wait_q[grant_i.burst.cls] >= LATE_CYCLES)
+endmodule
+
+// MAC ARRAY STEPS
+// The busy event is high in the cycle after any step entered the array's pipeline.
+module elk_tb_mac_tap (
+    input logic busy_i
+);
+  import elk_tb_pkg::elk_row_monitor;
+
+  always @(busy_i) elk_row_monitor::busy = busy_i;
 endmodule

@@ -84,6 +84,9 @@ module tb_elk;
   assign vrf_if.drain_valid = dut.u_vrf.gw_valid_i;
   assign vrf_if.drain       = dut.u_vrf.gw_i;
 `endif
+`ifndef ELK_NETLIST
+  bind elk_mac elk_tb_mac_tap mac_tap (.busy_i(cnt_busy_o));
+`endif
 
   // CLOCK
   // Time units are left to the simulator, since the packages of the design set none.
@@ -250,6 +253,7 @@ module tb_elk;
     void'($value$plusargs("lat_min=%d", env.axi.read_latency_min));
     void'($value$plusargs("lat_max=%d", env.axi.read_latency_max));
     elk_test_streams::vrf = vrf_if;
+    elk_row_monitor::vrf = vrf_if;
     test = make_test(test_name, env);
     if (test == null) begin
       $display("FAIL %s (no such test)", test_name);
