@@ -36,7 +36,7 @@ class elk_test_rows extends elk_test;
   function new(elk_env env, string name);
     super.new(env, name);
     scenario = name;
-    phases = 3 * NUM_CTX;
+    phases = (NUM_CTX == 4) ? 12 : 10;
     void'($value$plusargs("phases=%d", phases));
     // A narrow latency band brings the contexts' groups back together, so that their steps
     // interleave, and R gaps spread one context's steps.
