@@ -255,7 +255,11 @@ class elk_row_monitor;
     if (row_known[c][step.row]) begin
       longint unsigned d = t - row_cycle[c][step.row];
       string pair = $sformatf("%s>%s", op_tag(row_op[c][step.row]), op_tag(step.op));
-      if (d == 0) fail($sformatf("ctx %0d row %0d taken twice in one cycle", c, step.row));
+      // Every writer sweeps the rows in order, so no context writes a row in consecutive steps.
+      if ((step.op == OP_ACCRD) ? d == 0 : d < 2)
+        fail($sformatf("ctx %0d inum %0d %s takes row %0d %0d steps after %s inum %0d", c,
+                       step.inum, op_tag(step.op), step.row, d, op_tag(row_op[c][step.row]),
+                       row_inum[c][step.row]));
       hit(distance_key(pair, d));
       if (step.op == OP_PV && row_op[c][step.row] == OP_PV && d <= MAX_DISTANCE)
         hit($sformatf("pv>pv with %0d other contexts between", others_between(c, t - d, t)));
