@@ -304,19 +304,37 @@ class elk_row_monitor;
     end
   endfunction
 
+  // A freed register can belong to another context a few cycles later, and the lists already
+  // hold instructions dispatched after cycle t, so only steps dispatched before it may match.
   function void kv_step(elk_vrf_addr_t addr, longint unsigned t);
+    int found = -1;
+    longint unsigned found_at;
     for (int c = 0; c < NUM_CTX; c++) begin
       int first = 0;
       while (first < pending[c].size() && !pending[c][first].kv) first++;
       if (first < pending[c].size() && pending[c][first].preg == addr.preg &&
-          pending[c][first].group == addr.group) begin
-        if (first != 0) settle(c);
-        take(pending[c].pop_front(), t);
-        return;
+          pending[c][first].group == addr.group && pending[c][first].dispatched + 2 <= t &&
+          (found < 0 || pending[c][first].dispatched < found_at)) begin
+        found = c;
+        found_at = pending[c][first].dispatched;
       end
     end
-    fail($sformatf("KV read of p%0d group %0d matches no context's next step", addr.preg,
-                   addr.group));
+    if (found >= 0) begin
+      settle(found);
+      take(pending[found].pop_front(), t);
+      return;
+    end
+    fail($sformatf("KV read of p%0d group %0d at cycle %0d matches no context's next step",
+                   addr.preg, addr.group, t));
+    if (errors == 1) show_next();
+  endfunction
+
+  function void show_next();
+    for (int c = 0; c < NUM_CTX; c++)
+    for (int i = 0; i < pending[c].size() && i < 4; i++)
+    $display("rows: ctx %0d next %0d: %s inum %0d %s p%0d group %0d row %0d", c, i,
+             op_tag(pending[c][i].op), pending[c][i].inum, pending[c][i].kv ? "KV" : "lane",
+             pending[c][i].preg, pending[c][i].group, pending[c][i].row);
   endfunction
 
   // The next readout in pipeline order, or any context whose next step is a readout when
@@ -332,7 +350,8 @@ class elk_row_monitor;
       if (pending[candidates[0]][0].op == OP_ACCRD) drop_readout(candidates[0]);
       take(pending[candidates[0]].pop_front(), t);
     end else if (candidates.size() == 0) begin
-      fail("a step without a KV read, and no context has such a step next");
+      fail($sformatf("a step without a KV read at cycle %0d, and no context has one next", t));
+      if (errors == 1) show_next();
     end else begin
       open_steps++;
       open_total++;
