@@ -43,7 +43,8 @@ class elk_row_monitor;
   // DISPATCHED STEPS
   elk_uop_t dispatched_now[$];
   int flushed_now[$];
-  int mac_writes_now[$][2];
+  int write_ctx_now[$];  // MAC writes of this cycle
+  int write_preg_now[$];
   elk_row_readout readouts[NUM_CTX][$];
   int readout_order[$];  // context of each readout step, in pipeline order
   elk_row_step pending[NUM_CTX][$];
@@ -98,7 +99,8 @@ class elk_row_monitor;
   endfunction
 
   function void tap_mac_write(int c, int preg);
-    mac_writes_now.push_back('{c, preg});
+    write_ctx_now.push_back(c);
+    write_preg_now.push_back(preg);
   endfunction
 
   function void tap_flush(int c);
@@ -381,8 +383,9 @@ class elk_row_monitor;
     flushed_now.delete();
     foreach (dispatched_now[i]) expand(dispatched_now[i]);
     dispatched_now.delete();
-    foreach (mac_writes_now[i]) mac_write(mac_writes_now[i][0], mac_writes_now[i][1]);
-    mac_writes_now.delete();
+    foreach (write_ctx_now[i]) mac_write(write_ctx_now[i], write_preg_now[i]);
+    write_ctx_now.delete();
+    write_preg_now.delete();
 
     kv_seen[now] = vrf.kv_valid === 1'b1 && vrf.kv_gnt === 1'b1;
     kv_addr[now] = vrf.kv_addr;
