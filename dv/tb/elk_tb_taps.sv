@@ -201,9 +201,9 @@ endmodule
 // MAC ARRAY STEPS
 // The busy event is high in the cycle after any step entered the array's pipeline.
 module elk_tb_mac_tap (
-    input logic busy_i
+    input logic cnt_busy_o
 );
   import elk_tb_pkg::elk_row_monitor;
 
-  always @(busy_i) elk_row_monitor::busy = busy_i;
+  always @(cnt_busy_o) elk_row_monitor::busy = cnt_busy_o;
 endmodule

@@ -84,8 +84,10 @@ module tb_elk;
   assign vrf_if.drain_valid = dut.u_vrf.gw_valid_i;
   assign vrf_if.drain       = dut.u_vrf.gw_i;
 `endif
+
+  // MAC ARRAY STEPS
 `ifndef ELK_NETLIST
-  bind elk_mac elk_tb_mac_tap mac_tap (.busy_i(cnt_busy_o));
+  bind elk_mac elk_tb_mac_tap mac_tap (.*);
 `endif
 
   // CLOCK
