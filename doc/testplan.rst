@@ -194,6 +194,29 @@ These tests follow the Register room section of the specification. The other con
    * - ``room_blocked_class``
      - Small build only, reset caps. Context 0's gathers fill its class queue while the class is blocked, its next gather waits for class room with one ALU result behind it, and three registers stay free. Context 1 then runs 40 one-register results, which must finish before the class is restored.
 
+Accumulator rows
+----------------
+
+The MAC array section of the specification fixes the accumulator row of every element group, and every instruction that writes the accumulators sweeps the rows in order. A context therefore comes back to a row ``R`` steps after writing it at the earliest (two in the large build, eight in the small one), while an ``ACCRD`` may read a row in the step after a ``PV`` wrote it. The array reads a row several stages before it writes it and forwards a result to a close read of the same row, so these tests sweep the revisit distance from the shortest up to well past that loop.
+
+Both tests run phases in which one to four contexts (one or two on the small build) each run one round at once. The first phases take one, two, three and four contexts in turn, and later ones every context or a random number. A round clears the accumulators in BF16, FP8 E4M3 or INT8, in turn over the phases, loads the query again when the format changed, converts random probabilities to BF16 under a random ``vl``, runs 6 to 14 random items and reads every accumulator out. INT8 groups are gathered from a permuted block table with their page scales from ``SGATHER``, and BF16 and FP8 groups are loaded. Group sizes, probability offsets and scale offsets are drawn from the legal ones. Reads return after 100 to 140 cycles with gaps on R, so the groups of several contexts land together and a ``PV`` takes each group as it lands, with other contexts' steps in between. Every ``ACCRD`` and ``QK`` result is checked at commit and scattered to a ring, and memory is compared with the model after every phase.
+
+The testbench rebuilds the array's step order as the verification notes describe, and each test fails unless it reaches the points below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 40 42
+
+   * - Test
+     - Items
+     - Points to reach
+   * - ``rows_pv``
+     - Mostly ``PV`` on a freshly loaded or gathered group, ``PV`` again on a group already held, and ``QK``, with a few ``RESCALE``, ``ACCCLR`` and ``ACCRD``
+     - ``PV`` after ``PV`` of one context at every distance from ``R`` to ``R + 6`` steps. The first group of a ``PV`` at ``R`` steps behind the previous ``PV``. ``PV`` steps in each format. Revisits with no other context, and with each number of other contexts up to all of them, stepping in between. A ``QK`` step directly followed by another context's ``PV`` step, and the reverse
+   * - ``rows_lane``
+     - Patterns drawn at random. A ``RESCALE`` between two ``PV``. A ``PV`` and an ``ACCRD``, half of them of the slice whose first group lies in the row the ``PV`` wrote last. An ``ACCCLR`` between two ``PV``. A ``RESCALE`` and a ``PV``. Two ``PV`` on groups already held. A ``QK``, or new probabilities
+     - The points of ``rows_pv`` other than the ``QK`` ones, and at ``R`` steps: ``RESCALE`` behind ``PV``, ``PV`` behind ``RESCALE``, ``ACCCLR`` behind ``PV`` and ``PV`` behind ``ACCCLR``. An ``ACCRD`` reading a row one step after a ``PV`` wrote it
+
 Random programs
 ---------------
 

@@ -31,7 +31,9 @@ The testbench top is ``tb_elk`` (dv/tb/tb_elk.sv). It instantiates ``elk_vpu``, 
    * - ``elk_test_*``
      - One class per test, in dv/tests/
    * - ``elk_tb_vrf_if``
-     - Probe of the register file's MAC KV read port and gather drain write inside the top, used only by the ``streams_*`` tests to time chaining. It is the one view the testbench takes past the ports, and it depends on the register file's port names
+     - Probe of the register file's MAC KV read port and gather drain write inside the top, used by the ``streams_*`` tests to time chaining and by the row monitor. It depends on the register file's port names
+   * - ``elk_row_monitor``
+     - Rebuilds the MAC array's step order and counts the distances at which each context comes back to an accumulator row, for the ``rows_*`` tests
 
 A test writes its memory image, takes a copy for the model, and then hands each word of a context's program to the model and to the driver. The model runs the program at once in program order, so the expected state is known before the design starts. The test then waits until every word has been sent, ``CTX_STATUS`` shows each context trapped or with an empty queue and nothing uncommitted, ``qactive_o`` is low and the AXI slave holds no transaction. The wait for ``qactive_o`` matters after a trap, because the bytes of a committed store can reach memory late and only an idle block has an empty store buffer.
 
@@ -60,7 +62,7 @@ The watchdog stops the run with ``$fatal`` after 30,000 cycles without a handsha
 Monitors on unit ports
 ----------------------
 
-Two monitors check registers while a program runs, so that a wrong value is caught at the instruction that wrote it and not only when a test scatters it. They read unit ports through modules bound to ``elk_vrf``, ``elk_commit`` and ``elk_gather`` (dv/tb/elk_tb_taps.sv), which is the one place that names the ports they tap:
+Two monitors check registers while a program runs, so that a wrong value is caught at the instruction that wrote it and not only when a test scatters it. They read unit ports through modules bound to ``elk_vrf``, ``elk_commit`` and ``elk_gather``, and the row monitor below also reads ``elk_mac``. dv/tb/elk_tb_taps.sv is the one place that names the ports they tap:
 
 .. list-table::
    :header-rows: 1
@@ -78,6 +80,9 @@ Two monitors check registers while a program runs, so that a wrong value is caug
    * - ``elk_gather``
      - ``grant_valid_i``/``grant_i``
      - the address, register and groups of each granted burst, to find the groups a bus error leaves undefined
+   * - ``elk_mac``
+     - ``cnt_busy_o``
+     - the cycle of every step of the MAC array, for the row monitor
 
 The model keeps, for each instruction that writes ``vd``, the registers it left, keyed by context and instruction number (a number that runs again after a trap takes the newer result). The monitors process a cycle's events at the falling edge, in the order writes, commits, flushes, bus errors and new dispatches.
 
@@ -87,6 +92,18 @@ The model keeps, for each instruction that writes ``vd``, the registers it left,
 The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for, and the registers whose mapping a commit replaced, noted at every reorder-buffer entry, which the register-room tests compare with the bound of the specification.
 
 A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``.
+
+Row monitor
+-----------
+
+The row monitor of the ``rows_*`` tests works out which context each step of the MAC array belongs to and when it entered the pipeline. It takes every dispatched MAC instruction from the commit tap and expands it into the steps the microarchitecture gives (one per KV group of ``QLOAD``, ``QK`` and ``PV``, one per row of ``RESCALE`` and ``ACCCLR``, one per readout group of ``ACCRD``), each with the accumulator row it reads or writes by the row table of the specification. The row of an ``ACCRD`` group follows the format of the last ``ACCCLR``.
+
+- A KV read on the register file's MAC port names a physical register and group, which must be those of some context's next KV step. A freed register can pass to another context within a few cycles, so only steps dispatched before the read count, and the earliest dispatch is taken. A read that matches no context's next step fails the test, so the monitor also checks the step order.
+- ``cnt_busy_o`` of the MAC array is high in the cycle after any step entered the pipeline. Every KV read must have it one cycle later, and a busy cycle with no KV read is a lane-state or readout step.
+- Readout groups leave the array in step order on its write port, which carries the context, so a readout step goes to the context of the next readout write. The monitor therefore works 48 cycles behind the probes.
+- A lane-state step goes to the only context whose next step can be one. If two contexts could have taken it, the step is left open, both contexts' row times for it are dropped, and a context's open steps are settled at its next KV step. Open steps never count towards a distance.
+
+For every step that reads or writes a row, the monitor counts the distance in steps from the last write of that row by the same context, keyed by the two instructions (``pv>pv``, ``pv>rescale``, ``rescale>pv``, ``pv>accclr``, ``accclr>pv``, ``pv>accrd`` and the others), and separately for a ``PV`` meeting the previous ``PV`` instruction's rows and for the number of other contexts that stepped in between. It also counts a ``QK`` step directly followed by another context's ``PV`` step and the reverse, and the steps that take a row number another context wrote up to four steps before. A write at a distance below two from the last write of its row fails, since the specification rules it out. At the end every dispatched step must have been seen, and the open steps must equal the steps settled for them. The counts are printed as ``cover rows:`` lines, with the steps of each context and the open steps.
 
 Random programs
 ---------------
@@ -251,6 +268,10 @@ Each test runs on fixed seeds, the large build first and then the small one.
      - A context waiting for registers and stopped by a bus error leaves the streams of the other contexts running
    * - ``room_blocked_class``
      - Small build only. A context held by a blocked class with the reset caps leaves the other context the registers for its one-register work
+   * - ``rows_pv``
+     - Accumulator rows. ``PV`` streams of one to four contexts in every format, with ``QK`` between, reach every ``PV`` revisit distance from ``R`` to ``R + 6`` steps, bit-exact against the model
+   * - ``rows_lane``
+     - Accumulator rows. ``RESCALE``, ``ACCCLR`` and ``ACCRD`` directly behind a ``PV`` and ``PV`` directly behind ``RESCALE`` and ``ACCCLR``, in every format on one to four contexts, bit-exact against the model
 
 Status
 ------
@@ -339,6 +360,9 @@ The model and the NumPy checks were first brought up against a stand-in for the 
    * - ``room_blocked_class``
      - fail
      - Context 1 does not finish while context 0's class is blocked. It is listed in the known issues
+   * - ``rows_pv``, ``rows_lane``
+     - pass on the large build, fail on the small build
+     - On seeds 1 to 5 of the large build both tests reached every ``PV`` revisit distance from 2 to at least 23 steps, ``PV`` behind ``PV`` at 2 steps, revisits with none to all three other contexts stepping in between, ``QK`` and ``PV`` of different contexts in consecutive steps, and in ``rows_lane`` ``RESCALE`` and ``ACCCLR`` behind ``PV`` and ``PV`` behind them at 2 steps and ``ACCRD`` 1 step behind ``PV`` (``make top-large-rows_pv``, ``make top-large-rows_lane``, ``SEED=1`` to ``5``). Every result matched the model. On the small build every result matched the model and every point was reached, from 8 steps up, but the issue unit's assertion ``a_alu_order`` fails 14 to 17 times a run. It is listed in the known issues
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
 
