@@ -85,6 +85,11 @@ module tb_elk;
   assign vrf_if.drain       = dut.u_vrf.gw_i;
 `endif
 
+  // MAC ARRAY STEPS
+`ifndef ELK_NETLIST
+  bind elk_mac elk_tb_mac_tap mac_tap (.*);
+`endif
+
   // CLOCK
   // Time units are left to the simulator, since the packages of the design set none.
   // The clock stays low while clk_stop is high.
@@ -250,6 +255,7 @@ module tb_elk;
     void'($value$plusargs("lat_min=%d", env.axi.read_latency_min));
     void'($value$plusargs("lat_max=%d", env.axi.read_latency_max));
     elk_test_streams::vrf = vrf_if;
+    elk_row_monitor::vrf = vrf_if;
     test = make_test(test_name, env);
     if (test == null) begin
       $display("FAIL %s (no such test)", test_name);
