@@ -389,7 +389,8 @@ module elk_issue
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic     [      1:0][NUM_CTX-1:0]               arith_seen_q;
-  logic     [      1:0][NUM_CTX-1:0][WINDOW_W-1:0] arith_last_q;
+  logic     [      1:0][NUM_CTX-1:0][  INUM_W-1:0] arith_last_q;
+  logic     [      1:0][     INUM_W-1:0]           arith_num;  // whole numbers on mi and ai
   elk_uop_t                                        dispatched_q [NUM_ROB];
   logic     [NUM_CTX-1:0]                          st_seen_q;
   logic     [NUM_CTX-1:0][ INUM_W-1:0]             st_last_q;
@@ -398,6 +399,11 @@ module elk_issue
 
   assign arith_take = arith_valid;
   assign store_take = si_valid_o && si_ready_i;
+
+  // The order checks compare whole numbers from the dispatch copy. The ports carry only the low
+  // eight bits, and the last MAC or ALU instruction of a context can be any distance back.
+  assign arith_num[ALU_PORT] = dispatched_q[ai_o.rob].dec.inum;
+  assign arith_num[MAC_PORT] = dispatched_q[mi_o.rob].dec.inum;
 
   // Program order per context and port, independent of the queue's own bookkeeping.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -415,7 +421,7 @@ module elk_issue
           for (int p = 0; p < 2; p++) begin
             if (arith_take[p] && (arith_out[p].dec.ctx == CTX_W'(c))) begin
               arith_seen_q[p][c] <= 1'b1;
-              arith_last_q[p][c] <= arith_out[p].dec.inum[WINDOW_W-1:0];
+              arith_last_q[p][c] <= arith_num[p];
             end
           end
           if (store_take && (si_o.dec.ctx == CTX_W'(c))) begin
@@ -476,11 +482,13 @@ module elk_issue
   `ELK_ASSERT(a_alu_clear_first, ai_valid_o |-> !clear_pending(
               dispatched_q[ai_o.rob], vrf_clr_valid_q, vrf_clr_mask_q, vrf_clr_preg_q))
   `ELK_ASSERT(a_mac_order, arith_take[MAC_PORT] && arith_seen_q[MAC_PORT][mi_o.dec.ctx] |-> $signed
-              (WINDOW_W'(mi_o.dec.inum) - arith_last_q[MAC_PORT][mi_o.dec.ctx]) > 0)
+              (arith_num[MAC_PORT] - arith_last_q[MAC_PORT][mi_o.dec.ctx]) > 0)
   `ELK_ASSERT(a_alu_order, arith_take[ALU_PORT] && arith_seen_q[ALU_PORT][ai_o.dec.ctx] |-> $signed
-              (WINDOW_W'(ai_o.dec.inum) - arith_last_q[ALU_PORT][ai_o.dec.ctx]) > 0)
-  `ELK_ASSERT(a_mac_fields, mi_valid_o |-> mi_o.pdst == dispatched_q[mi_o.rob].pdst)
-  `ELK_ASSERT(a_alu_fields, ai_valid_o |-> ai_o.psrc_b == dispatched_q[ai_o.rob].psrc_b)
+              (arith_num[ALU_PORT] - arith_last_q[ALU_PORT][ai_o.dec.ctx]) > 0)
+  `ELK_ASSERT(a_mac_fields, mi_valid_o |-> (mi_o.pdst == dispatched_q[mi_o.rob].pdst) &&
+                            (mi_o.dec.inum == INUM_W'(arith_num[MAC_PORT][WINDOW_W-1:0])))
+  `ELK_ASSERT(a_alu_fields, ai_valid_o |-> (ai_o.psrc_b == dispatched_q[ai_o.rob].psrc_b) &&
+                            (ai_o.dec.inum == INUM_W'(arith_num[ALU_PORT][WINDOW_W-1:0])))
   `ELK_ASSERT(a_gather_fields, gi_valid_o |-> gi_o.dec.cfg.seq == dispatched_q[gi_o.rob].dec.cfg.seq)
   `ELK_ASSERT(a_scatter_fields,
               si_valid_o |-> si_o.dec.cfg.ring == dispatched_q[si_o.rob].dec.cfg.ring)
