@@ -142,6 +142,9 @@ module tb_issue;
   int n_hold_with_offer;
   int n_gq_done;
   int hold_left;
+  int directed[$];  // ports of context 0's next words, ahead of the random mix
+  int last_num[2][NUM_CTX];  // number last shown on ai or mi, -1 after a flush
+  int n_long_gap[2];  // instructions shown 128 or more numbers after the last on their port
   localparam int CREDIT_FULL[2] = '{ALU_SLOT_DEPTH, MAC_SLOT_DEPTH};
 
   function automatic void fail(input string msg);
@@ -242,6 +245,7 @@ module tb_issue;
     u.rob = ROB_W'(free_robs.pop_front());
     n = $urandom_range(1, 4);
     r = $urandom_range(0, 99);
+    if ((c == 0) && (directed.size() > 0)) r = (directed.pop_front() == P_AI) ? 90 : 50;
     if (r < 5) begin
       u.dec.op = OP_CFG_VL;
       u.dec.queue = Q_NONE;
@@ -373,6 +377,7 @@ module tb_issue;
       slot_free_at[q][c].delete();
       vis_count[q][c] = 0;
       ret_count[q][c] = 0;
+      last_num[q][c] = -1;
     end
     next_inum[c] = committed[c];
   endfunction
@@ -598,6 +603,9 @@ module tb_issue;
               slot_free_at[q][c].push_back(cycle + (($urandom_range(0, 9) == 0) ?
                                                     $urandom_range(20, 80) : $urandom_range(1, 6)));
               vis_count[q][c]++;
+              if ((last_num[q][c] >= 0) && (int'(rob[c][i].uop.dec.inum) - last_num[q][c] >= 128))
+                n_long_gap[q]++;
+              last_num[q][c] = int'(rob[c][i].uop.dec.inum);
             end
           end
           if (port_ready[p] || (p == P_MI) || (p == P_AI)) begin
@@ -740,7 +748,7 @@ module tb_issue;
     end
 
     // a flush now and then (the committed head above is not affected)
-    flush_now = !draining && ($urandom_range(0, 99) == 0);
+    flush_now = !draining && (directed.size() == 0) && ($urandom_range(0, 99) == 0);
     flush_target = $urandom_range(0, NUM_CTX - 1);
     flush_valid <= flush_now;
     flush_ctx   <= CTX_W'(flush_target);
@@ -798,7 +806,7 @@ module tb_issue;
       dsp_valid <= 1'b0;
     end
     if (!dsp_valid || dsp_ready || (flush_valid && (dsp.dec.ctx == flush_ctx))) begin
-      c = $urandom_range(0, NUM_CTX - 1);
+      c = (directed.size() > 0) ? 0 : $urandom_range(0, NUM_CTX - 1);
       rob_used = dsp_valid ? 1 : 0;
       for (int cc = 0; cc < NUM_CTX; cc++) rob_used += rob[cc].size();
       if (!draining && (sent < NUM_WORDS) && (rob_used < NUM_ROB) && (free_regs.size() >= 4) &&
@@ -861,6 +869,7 @@ module tb_issue;
         vis_count[q][c] = 0;
         ret_count[q][c] = 0;
         cred_prev[q][c] = CREDIT_FULL[q];
+        last_num[q][c] = -1;
       end
     end
     for (int k = 0; k < NUM_CLASSES; k++) begin
@@ -936,6 +945,18 @@ module tb_issue;
     reset_done = 1'b0;
     reset_model();
     for (int c = 0; c < NUM_CTX; c++) cap_iq[c] = 8'(CAP);
+
+    // LONG GAPS ON ONE PORT
+    // Context 0 starts with 140 MAC words between two ALU words and then 140 ALU words between
+    // two MAC words, so the numbers on each port jump by more than the eight bits the ports
+    // carry. No flush is drawn while these words are sent, and the last eight MAC words keep
+    // the second pair clear of one.
+    directed.push_back(P_AI);
+    repeat (140) directed.push_back(P_MI);
+    repeat (2) directed.push_back(P_AI);
+    repeat (140) directed.push_back(P_AI);
+    repeat (10) directed.push_back(P_MI);
+    for (int q = 0; q < 2; q++) n_long_gap[q] = 0;
     for (int p = 0; p < 4; p++) begin
       n_issued[p]   = 0;
       ready_odds[p] = 7;
@@ -997,6 +1018,7 @@ module tb_issue;
     $display("queue-full cycles %0d", n_full);
     $display("credit-stalled context cycles %0d, flushes with credits out %0d, reads ended %0d",
              n_credit_stall, n_flush_with_credits_out, n_gq_done);
+    $display("long gaps on ai %0d, on mi %0d", n_long_gap[0], n_long_gap[1]);
     $display("class blocked with two reads past the check %0d, hold cycles %0d (%0d ended with an offer)",
              n_class_blocked_past2, n_hold_cycles, n_hold_with_offer);
     for (int k = 0; k < NUM_CLASSES; k++) begin
@@ -1007,6 +1029,8 @@ module tb_issue;
     if (n_flush_with_credits_out == 0) fail("no flush met credits out");
     if (n_class_blocked_past2 == 0) fail("no class was blocked by two reads past the check");
     if (n_hold_with_offer == 0) fail("no hold met an offer");
+    if (n_long_gap[0] == 0) fail("no ALU instruction came 128 numbers after the one before");
+    if (n_long_gap[1] == 0) fail("no MAC instruction came 128 numbers after the one before");
     if (errors == 0) $display("PASS tb_issue");
     else $display("FAIL tb_issue: %0d errors, first ones above", errors);
     $finish;
