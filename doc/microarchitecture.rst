@@ -515,7 +515,7 @@ An entry keeps only the fields that the unit behind its queue reads (``elk_issue
      - ``dec.ctx``, ``dec.inum`` bits 7:0, ``dec.op``, ``dec.is_mac``, ``dec.word`` bits 37:0, ``dec.cfg.fmt``, ``dec.cfg.vl``, ``rob``, ``psrc_a``, ``psrc_b``, ``psrc_c``, ``pdst``
      - 183
 
-A whole uop is 481 bits. The queues compare instruction numbers in eight bits in any case (see Store rule), so the load and arithmetic entries keep only those. The store entry keeps the whole number, because the scatter unit tracks the commit order of fences with it. The source masks that the store queue checks are derived at insertion and kept beside the entry, as before. The assertions that need fields which no entry keeps, such as the source groups of a MAC or ALU instruction, read them from a simulation-only copy of each dispatched uop indexed by its reorder-buffer entry.
+A whole uop is 481 bits. The queues compare instruction numbers in eight bits in any case (see Store rule), so the load and arithmetic entries keep only those. The store entry keeps the whole number, because the scatter unit tracks the commit order of fences with it. The source masks that the store queue checks are derived at insertion and kept beside the entry, as before. The assertions that need fields which no entry keeps, such as the source groups of a MAC or ALU instruction, read them from a simulation-only copy of each dispatched uop indexed by its reorder-buffer entry. The program-order assertions of ``mi`` and ``ai`` (``a_mac_order``, ``a_alu_order``) take the whole instruction number from that copy as well. Eight bits cover the instructions a context holds, but not the distance back to the last instruction the context sent on the same port, which exceeds 127 at the start of a round in the small build's row tests.
 
 Age matrix
 ~~~~~~~~~~

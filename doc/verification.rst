@@ -361,10 +361,12 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - fail
      - Context 1 does not finish while context 0's class is blocked. It is listed in the known issues
    * - ``rows_pv``, ``rows_lane``
-     - pass on the large build, fail on the small build
-     - On seeds 1 to 5 of the large build both tests reached every ``PV`` revisit distance from 2 to at least 23 steps, ``PV`` behind ``PV`` at 2 steps, revisits with none to all three other contexts stepping in between, ``QK`` and ``PV`` of different contexts in consecutive steps, and in ``rows_lane`` ``RESCALE`` and ``ACCCLR`` behind ``PV`` and ``PV`` behind them at 2 steps and ``ACCRD`` 1 step behind ``PV`` (``make top-large-rows_pv``, ``make top-large-rows_lane``, ``SEED=1`` to ``5``). Every result matched the model. On the small build every result matched the model and every point was reached, from 8 steps up, but the issue unit's assertion ``a_alu_order`` fails 14 to 17 times a run. It is listed in the known issues
+     - pass
+     - On seeds 1 to 5 of the large build both tests reached every ``PV`` revisit distance from 2 to at least 23 steps, ``PV`` behind ``PV`` at 2 steps, revisits with none to all three other contexts stepping in between, ``QK`` and ``PV`` of different contexts in consecutive steps, and in ``rows_lane`` ``RESCALE`` and ``ACCCLR`` behind ``PV`` and ``PV`` behind them at 2 steps and ``ACCRD`` 1 step behind ``PV`` (``make top-large-rows_pv``, ``make top-large-rows_lane``, ``SEED=1`` to ``5``). Every result matched the model. On the small build both tests pass on the same seeds (``make top-small-rows_pv``, ``make top-small-rows_lane``), with every result matching the model and every point reached from 8 steps up
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
+
+The issue unit testbench starts with a directed case before its random words. Context 0 sends 140 MAC instructions between two ALU instructions and then 140 ALU instructions between two MAC instructions, with no flush meanwhile, so the instruction number on each port jumps by more than the eight bits the ports carry. The order assertions must hold across the jump, and the run fails if either jump is missing (``make unit-issue-large``, ``make unit-issue-small``).
 
 ``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
 
