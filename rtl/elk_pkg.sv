@@ -216,7 +216,7 @@ package elk_pkg;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  psrc_b;
     logic [PREG_W-1:0]                      psrc_c;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  pdst;
-    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  pold;  // previous mappings, freed at commit
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  pold;  // previous mappings, released at map commit
   } elk_uop_t;
 
   // COMPLETION, COMMIT AND TRAP
@@ -236,6 +236,30 @@ package elk_pkg;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pdst;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pold;
   } elk_cmt_t;
+
+  // Source registers of an instruction, for the reader counts of rename.
+  localparam int unsigned MAX_SRCS = 2 * MAX_GROUP_REGS + 1;
+
+  typedef struct packed {
+    logic [MAX_SRCS-1:0]             valid;
+    logic [MAX_SRCS-1:0][PREG_W-1:0] preg;
+  } elk_srcs_t;
+
+  // Instructions that complete at allocation read no register and are not counted.
+  function automatic elk_srcs_t uop_srcs(input elk_uop_t uop);
+    elk_srcs_t srcs;
+    logic      counted;
+    counted = (uop.dec.queue != Q_NONE);
+    for (int i = 0; i < MAX_GROUP_REGS; i++) begin
+      srcs.valid[i] = counted && uop.dec.src_a.valid && (3'(i) < uop.dec.src_a.n);
+      srcs.preg[i]  = uop.psrc_a[i];
+      srcs.valid[MAX_GROUP_REGS+i] = counted && uop.dec.src_b.valid && (3'(i) < uop.dec.src_b.n);
+      srcs.preg[MAX_GROUP_REGS+i]  = uop.psrc_b[i];
+    end
+    srcs.valid[MAX_SRCS-1] = counted && uop.dec.src_c.valid;
+    srcs.preg[MAX_SRCS-1]  = uop.psrc_c;
+    return srcs;
+  endfunction
 
   typedef struct packed {
     elk_trap_e         cause;

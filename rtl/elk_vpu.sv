@@ -126,6 +126,10 @@ module elk_vpu
   logic [ADDR_W-1:0]             wr_err_info;
   logic                          cmt_valid;
   elk_cmt_t                      cmt;
+  logic                          map_valid;
+  elk_cmt_t                      map;
+  logic [3:0]                    read_done_valid;
+  elk_srcs_t [3:0]               read_done;
   logic                          flush_valid;
   logic [CTX_W-1:0]              flush_ctx;
   logic                          trap_valid;
@@ -159,6 +163,7 @@ module elk_vpu
   logic [MAX_GROUP_REGS-1:0]     vrf_clr_mask;
   logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] vrf_clr_preg;
   logic [NUM_PREGS-1:0]          preg_pending;
+  logic [NUM_PREGS-1:0]          vrf_set;
   logic [NUM_PREGS-1:0][GROUPS_PER_REG-1:0] vrf_written;
   logic [NUM_PREGS-1:0]          vrf_reg_written;
   logic [NUM_VRF_WRITERS-1:0]    vrf_wr_done_valid;
@@ -381,9 +386,14 @@ module elk_vpu
     .ren_ready_i     (ren_ready),
     .cmt_valid_i     (cmt_valid),
     .cmt_i           (cmt),
+    .map_valid_i     (map_valid),
+    .map_i           (map),
     .flush_valid_i   (flush_valid),
     .flush_ctx_i     (flush_ctx),
     .preg_pending_i  (preg_pending),
+    .read_done_valid_i(read_done_valid),
+    .read_done_i     (read_done),
+    .vrf_set_o       (vrf_set),
     .cap_preg_i      (cap_preg),
     .head_valid_i    (head_valid),
     .head_regs_i     (head_regs),
@@ -409,6 +419,8 @@ module elk_vpu
     .cpl_mac_i          (cpl_mac),
     .cpl_alu_valid_i    (cpl_alu_valid),
     .cpl_alu_i          (cpl_alu),
+    .slot_valid_i       ({ai_valid, mi_valid}),
+    .slot_rob_i         ({ai.rob, mi.rob}),
     .rd_err_valid_i     (rd_err_valid),
     .rd_err_ctx_i       (rd_err_ctx),
     .rd_err_info_i      (rd_err_info),
@@ -417,6 +429,10 @@ module elk_vpu
     .wr_err_info_i      (wr_err_info),
     .cmt_valid_o        (cmt_valid),
     .cmt_o              (cmt),
+    .map_valid_o        (map_valid),
+    .map_o              (map),
+    .read_done_valid_o  (read_done_valid),
+    .read_done_o        (read_done),
     .flush_valid_o      (flush_valid),
     .flush_ctx_o        (flush_ctx),
     .trap_valid_o       (trap_valid),
@@ -647,6 +663,7 @@ module elk_vpu
     .clr_valid_i     (vrf_clr_valid),
     .clr_mask_i      (vrf_clr_mask),
     .clr_preg_i      (vrf_clr_preg),
+    .set_i           (vrf_set),
     .flush_valid_i   (flush_valid),
     .flush_ctx_i     (flush_ctx),
     .epoch_i         (epoch),

@@ -18,6 +18,8 @@ module elk_commit
     input  elk_cpl_t                                cpl_mac_i,
     input  logic                                    cpl_alu_valid_i,
     input  elk_cpl_t                                cpl_alu_i,
+    input  logic          [        1:0]             slot_valid_i,  // MAC, ALU stream slot entry
+    input  logic          [        1:0][  ROB_W-1:0] slot_rob_i,
     input  logic                                    rd_err_valid_i,
     input  logic          [  CTX_W-1:0]             rd_err_ctx_i,
     input  logic          [ ADDR_W-1:0]             rd_err_info_i,
@@ -26,6 +28,10 @@ module elk_commit
     input  logic          [ ADDR_W-1:0]             wr_err_info_i,
     output logic                                    cmt_valid_o,
     output elk_cmt_t                                cmt_o,
+    output logic                                    map_valid_o,
+    output elk_cmt_t                                map_o,
+    output logic          [        3:0]             read_done_valid_o,
+    output elk_srcs_t     [        3:0]             read_done_o,
     output logic                                    flush_valid_o,
     output logic          [  CTX_W-1:0]             flush_ctx_o,
     output logic                                    trap_valid_o,
@@ -65,6 +71,11 @@ module elk_commit
   elk_areg_grp_t [NUM_ROB-1:0] entry_dst_q;
   logic [NUM_ROB-1:0][MAX_GROUP_REGS-1:0][PREG_W-1:0] entry_pdst_q;
   logic [NUM_ROB-1:0][MAX_GROUP_REGS-1:0][PREG_W-1:0] entry_pold_q;
+  elk_srcs_t [NUM_ROB-1:0] entry_srcs_q;
+  logic [NUM_ROB-1:0] past_q;  // can no longer trap
+  logic [NUM_ROB-1:0] past_d;
+  logic [NUM_ROB-1:0] mapped_q;  // mapping committed
+  logic [NUM_ROB-1:0] mapped_d;
 
   // CONTEXT STATE
   logic [NUM_CTX-1:0][ROB_W-1:0] head_q;
@@ -86,6 +97,11 @@ module elk_commit
   logic [COUNT_W-1:0] free_count_q;
   logic [COUNT_W-1:0] free_count_d;
   logic [CTX_W-1:0] commit_rr_q;
+  logic [NUM_CTX-1:0][ROB_W-1:0] map_ptr_q;  // oldest entry whose mapping is not committed
+  logic [NUM_CTX-1:0][ROB_W-1:0] map_ptr_d;
+  logic [NUM_CTX-1:0][COUNT_W-1:0] unmapped_q;
+  logic [NUM_CTX-1:0][COUNT_W-1:0] unmapped_d;
+  logic [CTX_W-1:0] map_rr_q;
   logic [CTX_W-1:0] flush_rr_q;
 
   // OUTPUT REGISTERS
@@ -93,6 +109,8 @@ module elk_commit
   elk_uop_t dsp_q;
   logic cmt_valid_q;
   elk_cmt_t cmt_q;
+  logic map_valid_q;
+  elk_cmt_t map_q;
 
   // ALLOCATION
   logic [NUM_ROB-1:0] free_vec;
@@ -106,6 +124,13 @@ module elk_commit
   logic alloc;
   elk_trap_e alloc_trap;
   logic [INFO_W-1:0] alloc_info;
+
+  // MAP COMMIT SELECTION
+  logic [NUM_CTX-1:0] map_ok;
+  logic [NUM_CTX-1:0] map_first;
+  logic map_go;
+  logic [CTX_W-1:0] map_ctx;
+  logic [ROB_W-1:0] map_entry;
 
   // COMMIT SELECTION
   logic [NUM_CTX-1:0] head_ok;
@@ -180,11 +205,69 @@ module elk_commit
     end
   end
 
+  // MAP COMMIT SELECTION
+  // Mappings commit in program order per context, once the entry and every older one of its
+  // context can no longer trap. A context whose head is not mapped yet goes first, because
+  // the head cannot commit before its mapping.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      map_ok[c] = (unmapped_q[c] != '0) && !trapped_q[c] && past_q[map_ptr_q[c]];
+      map_first[c] = map_ok[c] && !mapped_q[head_q[c]];
+    end
+  end
+
+  always_comb begin
+    map_go  = 1'b0;
+    map_ctx = map_rr_q;
+    for (int i = NUM_CTX; i >= 1; i--) begin
+      if (map_ok[CTX_W'(map_rr_q+CTX_W'(i))]) begin
+        map_go  = 1'b1;
+        map_ctx = CTX_W'(map_rr_q + CTX_W'(i));
+      end
+    end
+    for (int i = NUM_CTX; i >= 1; i--) begin
+      if (map_first[CTX_W'(map_rr_q+CTX_W'(i))]) begin
+        map_ctx = CTX_W'(map_rr_q + CTX_W'(i));
+      end
+    end
+  end
+
+  assign map_entry = map_ptr_q[map_ctx];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_valid_q <= 1'b0;
+      map_rr_q    <= '0;
+    end else begin
+      map_valid_q <= map_go;
+      if (map_go) begin
+        map_rr_q <= map_ctx;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (map_go) begin
+      map_q.ctx  <= map_ctx;
+      map_q.rob  <= map_entry;
+      map_q.inum <= cmt_inum_q[map_ctx] + INUM_W'(count_q[map_ctx] - unmapped_q[map_ctx]);
+      map_q.op   <= entry_op_q[map_entry];
+      map_q.dst  <= entry_dst_q[map_entry];
+      map_q.pdst <= entry_pdst_q[map_entry];
+      map_q.pold <= entry_pold_q[map_entry];
+    end
+  end
+
+  assign map_valid_o = map_valid_q;
+  assign map_o = map_q;
+
   // COMMIT SELECTION
+  // A head whose mapping is not committed yet commits together with it.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       head_ok[c] = (count_q[c] != '0) && !trapped_q[c] && done_q[head_q[c]] &&
-                   (trap_q[head_q[c]] == TRAP_NONE);
+                   (trap_q[head_q[c]] == TRAP_NONE) &&
+                   (mapped_q[head_q[c]] || (map_go && (map_ctx == CTX_W'(c))));
       head_trap[c] = (count_q[c] != '0) && !trapped_q[c] && done_q[head_q[c]] &&
                      (trap_q[head_q[c]] != TRAP_NONE);
     end
@@ -232,11 +315,12 @@ module elk_commit
   assign cmt_o = cmt_q;
 
   // FLUSH SELECTION
-  // A context whose commit event is on the outputs this cycle is flushed one cycle later, so
-  // that no unit sees a commit and a flush of one context together.
+  // A context whose commit or map commit event is on the outputs this cycle is flushed one
+  // cycle later, so that no unit sees either event and a flush of one context together.
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
-      flush_cand[c] = pending_q[c] && !(cmt_valid_q && (cmt_q.ctx == CTX_W'(c)));
+      flush_cand[c] = pending_q[c] && !(cmt_valid_q && (cmt_q.ctx == CTX_W'(c)))
+                   && !(map_valid_q && (map_q.ctx == CTX_W'(c)));
     end
   end
 
@@ -343,6 +427,8 @@ module elk_commit
   always_comb begin
     busy_d   = busy_q & ~flush_hit;
     done_d   = done_q;
+    past_d   = past_q;
+    mapped_d = mapped_q;
     hazard_d = hazard_q;
     trap_d   = trap_q;
     info_d   = info_q;
@@ -350,9 +436,19 @@ module elk_commit
     if (cmt_go) begin
       busy_d[cmt_entry] = 1'b0;
     end
+    if (map_go) begin
+      mapped_d[map_entry] = 1'b1;
+    end
+
+    for (int s = 0; s < 2; s++) begin
+      if (slot_valid_i[s]) begin
+        past_d[slot_rob_i[s]] = 1'b1;
+      end
+    end
 
     for (int p = 0; p < NUM_CPL; p++) begin
       if (cpl_valid[p]) begin
+        past_d[cpl[p].rob]   = past_d[cpl[p].rob] || (cpl[p].trap == TRAP_NONE);
         done_d[cpl[p].rob]   = 1'b1;
         hazard_d[cpl[p].rob] = (cpl[p].trap != TRAP_NONE);
         trap_d[cpl[p].rob]   = cpl[p].trap;
@@ -363,6 +459,8 @@ module elk_commit
     if (alloc) begin
       busy_d[alloc_idx]   = 1'b1;
       done_d[alloc_idx]   = !ren_forward;
+      past_d[alloc_idx]   = !ren_forward && (alloc_trap == TRAP_NONE);
+      mapped_d[alloc_idx] = 1'b0;
       hazard_d[alloc_idx] = (ren_i.dec.trap != TRAP_NONE) || (ren_i.dec.queue == Q_LOAD);
       trap_d[alloc_idx]   = alloc_trap;
       info_d[alloc_idx]   = alloc_info;
@@ -373,12 +471,16 @@ module elk_commit
     if (!rst_ni) begin
       busy_q   <= '0;
       done_q   <= '0;
+      past_q   <= '0;
+      mapped_q <= '0;
       hazard_q <= '0;
       trap_q   <= {NUM_ROB{TRAP_NONE}};
       info_q   <= '0;
     end else begin
       busy_q   <= busy_d;
       done_q   <= done_d;
+      past_q   <= past_d;
+      mapped_q <= mapped_d;
       hazard_q <= hazard_d;
       trap_q   <= trap_d;
       info_q   <= info_d;
@@ -393,6 +495,7 @@ module elk_commit
       entry_dst_q[alloc_idx]  <= ren_i.dec.dst;
       entry_pdst_q[alloc_idx] <= ren_i.pdst;
       entry_pold_q[alloc_idx] <= ren_i.pold;
+      entry_srcs_q[alloc_idx] <= uop_srcs(ren_i);
       if (count_q[ren_ctx] != '0) begin
         next_q[tail_q[ren_ctx]] <= alloc_idx;
       end
@@ -407,6 +510,8 @@ module elk_commit
     tail_d = tail_q;
     count_d = count_q;
     free_count_d = free_count_q;
+    map_ptr_d = map_ptr_q;
+    unmapped_d = unmapped_q;
 
     for (int c = 0; c < NUM_CTX; c++) begin
       if (cmt_go && (cmt_ctx == CTX_W'(c))) begin
@@ -414,17 +519,26 @@ module elk_commit
         head_d[c] = next_q[head_q[c]];
         free_count_d = free_count_d + COUNT_W'(1);
       end
+      if (map_go && (map_ctx == CTX_W'(c))) begin
+        unmapped_d[c] = unmapped_d[c] - COUNT_W'(1);
+        map_ptr_d[c]  = next_q[map_ptr_q[c]];
+      end
       if (alloc && (ren_ctx == CTX_W'(c))) begin
         if (count_d[c] == '0) begin
           head_d[c] = alloc_idx;
         end
+        if (unmapped_d[c] == '0) begin
+          map_ptr_d[c] = alloc_idx;
+        end
+        unmapped_d[c] = unmapped_d[c] + COUNT_W'(1);
         count_d[c] = count_d[c] + COUNT_W'(1);
         tail_d[c] = alloc_idx;
         free_count_d = free_count_d - COUNT_W'(1);
       end
       if (flush_valid_o && (flush_ctx_o == CTX_W'(c))) begin
-        count_d[c]   = '0;
-        free_count_d = free_count_d + count_q[c];
+        count_d[c]    = '0;
+        unmapped_d[c] = '0;
+        free_count_d  = free_count_d + count_q[c];
       end
     end
   end
@@ -434,11 +548,15 @@ module elk_commit
       head_q <= '0;
       tail_q <= '0;
       count_q <= '0;
+      map_ptr_q <= '0;
+      unmapped_q <= '0;
       free_count_q <= COUNT_W'(NUM_ROB);
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
       count_q <= count_d;
+      map_ptr_q <= map_ptr_d;
+      unmapped_q <= unmapped_d;
       free_count_q <= free_count_d;
     end
   end
@@ -541,6 +659,33 @@ module elk_commit
   assign cmt_inum_o  = cmt_inum_q;
   assign safe_inum_o = safe_inum_q;
 
+  // READS DONE
+  // A completed instruction has read all its sources. A completion in the flush cycle of its
+  // context is not reported, because rename clears the context's reader counts then.
+  logic [NUM_CPL-1:0] read_done_valid_q;
+  elk_srcs_t [NUM_CPL-1:0] read_done_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_done_valid_q <= '0;
+    end else begin
+      for (int p = 0; p < NUM_CPL; p++) begin
+        read_done_valid_q[p] <= cpl_valid[p] && !(flush_valid_o && (flush_ctx_o == cpl[p].ctx));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < NUM_CPL; p++) begin
+      if (cpl_valid[p]) begin
+        read_done_q[p] <= entry_srcs_q[cpl[p].rob];
+      end
+    end
+  end
+
+  assign read_done_valid_o = read_done_valid_q;
+  assign read_done_o = read_done_q;
+
   // ROOM AND IDLE
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -554,6 +699,11 @@ module elk_commit
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [COUNT_W+CTX_W-1:0] held_total;
+
+  logic [ROB_W-1:0] map_num;  // low bits of the number the map commit is due at
+
+  assign map_num = cmt_inum_q[map_ctx][ROB_W-1:0]
+                 + ROB_W'(count_q[map_ctx] - unmapped_q[map_ctx]);
 
   always_comb begin
     held_total = (COUNT_W + CTX_W)'(free_count_q);
@@ -592,6 +742,13 @@ module elk_commit
       a_cmt_order,
       cmt_go |-> (entry_ctx_q[cmt_entry] == cmt_ctx) && (entry_num_q[cmt_entry] == cmt_inum_q[cmt_ctx][ROB_W-1:0]))
   `ELK_ASSERT(a_cmt_not_trapped, cmt_go |-> !trapped_q[cmt_ctx])
+  `ELK_ASSERT(a_cmt_mapped, cmt_go |-> mapped_q[cmt_entry] || (map_go && (map_entry == cmt_entry)))
+
+  // map commit
+  `ELK_ASSERT(a_map_past, map_go |-> busy_q[map_entry] && past_q[map_entry] && !mapped_q[map_entry])
+  `ELK_ASSERT(a_map_order, map_go |-> (entry_ctx_q[map_entry] == map_ctx) &&
+              (entry_num_q[map_entry] == map_num))
+  `ELK_ASSERT(a_flush_not_map, flush_valid_o && map_valid_o |-> map_o.ctx != flush_ctx_o)
 
   // completion
   for (genvar p = 0; p < NUM_CPL; p++) begin : g_cpl_check
@@ -611,6 +768,8 @@ module elk_commit
   `ELK_ASSERT(a_no_words_after_flush, ren_valid_i && trapped_q[ren_ctx] |-> pending_q[ren_ctx])
 
   for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx_check
+    `ELK_ASSERT(a_unmapped_count, unmapped_q[c] <= count_q[c])
+    `ELK_ASSERT(a_mapped_head, (unmapped_q[c] != count_q[c]) |-> mapped_q[head_q[c]])
     `ELK_ASSERT(a_safe_ahead, $signed(safe_inum_q[c] - cmt_inum_q[c]) >= -1)
     `ELK_ASSERT(a_trap_number,
                 head_trap[c] |-> (entry_num_q[head_q[c]] == cmt_inum_q[c][ROB_W-1:0]))
@@ -624,6 +783,8 @@ module elk_commit
   `ELK_COVER(c_err_with_trap, rd_err_valid_i && head_trap[rd_err_ctx_i])
   `ELK_COVER(c_flush_deferred, |pending_q && !flush_valid_o)
   `ELK_COVER(c_full, free_count_q == '0)
+  `ELK_COVER(c_map_ahead, map_go && !done_q[map_entry])
+  `ELK_COVER(c_map_with_commit, map_go && cmt_go && (map_entry == cmt_entry))
 `endif
 
 endmodule

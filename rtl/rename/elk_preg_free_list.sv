@@ -1,4 +1,4 @@
-// Physical-register free list with preselected allocation candidates and deferred release.
+// Physical-register free list with preselected allocation candidates and held release.
 module elk_preg_free_list
   import elk_pkg::*;
 #(
@@ -15,15 +15,15 @@ module elk_preg_free_list
     output logic [       SLOTS-1:0][PREG_W-1:0] cand_o,
     output logic [SLOT_COUNT_W-1:0]             cand_count_o,
 
-    // COMMIT AND FLUSH
-    input logic                                cmt_valid_i,
-    input logic [       CTX_W-1:0]             cmt_ctx_i,
-    input logic [SLOT_COUNT_W-1:0]             cmt_count_i,
-    input logic [       SLOTS-1:0][PREG_W-1:0] cmt_pdst_i,
-    input logic [       SLOTS-1:0][PREG_W-1:0] cmt_pold_i,
+    // MAP COMMIT AND FLUSH
+    input logic                                map_valid_i,
+    input logic [       CTX_W-1:0]             map_ctx_i,
+    input logic [SLOT_COUNT_W-1:0]             map_count_i,
+    input logic [       SLOTS-1:0][PREG_W-1:0] map_pdst_i,
+    input logic [       SLOTS-1:0][PREG_W-1:0] map_pold_i,
     input logic                                flush_valid_i,
     input logic [       CTX_W-1:0]             flush_ctx_i,
-    input logic [   NUM_PREGS-1:0]             preg_pending_i,
+    input logic [   NUM_PREGS-1:0]             hold_i,  // bursts, readers or a producer remain
 
     // STATE FOR CHECKS
     output logic [NUM_PREGS-1:0]            free_o,
@@ -41,8 +41,8 @@ module elk_preg_free_list
   localparam int unsigned PLENTY = 2 * SLOTS;
 
   logic [   NUM_PREGS-1:0]             free_q;
-  logic [   NUM_PREGS-1:0]             spec_q;  // allocated to an uncommitted instruction
-  logic [   NUM_PREGS-1:0]             deferred_q;  // released while a burst still targets it
+  logic [   NUM_PREGS-1:0]             spec_q;  // allocated, mapping not yet committed
+  logic [   NUM_PREGS-1:0]             deferred_q;  // released while still held
   logic [   NUM_PREGS-1:0][ CTX_W-1:0] owner_q;
   logic [       SLOTS-1:0][PREG_W-1:0] cand_q;
   logic [SLOT_COUNT_W-1:0]             cand_count_q;
@@ -134,30 +134,30 @@ module elk_preg_free_list
   end
 
   // RELEASE
-  logic [NUM_PREGS-1:0] cmt_pdst_mask;
-  logic [NUM_PREGS-1:0] cmt_pold_mask;
-  logic [NUM_PREGS-1:0] spec_after_commit;
+  logic [NUM_PREGS-1:0] map_pdst_mask;
+  logic [NUM_PREGS-1:0] map_pold_mask;
+  logic [NUM_PREGS-1:0] spec_after_map;
   logic [NUM_PREGS-1:0] flush_mask;
   logic [NUM_PREGS-1:0] release_mask;
 
   always_comb begin
-    cmt_pdst_mask = '0;
-    cmt_pold_mask = '0;
+    map_pdst_mask = '0;
+    map_pold_mask = '0;
     for (int i = 0; i < SLOTS; i++) begin
-      if (cmt_valid_i && (SLOT_COUNT_W'(i) < cmt_count_i)) begin
-        cmt_pdst_mask = cmt_pdst_mask | decode(cmt_pdst_i[i]);
-        cmt_pold_mask = cmt_pold_mask | decode(cmt_pold_i[i]);
+      if (map_valid_i && (SLOT_COUNT_W'(i) < map_count_i)) begin
+        map_pdst_mask = map_pdst_mask | decode(map_pdst_i[i]);
+        map_pold_mask = map_pold_mask | decode(map_pold_i[i]);
       end
     end
   end
 
-  assign spec_after_commit = spec_q & ~cmt_pdst_mask;
+  assign spec_after_map = spec_q & ~map_pdst_mask;
 
   for (genvar p = 0; p < NUM_PREGS; p++) begin : g_flush
-    assign flush_mask[p] = flush_valid_i && spec_after_commit[p] && (owner_q[p] == flush_ctx_i);
+    assign flush_mask[p] = flush_valid_i && spec_after_map[p] && (owner_q[p] == flush_ctx_i);
   end
 
-  assign release_mask = cmt_pold_mask | flush_mask;
+  assign release_mask = map_pold_mask | flush_mask;
 
   // PLENTY FLAG
   // Eight free registers in one cycle leave at least four after the next refill, whatever is
@@ -180,15 +180,17 @@ module elk_preg_free_list
       end
       spec_q     <= '0;
       deferred_q <= '0;
-      owner_q    <= '0;
+      for (int p = 0; p < NUM_PREGS; p++) begin
+        owner_q[p] <= (p < MAPPED) ? CTX_W'(p / NUM_AREGS) : '0;
+      end
       for (int i = 0; i < SLOTS; i++) begin
         cand_q[i] <= PREG_W'(MAPPED + i);
       end
       cand_count_q <= SLOT_COUNT_W'(SLOTS);
     end else begin
-      free_q       <= (free_q & ~taken_mask) | ((release_mask | deferred_q) & ~preg_pending_i);
-      deferred_q   <= (release_mask | deferred_q) & preg_pending_i;
-      spec_q       <= (spec_after_commit & ~flush_mask) | alloc_mask;
+      free_q       <= (free_q & ~taken_mask) | ((release_mask | deferred_q) & ~hold_i);
+      deferred_q   <= (release_mask | deferred_q) & hold_i;
+      spec_q       <= (spec_after_map & ~flush_mask) | alloc_mask;
       cand_q       <= cand_d;
       cand_count_q <= cand_count_d;
       for (int p = 0; p < NUM_PREGS; p++) begin
@@ -214,6 +216,14 @@ module elk_preg_free_list
   logic                    cand_overlap;
   logic                    pdst_foreign;
 
+  function automatic logic [NUM_PREGS-1:0] owned_by(input logic [CTX_W-1:0] c);
+    logic [NUM_PREGS-1:0] mask;
+    for (int p = 0; p < NUM_PREGS; p++) begin
+      mask[p] = (owner_q[p] == c);
+    end
+    return mask;
+  endfunction
+
   always_comb begin
     cand_bits    = '0;
     cand_overlap = 1'b0;
@@ -231,7 +241,7 @@ module elk_preg_free_list
   always_comb begin
     pdst_foreign = 1'b0;
     for (int p = 0; p < NUM_PREGS; p++) begin
-      pdst_foreign = pdst_foreign | (cmt_pdst_mask[p] && (owner_q[p] != cmt_ctx_i));
+      pdst_foreign = pdst_foreign | (map_pdst_mask[p] && (owner_q[p] != map_ctx_i));
     end
   end
 
@@ -243,14 +253,16 @@ module elk_preg_free_list
   `ELK_ASSERT(a_cand_unique, !cand_overlap)
   `ELK_ASSERT(a_total, $countones(free_q) + $countones(spec_q) + $countones(deferred_q)
               + int'(cand_bits) + MAPPED == NUM_PREGS)
-  `ELK_ASSERT(a_pdst_speculative, (cmt_pdst_mask & ~spec_q) == '0)
+  `ELK_ASSERT(a_pdst_speculative, (map_pdst_mask & ~spec_q) == '0)
   `ELK_ASSERT(a_pdst_owner, !pdst_foreign)
-  `ELK_ASSERT(a_pold_held, (cmt_pold_mask & (free_q | spec_q | deferred_q)) == '0)
+  `ELK_ASSERT(a_pold_held, (map_pold_mask & (free_q | spec_q | deferred_q)) == '0)
+  `ELK_ASSERT(a_pold_owner, (map_pold_mask & ~owned_by(map_ctx_i)) == '0)
+  `ELK_ASSERT(a_free_not_held, (free_q & hold_i) == '0)
   `ELK_ASSERT(a_no_alloc_on_flush,
               !(flush_valid_i && flush_ctx_i == alloc_ctx_i && alloc_count_i != '0))
-  `ELK_ASSERT_KNOWN(a_pending_known, preg_pending_i)
+  `ELK_ASSERT_KNOWN(a_hold_known, hold_i)
   `ELK_COVER(c_deferred, |deferred_q)
-  `ELK_COVER(c_deferred_freed, |(deferred_q & ~preg_pending_i))
+  `ELK_COVER(c_deferred_freed, |(deferred_q & ~hold_i))
   `ELK_ASSERT(a_plenty_refill, plenty_q |=> cand_count_q == SLOT_COUNT_W'(SLOTS))
   `ELK_COVER(c_empty, cand_count_q == '0)
 `endif

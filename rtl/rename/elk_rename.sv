@@ -15,12 +15,19 @@ module elk_rename
     output elk_uop_t ren_o,
     input  logic     ren_ready_i,
 
-    // COMMIT AND FLUSH
+    // COMMIT, MAP COMMIT AND FLUSH
     input logic                     cmt_valid_i,
     input elk_cmt_t                 cmt_i,
+    input logic                     map_valid_i,
+    input elk_cmt_t                 map_i,
     input logic                     flush_valid_i,
     input logic     [    CTX_W-1:0] flush_ctx_i,
     input logic     [NUM_PREGS-1:0] preg_pending_i,
+
+    // READERS AND WRITTEN BITS
+    input  logic      [          3:0] read_done_valid_i,
+    input  elk_srcs_t [          3:0] read_done_i,
+    output logic      [NUM_PREGS-1:0] vrf_set_o,  // written bits of discarded results
 
     // CAPS AND ROOM
     input  logic [NUM_CTX-1:0][7:0] cap_preg_i,
@@ -39,12 +46,15 @@ module elk_rename
   localparam int unsigned FIT_W = $clog2(FIT_SIZES + 1);
   localparam int unsigned FIT_INDEX_W = $clog2(FIT_SIZES);
   localparam int unsigned OTHERS_BOUND = SLOTS * NUM_CTX;
+  localparam int unsigned READERS_W = 8;
+  localparam int unsigned READ_PORTS = 4;
 
   typedef logic [NUM_AREGS-1:0][PREG_W-1:0] map_t;
 
-  // Commit's reorder-buffer index and instruction number are not needed here.
+  // Of the commit event only the destinations are needed here.
   logic unused_cmt;
-  assign unused_cmt = ^{cmt_i.rob, cmt_i.inum, cmt_i.op};
+  assign unused_cmt = ^{cmt_i.rob, cmt_i.inum, cmt_i.op, cmt_i.dst.base, cmt_i.pold,
+                        map_i.rob, map_i.inum, map_i.op};
 
   // MAPS
   map_t [     NUM_CTX-1:0]             spec_map_q;
@@ -57,6 +67,8 @@ module elk_rename
   logic [       SLOTS-1:0][PREG_W-1:0] cand;
   logic [SLOT_COUNT_W-1:0]             cand_count;
   logic [SLOT_COUNT_W-1:0]             cmt_count;
+  logic [SLOT_COUNT_W-1:0]             map_count;
+  logic [   NUM_PREGS-1:0]             hold;
   logic [   NUM_PREGS-1:0]             free;
   logic [   NUM_PREGS-1:0]             spec;
   logic [   NUM_PREGS-1:0]             deferred;
@@ -65,6 +77,7 @@ module elk_rename
   logic                                accept;
 
   assign cmt_count = cmt_i.dst.valid ? SLOT_COUNT_W'(cmt_i.dst.n) : '0;
+  assign map_count = map_i.dst.valid ? SLOT_COUNT_W'(map_i.dst.n) : '0;
 
   elk_preg_free_list u_free_list (
       .clk_i         (clk_i),
@@ -73,14 +86,14 @@ module elk_rename
       .alloc_ctx_i   (dec_i.ctx),
       .cand_o        (cand),
       .cand_count_o  (cand_count),
-      .cmt_valid_i   (cmt_valid_i),
-      .cmt_ctx_i     (cmt_i.ctx),
-      .cmt_count_i   (cmt_count),
-      .cmt_pdst_i    (cmt_i.pdst),
-      .cmt_pold_i    (cmt_i.pold),
+      .map_valid_i   (map_valid_i),
+      .map_ctx_i     (map_i.ctx),
+      .map_count_i   (map_count),
+      .map_pdst_i    (map_i.pdst),
+      .map_pold_i    (map_i.pold),
       .flush_valid_i (flush_valid_i),
       .flush_ctx_i   (flush_ctx_i),
-      .preg_pending_i(preg_pending_i),
+      .hold_i        (hold),
       .free_o        (free),
       .spec_o        (spec),
       .deferred_o    (deferred),
@@ -229,10 +242,10 @@ module elk_rename
   always_comb begin
     cmt_map_d  = cmt_map_q;
     spec_map_d = spec_map_q;
-    if (cmt_valid_i) begin
+    if (map_valid_i) begin
       for (int i = 0; i < SLOTS; i++) begin
-        if (SLOT_COUNT_W'(i) < cmt_count) begin
-          cmt_map_d[cmt_i.ctx][cmt_i.dst.base+AREG_W'(i)] = cmt_i.pdst[i];
+        if (SLOT_COUNT_W'(i) < map_count) begin
+          cmt_map_d[map_i.ctx][map_i.dst.base+AREG_W'(i)] = map_i.pdst[i];
         end
       end
     end
@@ -301,6 +314,86 @@ module elk_rename
     end
   end
 
+  // READER COUNTS AND UNCOMMITTED PRODUCERS
+  // A register is held off the free list while instructions that read it have not completed,
+  // while the instruction that took it has not committed, and while bursts target it. A flush
+  // clears both for the registers of its context, because every unfinished reader and producer
+  // of them belongs to that context and is discarded.
+  logic      [ NUM_PREGS-1:0][READERS_W-1:0] readers_q;
+  logic      [ NUM_PREGS-1:0]                reading;
+  logic      [ NUM_PREGS-1:0]                uncommitted_q;
+  logic      [ NUM_PREGS-1:0]                uncommitted_d;
+  logic      [ NUM_PREGS-1:0]                flushed_regs;
+  logic      [ NUM_PREGS-1:0]                vrf_set_q;
+  elk_srcs_t                                 new_srcs;
+  logic      [ NUM_PREGS-1:0]                alloc_regs;
+  logic      [ NUM_PREGS-1:0]                cmt_regs;
+
+  assign new_srcs = uop_srcs(uop);
+
+  always_comb begin
+    alloc_regs = '0;
+    cmt_regs   = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (accept && (SLOT_COUNT_W'(i) < need)) begin
+        alloc_regs[cand[i]] = 1'b1;
+      end
+      if (cmt_valid_i && (SLOT_COUNT_W'(i) < cmt_count)) begin
+        cmt_regs[cmt_i.pdst[i]] = 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PREGS; p++) begin : g_readers
+    logic [READERS_W-1:0] up;
+    logic [READERS_W-1:0] down;
+
+    always_comb begin
+      up   = '0;
+      down = '0;
+      for (int k = 0; k < MAX_SRCS; k++) begin
+        up = up + READERS_W'(accept && new_srcs.valid[k] && (new_srcs.preg[k] == PREG_W'(p)));
+        for (int r = 0; r < READ_PORTS; r++) begin
+          down = down + READERS_W'(read_done_valid_i[r] && read_done_i[r].valid[k]
+                                   && (read_done_i[r].preg[k] == PREG_W'(p)));
+        end
+      end
+    end
+
+    assign flushed_regs[p] = flush_valid_i && (owner[p] == flush_ctx_i);
+    assign reading[p] = (readers_q[p] != '0);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        readers_q[p] <= '0;
+      end else if (flushed_regs[p]) begin
+        readers_q[p] <= up;
+      end else begin
+        readers_q[p] <= readers_q[p] + up - down;
+      end
+    end
+
+`ifndef SYNTHESIS
+    `ELK_ASSERT(a_readers_under, flushed_regs[p] || ({1'b0, readers_q[p]} + {1'b0, up} >= {1'b0, down}))
+    `ELK_ASSERT(a_readers_over, {1'b0, readers_q[p]} + {1'b0, up} <= (READERS_W + 1)'({READERS_W{1'b1}}))
+`endif
+  end
+
+  assign uncommitted_d = (uncommitted_q & ~cmt_regs & ~flushed_regs) | alloc_regs;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uncommitted_q <= '0;
+      vrf_set_q     <= '0;
+    end else begin
+      uncommitted_q <= uncommitted_d;
+      vrf_set_q     <= uncommitted_q & flushed_regs;
+    end
+  end
+
+  assign hold      = preg_pending_i | reading | uncommitted_q;
+  assign vrf_set_o = vrf_set_q;
+
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic first_q;
@@ -336,9 +429,9 @@ module elk_rename
   always_comb begin
     pold_matches = 1'b1;
     for (int i = 0; i < SLOTS; i++) begin
-      if (SLOT_COUNT_W'(i) < cmt_count) begin
+      if (SLOT_COUNT_W'(i) < map_count) begin
         pold_matches = pold_matches
-                    && (cmt_i.pold[i] == cmt_map_q[cmt_i.ctx][cmt_i.dst.base+AREG_W'(i)]);
+                    && (map_i.pold[i] == cmt_map_q[map_i.ctx][map_i.dst.base+AREG_W'(i)]);
       end
     end
   end
@@ -346,7 +439,7 @@ module elk_rename
   always_comb begin
     owned = '0;
     for (int p = 0; p < NUM_PREGS; p++) begin
-      if (spec[p]) begin
+      if (uncommitted_q[p]) begin
         owned[owner[p]] = owned[owner[p]] + 1'b1;
       end
     end
@@ -358,9 +451,9 @@ module elk_rename
 
   `ELK_ASSERT(a_reset_map, first_q |-> reset_map_ok)
   `ELK_ASSERT(a_mapped_not_free, !mapped_and_free)
-  `ELK_ASSERT(a_pold_committed, cmt_valid_i |-> pold_matches)
-  `ELK_ASSERT(a_cmt_dst_range, cmt_valid_i && cmt_i.dst.valid |-> !past_v31(cmt_i.dst.base,
-                                                                            cmt_i.dst.n))
+  `ELK_ASSERT(a_pold_committed, map_valid_i |-> pold_matches)
+  `ELK_ASSERT(a_map_dst_range, map_valid_i && map_i.dst.valid |-> !past_v31(map_i.dst.base,
+                                                                            map_i.dst.n))
   `ELK_ASSERT(a_dec_dst_range, dec_valid_i && dec_i.dst.valid |-> !past_v31(dec_i.dst.base,
                                                                             dec_i.dst.n))
   `ELK_ASSERT(a_ren_hold, ren_valid_o && !ren_ready_i |=> $stable(ren_o)
@@ -391,7 +484,11 @@ module elk_rename
     `ELK_COVER(c_claim_lapse_flush, claim[c] && flush_valid_i && (flush_ctx_i == CTX_W'(c)))
     `ELK_COVER(c_claim_passes, claim[c] && !line_d[c] && ((line_q & ~claim) != '0))
   end
+  `ELK_ASSERT(a_alloc_unheld, (alloc_regs & (reading | uncommitted_q | preg_pending_i)) == '0)
+  `ELK_ASSERT(a_cmt_uncommitted, (cmt_regs & ~uncommitted_q) == '0)
   `ELK_COVER(c_cap_stall, dec_valid_i && !cap_ok)
+  `ELK_COVER(c_release_waits_readers, |(deferred & reading & ~preg_pending_i & ~uncommitted_q))
+  `ELK_COVER(c_release_waits_producer, |(deferred & uncommitted_q & ~preg_pending_i))
   `ELK_COVER(c_flush_stage, stage_kill)
 `endif
 

@@ -8,6 +8,7 @@ module elk_vrf
     input logic                                  clr_valid_i,
     input logic [MAX_GROUP_REGS-1:0]             clr_mask_i,
     input logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] clr_preg_i,
+    input logic [               NUM_PREGS-1:0] set_i,  // registers whose producer was discarded
 
     input logic                            flush_valid_i,
     input logic [  CTX_W-1:0]              flush_ctx_i,
@@ -205,6 +206,11 @@ module elk_vrf
         written_d[wr_req[writer].preg][wr_req[writer].group] = 1'b1;
       end
     end
+    for (int p = 0; p < NUM_PREGS; p++) begin
+      if (set_i[p]) begin
+        written_d[p] = '1;
+      end
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -370,6 +376,7 @@ module elk_vrf
                   clr_valid_i && clr_mask_i[slot] && wr_grant[writer] |->
                   wr_req[writer].preg != clr_preg_i[slot])
     end
+    `ELK_ASSERT(a_clear_not_set, clr_valid_i && clr_mask_i[slot] |-> !set_i[clr_preg_i[slot]])
   end
 
   `ELK_COVER(c_all_banks_read, &bank_re)

@@ -81,6 +81,12 @@ module tb_commit;
   logic          [NUM_CTX-1:0]             rob_room;
   logic                                    rob_empty;
   logic          [NUM_CTX-1:0][EPOCH_W-1:0] epoch;
+  logic          [        1:0]             slot_valid;
+  logic          [        1:0][  ROB_W-1:0] slot_rob;
+  logic                                    map_valid;
+  elk_cmt_t                                map;
+  logic          [        3:0]             read_done_valid;
+  elk_srcs_t     [        3:0]             read_done;
 
   elk_commit dut (
       .clk_i            (clk),
@@ -99,6 +105,8 @@ module tb_commit;
       .cpl_mac_i        (cpl[P_MAC]),
       .cpl_alu_valid_i  (cpl_valid[P_ALU]),
       .cpl_alu_i        (cpl[P_ALU]),
+      .slot_valid_i     (slot_valid),
+      .slot_rob_i       (slot_rob),
       .rd_err_valid_i   (rd_err_valid),
       .rd_err_ctx_i     (rd_err_ctx),
       .rd_err_info_i    (rd_err_info),
@@ -107,6 +115,10 @@ module tb_commit;
       .wr_err_info_i    (wr_err_info),
       .cmt_valid_o      (cmt_valid),
       .cmt_o            (cmt),
+      .map_valid_o      (map_valid),
+      .map_o            (map),
+      .read_done_valid_o(read_done_valid),
+      .read_done_o      (read_done),
       .flush_valid_o    (flush_valid),
       .flush_ctx_o      (flush_ctx),
       .trap_valid_o     (trap_valid),
@@ -122,6 +134,11 @@ module tb_commit;
   );
 
   // MODEL STATE
+  int map_next[NUM_CTX];  // next number whose mapping commits
+  job_t slot_q[2][$];  // dispatched MAC and ALU instructions, to enter their slots
+  bit exp_read_valid[4];
+  elk_srcs_t exp_read[4];
+  int n_map_ahead;
   inst_t ins[NUM_CTX][$];  // accepted and not yet committed, program order
   elk_uop_t fwd[NUM_CTX][$];  // accepted words still to be dispatched
   job_t jobs[4][$];  // dispatched and not yet completed, per completion port
@@ -270,6 +287,44 @@ module tb_commit;
   // Outputs are sampled at the rising edge, so they belong to the cycle that ends there,
   // together with the inputs driven for it.
   task automatic check_cycle();
+    // reads ended by last cycle's completions
+    for (int p = 0; p < 4; p++) begin
+      if (read_done_valid[p] != exp_read_valid[p])
+        fail($sformatf("read_done_valid[%0d] %0d, expected %0d", p, read_done_valid[p],
+                       exp_read_valid[p]));
+      else if (read_done_valid[p] && (read_done[p] != exp_read[p]))
+        fail($sformatf("read_done[%0d] names other sources", p));
+      exp_read_valid[p] = 1'b0;
+    end
+
+    // map commits in program order, only past every trap point
+    if (map_valid) begin
+      int c;
+      int i;
+      c = int'(map.ctx);
+      i = find_inst(c, int'(map.inum));
+      if (int'(map.inum) != map_next[c]) begin
+        fail($sformatf("map commit ctx %0d inum %0d, expected %0d", c, map.inum, map_next[c]));
+      end else if (i < 0) begin
+        fail($sformatf("map commit ctx %0d inum %0d unknown", c, map.inum));
+      end else begin
+        for (int k = 0; k <= i; k++) begin
+          bit past;
+          past = (ins[c][k].complete && (ins[c][k].trap == TRAP_NONE)) ||
+                 ((ins[c][k].uop.dec.queue == Q_ARITH) && (ins[c][k].rob >= 0));
+          if (!past) fail($sformatf("map commit ctx %0d inum %0d before inum %0d is past its trap",
+                                    c, map.inum, ins[c][k].uop.dec.inum));
+        end
+        if ((map.pdst != ins[c][i].uop.pdst) || (map.pold != ins[c][i].uop.pold) ||
+            (map.dst != ins[c][i].uop.dec.dst))
+          fail($sformatf("map commit ctx %0d inum %0d fields differ", c, map.inum));
+        if (!ins[c][i].complete) n_map_ahead++;
+        map_next[c]++;
+      end
+    end
+    if (cmt_valid && (int'(cmt.inum) >= map_next[int'(cmt.ctx)]))
+      fail($sformatf("commit ctx %0d inum %0d before its map commit", cmt.ctx, cmt.inum));
+
     // allocation (a word of a context trapped in the DUT is dropped, and the flush clears it)
     if (ren_valid && ren_ready) begin
       inst_t r;
@@ -319,6 +374,7 @@ module tb_commit;
             j.info = ADDR_W'($urandom_range(0, 65535));
           end
           jobs[port_of(dsp)].push_back(j);
+          if (dsp.dec.queue == Q_ARITH) slot_q[dsp.dec.is_mac ? 0 : 1].push_back(j);
         end
       end
     end
@@ -331,6 +387,10 @@ module tb_commit;
         c = int'(cpl[p].ctx);
         for (i = 0; i < ins[c].size(); i++) begin
           if (ins[c][i].rob == int'(cpl[p].rob)) break;
+        end
+        if (!(flush_valid && (flush_ctx == cpl[p].ctx))) begin
+          exp_read_valid[p] = 1'b1;
+          exp_read[p] = (i < ins[c].size()) ? uop_srcs(ins[c][i].uop) : '0;
         end
         if (i < ins[c].size()) begin
           ins[c][i].complete = 1'b1;
@@ -455,6 +515,12 @@ module tb_commit;
       end
       ins[c].delete();
       fwd[c].delete();
+      map_next[c] = int'(trap_rec.inum);
+      for (int s = 0; s < 2; s++) begin
+        for (int k = slot_q[s].size() - 1; k >= 0; k--) begin
+          if (slot_q[s][k].ctx == c) slot_q[s].delete(k);
+        end
+      end
       for (int p = 0; p < 4; p++) begin
         for (int k = jobs[p].size() - 1; k >= 0; k--) begin
           if (jobs[p][k].ctx == c) jobs[p].delete(k);
@@ -598,6 +664,21 @@ module tb_commit;
     end
 
     dsp_ready <= ($urandom_range(0, 4) != 0);
+
+    // MAC and ALU instructions enter their stream slots a little after dispatch
+    for (int s = 0; s < 2; s++) begin
+      slot_valid[s] <= 1'b0;
+      if ((slot_q[s].size() > 0) && ($urandom_range(0, 1) == 0)) begin
+        job_t j;
+        int i;
+        j = slot_q[s].pop_front();
+        i = find_inst(j.ctx, j.inum);
+        if ((i >= 0) && !ins[j.ctx][i].complete && (ins[j.ctx][i].rob == j.rob)) begin
+          slot_valid[s] <= 1'b1;
+          slot_rob[s]   <= ROB_W'(j.rob);
+        end
+      end
+    end
 
     // execution units complete in any order once due
     for (int p = 0; p < 4; p++) begin
@@ -753,7 +834,13 @@ module tb_commit;
       err_seen[c] = 1'b0;
       last_cmt_cycle[c] = 0;
       exp_epoch[c] = 0;
+      map_next[c] = 0;
     end
+    for (int p = 0; p < 4; p++) begin
+      exp_read_valid[p] = 1'b0;
+      slot_q[p%2].delete();
+    end
+    slot_valid <= '0;
     for (int p = 0; p < 4; p++) jobs[p].delete();
     foreach (rob_used[e]) rob_used[e] = 1'b0;
     ren_valid <= 1'b0;
@@ -788,7 +875,12 @@ module tb_commit;
       err_seen[c] = 1'b0;
       last_cmt_cycle[c] = 0;
       cap_rob[c] = 8'd48;
+      map_next[c] = 0;
     end
+    for (int p = 0; p < 4; p++) exp_read_valid[p] = 1'b0;
+    n_map_ahead = 0;
+    slot_valid = '0;
+    slot_rob = '0;
     foreach (rob_used[e]) rob_used[e] = 1'b0;
     ren_valid = 1'b0;
     ren = '0;
@@ -860,6 +952,8 @@ module tb_commit;
     $display("errors aimed at a trap: same cycle %0d, cycle after %0d; two errors at once %0d",
              n_err_at_due, n_err_after_due, n_two_errors);
     $display("epoch wraps %0d", n_epoch_wraps);
+    $display("mappings committed ahead of completion %0d", n_map_ahead);
+    if (n_map_ahead == 0) fail("no mapping committed ahead of its completion");
     $display("full reorder buffer: %0d cycles, ctx %0d committed %0d entries, word taken at %0d",
              n_full_cycles, fill_ctx, oldest_commits, resume_cycle);
     if (n_full_cycles < FULL_HOLD) fail("the reorder buffer was not held full");

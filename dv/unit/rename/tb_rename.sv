@@ -25,6 +25,12 @@ module tb_rename;
   logic                          ren_ready;
   logic                          cmt_valid;
   elk_cmt_t                      cmt;
+  logic                          map_valid;
+  elk_cmt_t                      map;
+  logic     [              3:0]  read_done_valid;
+  elk_srcs_t [             3:0]  read_done;
+  logic     [NUM_PREGS-1:0]      vrf_set;
+  logic                          early_on;  // the directed case drives map commits itself
   logic                          flush_valid;
   logic     [    CTX_W-1:0]      flush_ctx;
   logic     [NUM_PREGS-1:0]      preg_pending;
@@ -45,9 +51,14 @@ module tb_rename;
       .ren_ready_i   (ren_ready),
       .cmt_valid_i   (cmt_valid),
       .cmt_i         (cmt),
+      .map_valid_i   (map_valid),
+      .map_i         (map),
       .flush_valid_i (flush_valid),
       .flush_ctx_i   (flush_ctx),
       .preg_pending_i(preg_pending),
+      .read_done_valid_i(read_done_valid),
+      .read_done_i   (read_done),
+      .vrf_set_o     (vrf_set),
       .cap_preg_i    (cap_preg),
       .head_valid_i  (head_valid),
       .head_regs_i   (head_regs),
@@ -101,6 +112,8 @@ module tb_rename;
   int commit_ctx;  // -1: none asked
   int flush_req;  // -1: none asked
   int unsigned next_inum[NUM_CTX];
+  elk_dec_t script[$];  // words offered ahead of random ones
+  int unsigned mapped_n[NUM_CTX];  // oldest entries whose mapping the directed case committed
 
   // DECODE MODEL
   logic offer_valid;  // the decode register
@@ -198,6 +211,31 @@ module tb_rename;
     return h;
   endfunction
 
+  // In the traffic phases a commit also commits the mapping and ends the instruction's reads,
+  // so the model frees registers as the in-order design did. The early release is driven by
+  // the directed case below.
+  elk_uop_t  cmt_uop;
+  logic      early_map_valid;
+  elk_cmt_t  early_map;
+  logic      early_read_valid;
+  elk_srcs_t early_read;
+
+  always_comb begin
+    read_done_valid = '0;
+    for (int r = 0; r < 4; r++) read_done[r] = '0;
+    if (early_on) begin
+      map_valid          = early_map_valid;
+      map                = early_map;
+      read_done_valid[0] = early_read_valid;
+      read_done[0]       = early_read;
+    end else begin
+      map_valid          = cmt_valid;
+      map                = cmt;
+      read_done_valid[0] = cmt_valid;
+      read_done[0]       = uop_srcs(cmt_uop);
+    end
+  end
+
   // DRIVE
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -206,6 +244,7 @@ module tb_rename;
       ren_ready    <= 1'b0;
       cmt_valid    <= 1'b0;
       cmt          <= '0;
+      cmt_uop      <= '0;
       flush_valid  <= 1'b0;
       flush_ctx    <= '0;
       preg_pending <= '0;
@@ -247,6 +286,7 @@ module tb_rename;
       if (do_commit) begin
         elk_uop_t u;
         u = rob[cctx][0];
+        cmt_uop <= u;
         cmt <= '{
             ctx: u.dec.ctx,
             rob: '0,
@@ -257,14 +297,18 @@ module tb_rename;
             pold: u.pold
         };
       end else begin
-        cmt <= '0;
+        cmt     <= '0;
+        cmt_uop <= '0;
       end
 
       // queue heads
       for (int c = 0; c < NUM_CTX; c++) begin
         logic on;
         on = traffic_on && ctx_on[c] && (single_dst_ctx >= NUM_CTX || single_dst_ctx == c);
-        if (!head_present[c] && on && $urandom_range(0, 3) != 0) begin
+        if (!head_present[c] && script.size() != 0 && script[0].ctx == CTX_W'(c)) begin
+          head[c]         = script.pop_front();
+          head_present[c] = 1'b1;
+        end else if (!head_present[c] && on && $urandom_range(0, 3) != 0) begin
           head[c]         = random_dec(c);
           head_present[c] = 1'b1;
         end
@@ -427,9 +471,13 @@ module tb_rename;
         c = cmt.ctx;
         u = rob[c].pop_front();
         committed++;
-        for (int i = 0; i < dst_count(u.dec.dst); i++) begin
-          cmt_map[c][u.dec.dst.base+i] = u.pdst[i];
-          release_reg(u.pold[i]);
+        if (mapped_n[c] != 0) begin
+          mapped_n[c]--;
+        end else begin
+          for (int i = 0; i < dst_count(u.dec.dst); i++) begin
+            cmt_map[c][u.dec.dst.base+i] = u.pdst[i];
+            release_reg(u.pold[i]);
+          end
         end
         held_regs[c] -= dst_count(u.dec.dst);
       end
@@ -439,12 +487,13 @@ module tb_rename;
         int unsigned c;
         c = flush_ctx;
         flushes++;
-        for (int k = 0; k < rob[c].size(); k++) begin
+        for (int k = mapped_n[c]; k < rob[c].size(); k++) begin
           for (int i = 0; i < dst_count(rob[c][k].dec.dst); i++) begin
             release_reg(rob[c][k].pdst[i]);
           end
         end
         rob[c].delete();
+        mapped_n[c] = 0;
         held_regs[c] = 0;
         for (int r = 0; r < NUM_AREGS; r++) spec_map[c][r] = cmt_map[c][r];
         for (int k = expected.size() - 1; k >= 0; k--) begin
@@ -734,6 +783,116 @@ module tb_rename;
     drain();
   endtask
 
+  // EARLY RELEASE
+  function automatic elk_dec_t alu_word(input int unsigned vd, input int unsigned vs);
+    elk_dec_t d;
+    d       = '0;
+    d.op    = OP_VADD;
+    d.queue = Q_ARITH;
+    d.dst   = '{valid: 1'b1, base: AREG_W'(vd), n: 3'd1};
+    d.src_a = '{valid: 1'b1, base: AREG_W'(vs), n: 3'd1};
+    return d;
+  endfunction
+
+  // Commit the mapping of the oldest entry of context 0 not yet mapped.
+  task automatic map_next();
+    elk_uop_t u;
+    u = rob[0][mapped_n[0]];
+    @(negedge clk);
+    early_map_valid = 1'b1;
+    early_map = '{
+        ctx: u.dec.ctx,
+        rob: '0,
+        inum: u.dec.inum,
+        op: u.dec.op,
+        dst: u.dec.dst,
+        pdst: u.pdst,
+        pold: u.pold
+    };
+    @(posedge clk);
+    for (int i = 0; i < dst_count(u.dec.dst); i++) begin
+      cmt_map[0][u.dec.dst.base+i] = u.pdst[i];
+      release_reg(u.pold[i]);
+    end
+    mapped_n[0]++;
+    @(negedge clk);
+    early_map_valid = 1'b0;
+  endtask
+
+  task automatic reads_end(input elk_uop_t u);
+    @(negedge clk);
+    early_read_valid = 1'b1;
+    early_read = uop_srcs(u);
+    @(negedge clk);
+    early_read_valid = 1'b0;
+  endtask
+
+  task automatic rename_words(input int unsigned n);
+    int unsigned start;
+    start = renamed;
+    while (renamed < start + n) @(posedge clk);
+    wait_cycles(2);
+  endtask
+
+  // A register whose overwriter has committed its mapping goes free only when its reader has
+  // ended and its producer has committed. A flush clears the context's reader counts and
+  // marks the written bits of mapped results whose producers it discards.
+  task automatic early_test();
+    elk_uop_t a;
+    elk_uop_t b;
+    elk_uop_t c;
+    logic [PREG_W-1:0] pa;
+    logic set_seen;
+    early_on = 1'b1;
+    for (int k = 0; k < NUM_CTX; k++) ctx_on[k] = (k == 0);
+    single_dst_ctx = 0;
+    ready_pct = 100;
+    script.push_back(alu_word(5, 6));
+    script.push_back(alu_word(5, 5));
+    rename_words(2);
+    a = rob[0][0];
+    b = rob[0][1];
+    pa = a.pdst[0];
+    if (b.psrc_a[0] != pa) fail("second word does not read the first one's register");
+
+    map_next();
+    map_next();
+    wait_cycles(3);
+    if (!dut.deferred[pa]) fail($sformatf("register %0d not held for its reader", pa));
+    if (dut.readers_q[pa] != 1)
+      fail($sformatf("register %0d counts %0d readers", pa, dut.readers_q[pa]));
+    reads_end(b);
+    wait_cycles(3);
+    if (dut.readers_q[pa] != 0) fail("reader count not back at zero");
+    if (!dut.deferred[pa]) fail($sformatf("register %0d freed before its producer committed", pa));
+    commit_ctx = 0;
+    wait_cycles(4);
+    if (dut.deferred[pa] || dut.spec[pa]) fail($sformatf("register %0d not freed", pa));
+
+    script.push_back(alu_word(7, 5));
+    rename_words(1);
+    c = rob[0][1];
+    if (c.psrc_a[0] != b.pdst[0]) fail("third word does not read the second one's register");
+    map_next();
+    flush_req = 0;
+    set_seen = 1'b0;
+    repeat (4) begin
+      @(posedge clk);
+      if (vrf_set[b.pdst[0]] && vrf_set[c.pdst[0]]) set_seen = 1'b1;
+    end
+    if (!set_seen) fail("written bits of the discarded mapped results not set");
+    if (dut.readers_q[b.pdst[0]] != 0) fail("flush left a reader count");
+    wait_cycles(4);
+    if (dut.uncommitted_q[b.pdst[0]] || dut.uncommitted_q[c.pdst[0]])
+      fail("flush left a producer uncommitted");
+    if (dut.cmt_map_q[0][5] != b.pdst[0] || dut.cmt_map_q[0][7] != c.pdst[0])
+      fail("flush lost a committed mapping");
+    single_dst_ctx = NUM_CTX;
+    early_on = 1'b0;
+    for (int k = 0; k < NUM_CTX; k++) ctx_on[k] = 1'b1;
+    drain();
+  endtask
+
   initial begin
     int unsigned free_count;
     errors         = 0;
@@ -756,6 +915,11 @@ module tb_rename;
     other_room_pct = 100;
     single_dst_ctx = NUM_CTX;
     offer_valid    = 1'b0;
+    early_on       = 1'b0;
+    early_map_valid = 1'b0;
+    early_map      = '0;
+    early_read_valid = 1'b0;
+    early_read     = '0;
     commit_ctx     = -1;
     flush_req      = -1;
     last_pick      = 0;
@@ -775,6 +939,7 @@ module tb_rename;
       takes[c]         = 0;
       cap_mid[c]       = 8'd255;
       cap_seen[c]      = 8'd255;
+      mapped_n[c]      = 0;
       for (int r = 0; r < NUM_AREGS; r++) begin
         spec_map[c][r] = PREG_W'(NUM_AREGS * c + r);
         cmt_map[c][r]  = PREG_W'(NUM_AREGS * c + r);
@@ -805,6 +970,9 @@ module tb_rename;
     cap_test(1 % NUM_CTX, 10, 3, 3);
     none_test();
     cap_drop_test();
+
+    // release once readers end and producers commit
+    early_test();
 
     // the line and its claim
     claim_test();

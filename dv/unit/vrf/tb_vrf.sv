@@ -18,6 +18,7 @@ module tb_vrf;
   logic                                                     clr_valid;
   logic          [MAX_GROUP_REGS-1:0]                       clr_mask;
   logic          [MAX_GROUP_REGS-1:0][        PREG_W-1:0]   clr_preg;
+  logic          [     NUM_PREGS-1:0]                       set;
   logic                                                     flush_valid;
   logic          [         CTX_W-1:0]                       flush_ctx;
   logic          [       NUM_CTX-1:0][       EPOCH_W-1:0]   epoch;
@@ -46,6 +47,7 @@ module tb_vrf;
       .clr_valid_i    (clr_valid),
       .clr_mask_i     (clr_mask),
       .clr_preg_i     (clr_preg),
+      .set_i          (set),
       .flush_valid_i  (flush_valid),
       .flush_ctx_i    (flush_ctx),
       .epoch_i        (epoch),
@@ -92,6 +94,7 @@ module tb_vrf;
   // MODEL STATE
   logic [GROUP_W-1:0] mem[NUM_PREGS][GROUPS_PER_REG];
   bit written_m[NUM_PREGS][GROUPS_PER_REG];
+  bit known_m[NUM_PREGS][GROUPS_PER_REG];  // written with data since reset
   bit target[NUM_PREGS][GROUPS_PER_REG];  // a write to the group is offered and not yet taken
   int epoch_m[NUM_CTX];
   typedef struct {
@@ -114,6 +117,7 @@ module tb_vrf;
   int n_write_lost_bank[2];
   int n_three_banks_written;  // drain, MAC and ALU writes taken in one cycle
   int n_three_banks_read;
+  int n_sets;
   elk_vrf_addr_t three_banks[$];  // groups of those writes, to read back
 
   function automatic void fail(input string msg);
@@ -269,9 +273,16 @@ module tb_vrf;
     for (int w = 0; w < NUM_WRITERS; w++) begin
       if (exp_take[w]) begin
         written_m[wr_r[w].preg][wr_r[w].group] = 1'b1;
+        known_m[wr_r[w].preg][wr_r[w].group] = 1'b1;
         mem[wr_r[w].preg][wr_r[w].group] = wr_r[w].data;
       end
       if (wr_v[w] && (exp_take[w] || wr_stale[w])) target[wr_r[w].preg][wr_r[w].group] = 1'b0;
+    end
+    for (int p = 0; p < NUM_PREGS; p++) begin
+      if (set[p]) begin
+        n_sets++;
+        for (int g = 0; g < GROUPS_PER_REG; g++) written_m[p][g] = 1'b1;
+      end
     end
     if (flush_valid) epoch_m[flush_ctx]++;
   endtask
@@ -306,6 +317,7 @@ module tb_vrf;
   endfunction
 
   task automatic drive_next();
+    bit cleared;
     bit flush_now;
     int flush_to;
     int pattern;
@@ -372,6 +384,7 @@ module tb_vrf;
     end
 
     // clears of registers with no write offered and none about to be
+    cleared = 1'b0;
     clr_valid <= 1'b0;
     clr_mask  <= '0;
     if (filling && (cycle < CLEAR_CYCLES)) begin
@@ -398,8 +411,20 @@ module tb_vrf;
         end
       end
       clr_valid <= (mask != '0);
+      cleared = (mask != '0);
       clr_mask  <= mask;
       clr_preg  <= regs;
+    end
+
+    // written bits set for a register with data and no write offered, as after a flush
+    set <= '0;
+    if (!filling && !cleared && ($urandom_range(0, 7) == 0)) begin
+      int p;
+      bit ok;
+      p = $urandom_range(0, NUM_PREGS - 1);
+      ok = !reg_busy(p);
+      for (int g = 0; g < GROUPS_PER_REG; g++) ok &= known_m[p][g];
+      if (ok) set[p] <= 1'b1;
     end
 
     // reads of written groups; now and then one of the patterns the banks are built for
@@ -485,6 +510,7 @@ module tb_vrf;
     for (int p = 0; p < NUM_PREGS; p++) begin
       for (int g = 0; g < GROUPS_PER_REG; g++) begin
         written_m[p][g] = 1'b1;  // reset value
+        known_m[p][g] = 1'b0;
         target[p][g] = 1'b0;
       end
     end
@@ -492,6 +518,8 @@ module tb_vrf;
     clr_valid = 1'b0;
     clr_mask = '0;
     clr_preg = '0;
+    set = '0;
+    n_sets = 0;
     flush_valid = 1'b0;
     flush_ctx = '0;
     epoch = '0;
@@ -530,6 +558,8 @@ module tb_vrf;
     if ((n_write_lost_bank[0] == 0) || (n_write_lost_bank[1] == 0)) fail("no write lost its bank");
     if ((n_three_banks_written == 0) || (n_three_banks_read == 0))
       fail("no three-bank write was read back");
+    $display("written bits set without a write %0d", n_sets);
+    if (n_sets == 0) fail("no written bits were set without a write");
     if (errors == 0) $display("PASS tb_vrf");
     else $display("FAIL tb_vrf: %0d errors, first ones above", errors);
     $finish;
