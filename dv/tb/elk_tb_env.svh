@@ -224,3 +224,8 @@ class elk_env;
     else $display("FAIL %s (%0d errors)", test, total);
   endfunction
 endclass
+
+// Registers that entered rename's free list, counted by a tap on the free list.
+class elk_free_count;
+  static longint unsigned freed;
+endclass

@@ -89,6 +89,24 @@ module elk_tb_commit_tap
              cmt_valid_o && cmt_o.op == OP_GATHER && tail_q[cmt_o.ctx][cmt_o.rob])
 endmodule
 
+// REGISTERS COMING FREE
+module elk_tb_free_tap
+  import elk_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NUM_PREGS-1:0] free_o
+);
+  import elk_tb_pkg::elk_free_count;
+
+  logic [NUM_PREGS-1:0] free_q;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) elk_free_count::freed += $countones(free_o & ~free_q);
+    free_q <= free_o;
+  end
+endmodule
+
 // GATHER UNIT CORNER CASES
 module elk_tb_gather_tap
   import elk_pkg::*;

@@ -74,6 +74,9 @@ module tb_elk;
   bind elk_vrf elk_tb_vrf_tap vrf_tap (.*);
   bind elk_commit elk_tb_commit_tap commit_tap (.*);
   bind elk_gather elk_tb_gather_tap gather_tap (.*);
+`ifndef ELK_NETLIST
+  bind elk_preg_free_list elk_tb_free_tap free_tap (.*);
+`endif
   // REGISTER-FILE PROBE
   // A netlist has no hierarchy to probe or force, so these stay out of its simulation.
   elk_tb_vrf_if vrf_if (.clk(clk));

@@ -80,10 +80,13 @@ class elk_test_room extends elk_test_directed;
   endtask
 
   // The gather must get its registers before 4 * contexts + 4 registers have come free
-  // after it began to wait. Six more are allowed for the commits that can fall between the
-  // command port and decode and between decode and the dispatch port, one a cycle. Context 0
-  // holds registers of its own behind a load of 3,000 cycles, so that the streams, which the
-  // issue queues limit, can empty the pool.
+  // after it began to wait, counted as they enter rename's free list. Six more are allowed
+  // for the registers that can come free between the command port and decode and between
+  // decode and the dispatch port. Context 0
+  // holds registers of its own behind a gather whose walk takes 3,000 cycles, so that the
+  // streams, which the issue queues limit, can empty the pool. The gather can still trap
+  // until its walk returns, so no younger mapping of context 0 commits and no register it
+  // replaced comes free early.
   task bound();
     int bound_regs = 4 * NUM_CTX + 4;
     int slack = 6;
@@ -91,13 +94,14 @@ class elk_test_room extends elk_test_directed;
     bit [63:0] words[$];
     longint unsigned key;
     longint unsigned released_from;
+    longint unsigned released_to;
     longint unsigned accepted_before;
-    longint unsigned slow_line = kernels[0].region + 'hb0_0000;
+    longint unsigned table_line = kernels[0].bt_base & ~longint'(63);
     int waited = 0;
     set_caps(0, regs_cap());
-    env.axi.add_slow_region(slow_line, slow_line + 64, 3000);
-    words.push_back(enc_load(31, 1, slow_line));
-    words.push_back(encode(OP_VADDI, .vd(4), .vs1(31), .fields(36'(F32_ONE))));
+    env.axi.add_slow_region(table_line, table_line + 128, 3000);
+    env.apb.write(APB_XLATE_INV, kernels[0].seq_id);
+    words.push_back(kernels[0].gather(4, 0, 0, 1));
     for (int r = 8; r < ((NUM_PREGS == 160) ? 20 : 12); r += 4)
     words.push_back(enc_load(r, 4, kernels[0].region + 'ha0_0000));
     env.issue_all(0, words);
@@ -109,16 +113,17 @@ class elk_test_room extends elk_test_directed;
     words.push_back(kernels[0].gather(0, 0, 0, 4 * REG_BYTES / 128));
     env.issue_all(0, words);
     while (env.cmd.accepted[0] == accepted_before) env.wait_cycles(1);
-    released_from = env.regmon.released;
+    released_from = elk_free_count::freed;
     key = elk_reg_monitor::entry_key(0, inum);
     while (!env.regmon.released_at_entry.exists(key) && waited < 20000) begin
       env.wait_cycles(1);
       waited++;
     end
+    released_to = elk_free_count::freed;
     if (!env.regmon.released_at_entry.exists(key)) begin
       env.fail($sformatf("%s: the gather got no registers within 20,000 cycles", name));
     end else begin
-      longint unsigned freed = env.regmon.released_at_entry[key] - released_from;
+      longint unsigned freed = released_to - released_from;
       $display("%s: the gather waited %0d cycles while %0d registers came free (bound %0d, %0d more allowed)",
                name, waited, freed, bound_regs, slack);
       if (freed == 0)
