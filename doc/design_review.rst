@@ -135,23 +135,30 @@ The plan was reviewed against the requirements before design work started, by wo
    * - R22
      - Early commit of an arithmetic instruction's mapping freed a register whose producer had not written it yet. ALU instruction A0 committed its mapping of a register while its source was still in memory, a younger writer of the same architectural register committed, the old physical register had no readers and no bursts and went to another context's gather, and A0 then wrote it.
      - high
-     - Applies only to the early-release step, which is not built. Registers are released at in-order commit of the overwriting instruction and only when no burst targets them, so a producer always writes its register before the register can be released.
-     - none needed while mappings commit in order; the commit and drain monitors (``regmon``) run in every top-level test
+     - A register is released only when its reader count is zero, no burst targets it and the instruction that took it has committed. A MAC or ALU instruction completes with its last write, so its register cannot be released before it is written. The architecture's count of pending writes is replaced by the commit of the producer (specification, Departures).
+     - * ``r22_*`` (not yet written), a committed ALU mapping waiting on memory while its overwriter commits its mapping and another context renames, with the commit and drain monitors
+       * rename unit test, ``early_test``: the replaced register stays deferred after its reader ends until its producer commits
    * - R23
      - With reader counts, a squash decremented the count of a source already read, so the register was freed while an older reader still waited.
      - high
-     - Applies only to the early-release step, which is not built. The design keeps no reader counts.
-     - none needed
+     - Reader counts fall only at the reader's completion, which commit reports once and never in the flush cycle of the context. A flush zeroes the counts of every register of its context, because every reader of those registers belongs to the context and none is still running after the flush. No count is decremented for a discarded reader.
+     - * ``r23_*`` (not yet written), a flush of a context whose scatter has read its source while an older reader of the register waits
+       * rename unit test, ``early_test``: a flush zeroes the count of a register read by a discarded instruction
+       * commit unit test: every completion reported on ``read_done`` with the entry's sources, except in its context's flush cycle
+       * assertions ``a_readers_under`` and ``a_readers_over`` in rename
    * - R24
      - One flush epoch per context could not keep committed writes and drop squashed ones once mappings commit early. A committed ALU result's last groups were dropped after a younger gather trapped.
      - high
-     - Applies only to the early-release step, which is not built. Every MAC and ALU write is of an uncommitted instruction, so dropping every write of the flushed context's old epoch is right.
-     - ``streams_flush_qk`` and the register-file unit test keep covering the epoch rule
+     - Writes keep the flush epoch (specification, Departures). A precise trap is taken only when every older instruction has completed with its last write, and a bus error discards every uncommitted instruction whether its mapping is committed or not, so every write in flight at a flush is numbered at or after the flush's number and the epoch drops exactly those.
+     - * ``r24_*`` (not yet written), a trap in a gather younger than committed-mapping ALU work still in the pipeline
+       * ``streams_flush_qk`` and the register-file unit test keep covering the epoch rule
    * - R25
      - With commit at slot entry, the idle test saw no uncommitted work while committed work was still in a slot, so a Q-channel request was accepted under it and lane enables could not fall within 16 cycles of the last commit.
      - high
-     - Applies only to the early-release step, which is not built. Commit stays at completion, which the idle test, the counters and the lane-clock rule see.
-     - ``qchannel`` and the lane-clock bound monitor of every top-level test
+     - Only the mapping commits early, on its own ``map`` port to rename. The commit event stays at completion, and the reorder-buffer entry of work whose mapping is committed stays busy until then, so the counters, ``CTX_STATUS``, ``rob_empty`` in the idle and Q-channel tests and the lane-clock rule see it as uncommitted work.
+     - * ``r25_*`` (not yet written), a Q-channel request at the end of a kernel whose last ALU chain waits on memory
+       * ``qchannel`` and the lane-clock bound monitor of every top-level test
+       * commit unit test: mappings committed ahead of completion, with every commit after its map commit
    * - R26
      - A reservation for a multi-register allocation ignored the caps. A context at its cap, trapped, or stopped by a bus error held every freed register and stopped the other contexts for good.
      - high
@@ -163,5 +170,8 @@ The plan was reviewed against the requirements before design work started, by wo
    * - R27
      - If only the release moved early and the committed map did not, an imprecise bus error followed by restart would reload a map naming a register already given to another context.
      - medium
-     - Applies only to the early-release step, which is not built. The committed map and the release both move at in-order commit.
-     - ``traps`` (imprecise bus error and restart) and ``regmon``
+     - The map commit moves the committed map and releases the replaced registers together. After an imprecise bus error the registers named by instructions at or after the record's number are undefined (specification, Traps and restart). Rename sets the written bits of the discarded results whose mapping was committed, so that no reader waits on them after the restart.
+     - * ``r27_*`` (not yet written), a bus error on a gather while younger ALU work has committed its mappings, then restart, checked for no register shared across contexts
+       * rename unit test, ``early_test``: a flush keeps the committed mappings and sets the written bits of their discarded results
+       * register-file unit test: written bits set without a write, then read back
+       * ``traps`` (imprecise bus error and restart) and ``regmon``

@@ -659,7 +659,7 @@ A ``PV`` or ``RESCALE`` changes the accumulators over several cycles, and an imp
 - find the failing address from the information word and repair the memory or the table,
 - resume the context, reload the query with ``QLOAD``, clear the accumulators with ``ACCCLR`` and recompute the output from the first KV block of the sequence, with the running maximum and sum reset.
 
-Registers written by committed instructions keep their values, except the bytes of the beat that carried the error.
+Registers written by committed instructions keep their values, except the bytes of the beat that carried the error. After an imprecise record, every architectural register that an instruction at or after the record's number names as a destination is undefined, because the mapping of such an instruction may already be committed while its result was discarded. The register then reads as written, with any contents. Software that restarts from the record's number must first write each such register that the restarted instructions read before they write it. A precise trap leaves every register defined.
 
 Registers
 ---------
@@ -868,7 +868,7 @@ Decode takes a context's next word only when the context can get as many free ph
 
 A word that traps at decode is counted by its opcode in the same way, although it writes nothing. A word that writes ``k`` registers needs ``k`` free registers and room under the renamed-register field of its ``CAPS``: the registers its context has renamed and not yet committed, plus ``k``, must not exceed the field. A word that writes none never waits for registers.
 
-Registers come free when the instruction that replaced their mapping commits, or when the instruction that took them is discarded, and no burst targets them any more (see Memory ordering). Words that write one register could take every register as it comes free and hold back a word of another context that needs four. To avoid this, contexts that wait for registers queue in a line, and the context at its head holds a claim on the registers that come free.
+Registers come free when their last use has ended, which is described under Register release below. Words that write one register could take every register as it comes free and hold back a word of another context that needs four. To avoid this, contexts that wait for registers queue in a line, and the context at its head holds a claim on the registers that come free.
 
 - A context is waiting for registers in a cycle in which its next word writes at least one register, the context is not trapped and not being flushed, it has room in every other pool and under its register cap, and decode still cannot take the word, either for lack of free registers or because another context holds the claim.
 - A context joins the back of the line in the cycle after it first waits. Contexts that join in the same cycle are placed in the order of their context numbers.
@@ -876,9 +876,38 @@ Registers come free when the instruction that replaced their mapping commits, or
 - The context at the head of the line holds the claim. While a claim is held, decode takes no word that writes registers from any other context. Words that write none are taken from every context as usual.
 - When the holder leaves the line, the claim passes to the next context in line in the same cycle.
 
-While a context is in line, the other contexts together take at most ``4 * N`` registers, where ``N`` is the number of contexts (16 in the large build, 8 in the small). A word that writes ``k`` registers therefore gets them no later than when ``4 * N + k`` registers have come free after its context joined the line, as long as the context stays in line. Once its context holds the claim and the registers are free, the word is among the next ``N`` words that decode takes. A register that comes free can be taken from the second cycle after the commit or flush that frees it, or after the last burst to it, whichever is later. Note that the bound depends on the other contexts committing. A claim held by a context that stays in line stops the register allocations of the others for as long as registers do not come free.
+While a context is in line, the other contexts together take at most ``4 * N`` registers, where ``N`` is the number of contexts (16 in the large build, 8 in the small). A word that writes ``k`` registers therefore gets them no later than when ``4 * N + k`` registers have come free after its context joined the line, as long as the context stays in line. Once its context holds the claim and the registers are free, the word is among the next ``N`` words that decode takes. A register that comes free can be taken from the third cycle after the last of the events that release it (see Register release). Note that the bound depends on the other contexts committing. A claim held by a context that stays in line stops the register allocations of the others for as long as registers do not come free.
 
 A cycle in which a word waits for another context's claim counts in ``CNT_STALL_PREG``, as one that waits for free registers or cap room does.
+
+Register release
+~~~~~~~~~~~~~~~~
+
+An instruction's mapping is committed ahead of the instruction itself. From then on the committed map names the instruction's destinations, and the registers they replace wait only for their last readers and writer. A physical register comes free when all of these hold:
+
+- the mapping that replaced it has been committed, or the instruction that took it was discarded,
+- every instruction that names it as a source has completed or been discarded,
+- the instruction that took it has committed or been discarded,
+- no burst targets it (see Memory ordering).
+
+The mapping of an instruction is committed in program order within its context, once the instruction and every older instruction of the context are past their trap points.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Instruction
+     - Past its trap point
+   * - MAC and ALU instructions
+     - when the instruction enters its stream slot
+   * - ``GATHER``, ``SGATHER``, ``LOAD``
+     - at completion without a trap
+   * - every other instruction
+     - at completion without a trap, or at acceptance for one that completes there
+
+The commit itself is unchanged. An instruction commits at its completion and in program order, and ``CNT_COMMITS``, ``CTX_STATUS``, the idle and Q-channel conditions and the lane-clock rule of Power and quiescence see only that commit, so work whose mapping is committed still counts as uncommitted work while it runs. The renamed-register field of ``CAPS`` also counts a register until its instruction commits.
+
+Of the architecture's mechanisms for register room, the design uses all three: decode asks for the registers a word writes, the line and its claim keep multi-register words from starvation, and registers are released early as above. The first two alone left decode waiting for registers in about 0.73 of the cycles of the read-bandwidth run (``make top-large-attn_perf``), because registers whose readers had finished waited behind the oldest ``QK`` or ``PV`` of their context.
 
 Counters and targets
 ~~~~~~~~~~~~~~~~~~~~
@@ -1286,7 +1315,7 @@ The throughput target assumes that software is written as follows, for the large
 - The running maximum ``m`` of each head is kept as a whole number in the log2 domain, so every ``RESCALE`` is by a power of two and is exact.
 - Scores are scaled by ``c = log2(e) / sqrt(128)``, FP32 0x3E0293EE, through the input scale of ``EXP2B``, so no separate multiply pass is needed.
 - KV is read through a ring of five four-register groups. Item ``i`` (one eight-token K or V group, in the order the MAC array reads them) goes to group ``i mod 5``, and the ``GATHER`` of item ``i + 5`` directly follows the ``QK`` or ``PV`` that reads item ``i``. Renaming removes the write-after-read hazard, so the refill goes out as soon as its reader is decoded.
-- The renamed-register field of every ``CAPS`` register is written to 13 before the kernel starts. Decode asks each word only for the registers it writes (see Register room), but ALU results and refills keep their registers until they commit in order, behind the ``QK`` or ``PV`` that waits for its data. With the reset cap of 16, a context that holds a whole softmax block and its refills keeps free registers from the gathers of the other contexts.
+- The renamed-register field of every ``CAPS`` register is written to 12 before the kernel starts. The registers that results and refills replace come free early (see Register release), but the results and refills themselves count against the cap until they commit in order, behind the ``QK`` or ``PV`` that waits for its data. With a larger cap a context runs ahead and keeps free registers from the gathers of the other contexts, and with a smaller one it runs out of refills.
 - The running-sum steps come after the second ``PV`` of the block rather than after ``EXP2B``. Decode is in order, so ahead of the ``PV`` instructions they would hold up the ``PV`` instructions and their refills until free registers are found for them.
 
 .. list-table::
@@ -1361,3 +1390,6 @@ We kept to the architecture except in these points, each of which the microarchi
 - ``RMAX``, ``RSUM`` and ``RSUMB`` write one register whatever the size of their source group, so a reduction over four registers costs no ALU beats for zero groups.
 - A combining line waits for the older reads of its whole context, tracked by store generations. The architecture left the choice between this and a check per address open.
 - A context waits in the register line only while its word has room in every other pool, and leaves the line when it loses that room. A context held back by a full issue queue would otherwise stop the register allocations of every other context while it could not use the registers.
+- A register's count of readers falls when a reading instruction completes, for all its sources together, and not after the last group it reads of each. A flush clears the counts of every register of its context rather than taking off the unread sources of each discarded reader. Only a context's own instructions read its registers, and after a flush none of them is still running, so no done bit per source is needed.
+- A register is also held until the instruction that took it commits, and not only until its MAC or ALU writes are done. A MAC or ALU instruction completes with its last write, so one bit per register covers the pending writes of the architecture, and every result stays in place until its instruction commits.
+- MAC and ALU writes keep the flush epoch of their context and do not carry the instruction number. A precise trap is taken only when the trapping instruction is its context's oldest, when every older instruction has completed and written its last group. A bus error discards every uncommitted instruction of its context, including those whose mapping is committed, and leaves their destinations undefined (Traps and restart). Every write in flight at a flush therefore comes from an instruction numbered at or after the flush's number, and dropping the writes of the old epoch drops exactly those. The epoch also tells a discarded write from one of a restarted instruction with the same number, which a number alone cannot.

@@ -79,6 +79,12 @@ The channels between the units are these.
    * - ``cmt``, ``flush``, ``trap_rec``
      - commit, every unit
      - commit event, flush of one context, trap record for the front end
+   * - ``map``, ``read_done``
+     - commit, rename
+     - map commit of one instruction, and the sources of this cycle's completions
+   * - ``slot``
+     - issue, commit
+     - MAC and ALU instructions entering their stream slots
    * - ``cmt_inum``, ``safe_inum``
      - commit, issue
      - per context, the next number to commit and the oldest number that may still trap
@@ -118,6 +124,9 @@ The channels between the units are these.
    * - ``preg_pending``
      - gather, rename
      - registers that queued or in-flight bursts still target
+   * - ``vrf_set``
+     - rename, register file
+     - written bits to set for results that a flush discarded after their mapping committed
    * - ``idle``, ``quiesce``, ``lane_grp_req``, ``lane_grp_en``
      - units and power controller
      - idle state, command stop, lane-group requests and enables
@@ -328,7 +337,7 @@ Each event is registered before its counter. The registered step is added to the
 Rename
 ------
 
-Rename (``elk_rename``) keeps a speculative and a committed map of 32 entries for each context, in flops, and resets both to ``32c + r``. In one cycle one instruction reads up to nine source registers and four previous destinations from the speculative map of its context, takes up to four new registers from the free list, writes them into the speculative map, and is registered for commit. Sources read the map before the instruction's destinations are written, and a source that is also a destination gets its previous mapping. The next instruction of the context reads the updated map from the flops, so no bypass is needed.
+Rename (``elk_rename``) keeps a speculative and a committed map of 32 entries for each context, in flops, and resets both to ``32c + r``. In one cycle one instruction reads up to nine source registers and four previous destinations from the speculative map of its context, takes up to four new registers from the free list, writes them into the speculative map, and is registered for commit. The committed map follows the map commit events of commit (see Reorder buffer and commit, Map commit), which come ahead of the commits themselves. Sources read the map before the instruction's destinations are written, and a source that is also a destination gets its previous mapping. The next instruction of the context reads the updated map from the flops, so no bypass is needed.
 
 Free list
 ~~~~~~~~~
@@ -337,17 +346,21 @@ Free list
 
 - free, on the free vector,
 - candidate, held in one of four allocation slots,
-- speculative, allocated to an uncommitted instruction, with the owning context,
-- deferred, released while ``preg_pending_i`` was high.
+- speculative, allocated to an instruction whose mapping is not committed,
+- deferred, released while it was still held.
 
-The 32 registers of each committed map have none of these bits. The four slots hold registers ready for allocation, and an instruction takes its destinations from them. Each cycle the slots are compacted after the allocation and refilled from the free vector with the two lowest and the two highest free registers, found by ``x & -x`` on the vector and on its reverse. Two find-first stages in series give four distinct registers, since a high pick counts only above the second low pick. When fewer than four registers are free, refills come one or two at a time. Because the refill reads the registered free vector, a register released in one cycle can be allocated two cycles later at the earliest.
+The 32 registers of each committed map have none of these bits. Every register also records the context that last took it, and at reset the context whose map holds it. The four slots hold registers ready for allocation, and an instruction takes its destinations from them. Each cycle the slots are compacted after the allocation and refilled from the free vector with the two lowest and the two highest free registers, found by ``x & -x`` on the vector and on its reverse. Two find-first stages in series give four distinct registers, since a high pick counts only above the second low pick. When fewer than four registers are free, refills come one or two at a time. Because the refill reads the registered free vector, a register released in one cycle can be allocated two cycles later at the earliest.
 
-Commit clears the speculative bit of ``cmt_i.pdst`` and releases ``cmt_i.pold``. A flush releases the speculative registers owned by the context, after the commit of the same cycle. This covers the registers of instructions in the rename register, in commit's pipeline and in the reorder buffer alike. A released register whose pending bit is high becomes deferred, and a deferred register goes to the free vector in the cycle after its pending bit is seen low. The pending bit comes from the gather unit and keeps a register that a committed gather's burst still targets off the free list (see Gather unit, Register counts).
+A map commit clears the speculative bit of ``map_i.pdst`` and releases ``map_i.pold``. A flush releases the speculative registers owned by the context, after the map commit of the same cycle. This covers the registers of instructions in the rename register, in commit's pipeline and in the reorder buffer alike. A released register that is held becomes deferred, and a deferred register goes to the free vector in the cycle after it is seen unheld. A register is held while any of these is true (see Reader counts below):
+
+- ``preg_pending_i`` from the gather unit, while a burst targets it (see Gather unit, Register counts),
+- its reader count is not zero,
+- the instruction that took it has not committed.
 
 Caps and room
 ~~~~~~~~~~~~~
 
-Rename counts, per context, the registers renamed and not yet committed. An instruction that needs ``k`` registers is taken when the count plus ``k`` is at most ``CAPS[c]`` bits 23:16, or when the count is zero and ``k`` is at most 4. The second condition only matters in the unit testbench, because the register block clamps every cap to at least 4. For each context we register whether groups of 1 to 8 registers fit, computed from the next count and the cap, so neither the ready path nor the decode pick holds an adder. A ``CAPS`` write therefore reaches rename one cycle after the register changes. An instruction also needs ``k`` filled slots, and the rename register must be free.
+Rename counts, per context, the registers renamed and not yet committed. The count falls at the commit event, not at the map commit. We tried the map commit first. The cap then bounded only the few registers of instructions still before a trap point, the contexts renamed far ahead of their reads, and read-beat busy fell to 0.773 with the kernel's cap of 13 (``make top-large-attn_perf``). An instruction that needs ``k`` registers is taken when the count plus ``k`` is at most ``CAPS[c]`` bits 23:16, or when the count is zero and ``k`` is at most 4. The second condition only matters in the unit testbench, because the register block clamps every cap to at least 4. For each context we register whether groups of 1 to 8 registers fit, computed from the next count and the cap, so neither the ready path nor the decode pick holds an adder. A ``CAPS`` write therefore reaches rename one cycle after the register changes. An instruction also needs ``k`` filled slots, and the rename register must be free.
 
 ``preg_room_o[c]`` tells decode whether the head word of context ``c``, writing ``k = head_regs_i[c]`` registers, can be taken in this cycle. It is high when ``k`` is zero, and otherwise when all of these hold:
 
@@ -368,12 +381,29 @@ where ``want[c]`` is ``head_valid_i[c]`` for a word that writes registers and ha
 
 The claim stops other contexts from taking registers, not from decoding words that write none. While a context is in line, the registers taken by others are the one word that may already sit in the decode register when it joins, plus one word of each context ahead of it, at most ``4 * contexts``. An assertion counts them for every context in line and checks the bound.
 
+Reader counts
+~~~~~~~~~~~~~
+
+Every physical register has an eight-bit reader count and an uncommitted bit.
+
+- The count rises when an instruction that names the register as a source is taken into the rename register, once for each source field that names it. Instructions that complete at allocation are not counted.
+- Commit keeps the sources of each entry and sends them on ``read_done`` in the cycle after the entry completes, one port for each completion port. The count falls by each source that names the register. A completion implies that every read of the instruction has been granted, since a MAC or ALU instruction completes with its last write and a scatter once its data is in the store buffer.
+- The uncommitted bit is set when the register is taken and cleared by the commit event of the instruction that took it.
+
+The architecture counts pending MAC and ALU writes instead of the uncommitted bit. Those writes end before the completion and so before the commit, and holding the register to the commit also keeps a committed result in place until its commit event, which the testbench's commit monitor compares against the model. Decrementing at completion rather than after the last group of each source costs the few cycles from the last read to the completion.
+
+Each count compares its register number with the nine sources of the renamed instruction and the nine of each ``read_done`` port, 45 comparisons a register. The reorder buffer keeps 81 bits of sources in each entry.
+
 Flush
 ~~~~~
 
-A flush of context ``c`` copies its committed map, after any commit of the same cycle, into its speculative map, releases its speculative registers, zeroes its count and withdraws its instruction from the rename register in the flush cycle. An instruction of ``c`` offered on ``dec`` in that cycle is not taken.
+A flush of context ``c`` copies its committed map, after any map commit of the same cycle, into its speculative map, releases its speculative registers, zeroes its count and withdraws its instruction from the rename register in the flush cycle. An instruction of ``c`` offered on ``dec`` in that cycle is not taken.
 
-The assertions of the unit state its invariants: no mapped register is free or deferred, the four sets are disjoint and together with ``32 * contexts`` committed mappings account for all physical registers, ``cmt_i.pold`` equals the committed entry it replaces, and the per-context count equals the speculative registers the context owns.
+The flush also zeroes the reader counts and uncommitted bits of every register whose recorded context is ``c``. Only instructions of ``c`` read or write the registers of ``c``, and after the flush none of them is running: a precise trap is taken when every older instruction has completed and every younger one is discarded, and a bus error discards every uncommitted instruction. A completion in the flush cycle is not reported on ``read_done``, so no count falls after it has been zeroed.
+
+Registers of ``c`` that were still uncommitted but whose mapping was committed are named by discarded instructions (only a bus error leaves such registers). Their written bits may be clear for good, and a reader after the restart would wait forever. Rename therefore sends the registers of ``c`` whose uncommitted bit was set on ``vrf_set`` one cycle after the flush, and the register file sets all four written bits of each. For speculative registers of ``c`` this does no harm, because they are released and the next producer clears the bits at its dispatch.
+
+The assertions of the unit state its invariants: no mapped register is free or deferred, the four sets are disjoint and together with ``32 * contexts`` committed mappings account for all physical registers, ``map_i.pold`` equals the committed entry it replaces and belongs to the same context, the per-context count equals the uncommitted registers the context owns, no free or newly taken register is held, a commit names only uncommitted registers, and no reader count falls below zero or past its maximum.
 
 Reorder buffer and commit
 -------------------------
@@ -387,7 +417,7 @@ The reorder buffer has 64 entries in flops, shared by all contexts.
 
 - Free entries are a 64-bit vector. Allocation takes the lowest free entry with a priority encoder, one instruction a cycle.
 - Each context keeps its own age order as a linked list through a next pointer per entry, with a head, a tail and a count per context. The list costs 64 pointers of six bits, where a FIFO of entry numbers per context would cost four times as much.
-- An entry holds the context, the low six bits of the instruction number, the opcode, the destination group, ``pdst`` and ``pold``, the status bits busy, done and hazard, the trap cause and a 16-bit information word. A precise trap never carries more than 16 bits of information (``t0`` is the widest), so the upper bits of ``cpl.info`` are not stored.
+- An entry holds the context, the low six bits of the instruction number, the opcode, the destination group, ``pdst`` and ``pold``, the sources with their valid bits (``elk_srcs_t``), the status bits busy, done, hazard, past and mapped, the trap cause and a 16-bit information word. A precise trap never carries more than 16 bits of information (``t0`` is the widest), so the upper bits of ``cpl.info`` are not stored.
 - The full instruction number is not stored. Entries of a context hold consecutive numbers starting at ``cmt_inum``. The head's number is ``cmt_inum``, and an entry's age is its low bits minus those of ``cmt_inum``. Assertions check both.
 
 Allocation and dispatch
@@ -404,7 +434,7 @@ Completion and commit
 
 The four completion ports (load, store, MAC and ALU) write done, trap and information of their entries in the same cycle. An entry is marked hazard at allocation if it may still trap (a decode trap, or any load-queue instruction), and the hazard is cleared by a completion without a trap.
 
-Each cycle the head of every context that is not trapped is examined. Among the contexts whose head is done without a trap, one is picked round-robin, starting after the context that committed last. Its entry returns to the free list and its head advances at the same edge. The commit event is registered, and ``cmt_valid`` and ``cmt`` appear in the next cycle. ``cmt_inum`` of the context advances at that same edge and already counts the instruction shown on ``cmt``.
+Each cycle the head of every context that is not trapped is examined. Among the contexts whose head is done without a trap and mapped (or being mapped in this cycle, see Map commit), one is picked round-robin, starting after the context that committed last. Its entry returns to the free list and its head advances at the same edge. The commit event is registered, and ``cmt_valid`` and ``cmt`` appear in the next cycle. ``cmt_inum`` of the context advances at that same edge and already counts the instruction shown on ``cmt``.
 
 .. list-table::
    :header-rows: 1
@@ -419,6 +449,29 @@ Each cycle the head of every context that is not trapped is examined. Among the 
      - allocation + 2
    * - entry free for reallocation
      - the cycle its commit event is shown
+
+Map commit
+~~~~~~~~~~
+
+An entry is past its trap point when it can no longer trap. The past bit is set at allocation for an entry that completes there without a trap, by a completion without a trap, and for a MAC or ALU instruction when it enters its stream slot, which commit sees as ``mi_valid`` or ``ai_valid`` with the entry number from issue (``slot``). Issue drops those valids in a flush cycle of their context, so a slot entry is never reported for a discarded instruction.
+
+Each context keeps a map pointer, the oldest entry whose mapping is not committed, and the number of such entries. The pointer follows the same next pointers as the head. In every cycle each context that is not trapped and whose pointer entry is past is a candidate. One candidate is picked round-robin, after the context picked last, but a context whose head is not mapped yet goes first, because its head cannot commit before its mapping. The picked entry is marked mapped and the pointer moves on. The event is registered and appears on ``map_valid`` and ``map`` (an ``elk_cmt_t``) in the next cycle, in the same cycle as the commit event of the same entry when both were picked together.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+   * - MAC or ALU instruction on ``mi`` or ``ai``
+     - s
+   * - earliest map commit event, when every older entry of the context is mapped
+     - s + 2
+   * - gather completion without a trap
+     - t
+   * - earliest map commit event of the gather, together with its commit event when it is the head
+     - t + 2
+
+A flush waits one cycle for a context whose map commit event is on the outputs, as it does for a commit event. Only a bus error can meet a map commit in that way, since a precise trap stops the map pointer at the trapping entry. The assertions check that a map commit takes only a past entry whose number is the next one of its context, that a commit takes only a mapped entry, and that map commits and flushes of one context never meet.
 
 Safe instruction number
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -448,7 +501,7 @@ When events meet, commit follows these rules:
 - A read and a write error of one context in the same cycle record the read error.
 - A bus error in the same cycle as the resume of its context is recorded as a new trap.
 - Only one flush is sent per cycle. Pending contexts are served round-robin, starting after the context flushed last.
-- A context whose commit event is on the outputs in a cycle is not flushed in that cycle, so no unit ever sees ``cmt`` and ``flush`` of one context together. This arises only for a bus error that arrives in the cycle a commit of its context is decided.
+- A context whose commit event or map commit event is on the outputs in a cycle is not flushed in that cycle, so no unit ever sees ``cmt`` or ``map`` and ``flush`` of one context together. This arises only for a bus error that arrives in the cycle a commit or map commit of its context is decided.
 
 .. list-table::
    :header-rows: 1
@@ -831,7 +884,7 @@ Written bits
 
 One bit per register and logical group tells whether the group has been written since the register got its producer.
 
-- ``clr`` clears the four bits of up to four registers a cycle, any kept write sets its bit, and reset sets them all. A clear and a write in one cycle act in that order, and an assertion checks that a kept write never meets a clear of its register.
+- ``clr`` clears the four bits of up to four registers a cycle, any kept write sets its bit, ``set_i`` from rename sets all four bits of each register it names, and reset sets them all. A clear, a write and a set in one cycle act in that order, and assertions check that neither a kept write nor a set meets a clear of its register.
 - ``written_o`` is the bit register, and ``reg_written_o`` is a register holding the AND of each register's four bits, in step with ``written_o``.
 - ``wr_done_valid_o`` and ``wr_done_o`` show the writes kept in this cycle, one per writer, for the stream slots' one-cycle bypass. A dropped write is not shown.
 
@@ -841,6 +894,8 @@ Flush epochs
 ~~~~~~~~~~~~
 
 A MAC or ALU write (``elk_vrf_ewr_t``) carries its context and the flush epoch the instruction took when it entered its slot. The write is taken and dropped when its epoch differs from ``epoch_i`` of its context, or when ``flush_valid_i`` names its context in this cycle. Ready is given, nothing is written and no bit is set. Commit (``elk_commit``) increments ``epoch_o`` of a context in the cycle after each flush of it. The epoch is two bits wide, so a write would have to wait through four flushes of its context to slip through, far longer than the MAC and ALU pipelines.
+
+The epoch still serves after the early release. A flush never meets a write of an instruction older than its number, because a precise trap waits until every older instruction has completed and a bus error discards every uncommitted instruction, mapped or not. The specification lists this as a departure from writes numbered by instruction.
 
 No port is granted in reset or in the first cycle after it. The RAM contents are kept through reset.
 
@@ -1255,6 +1310,12 @@ Departures from the architecture
      - Block-table translator
    * - A combining line waits for the older reads of its whole context, made exact with store generations, rather than only for overlapping reads. The architecture left this choice open.
      - Scatter unit, Gather before a younger store
+   * - Reader counts fall at the reader's completion for all its sources, and a flush zeroes the counts of its context's registers instead of using done bits per source.
+     - Rename, Reader counts and Flush
+   * - A register is held until the instruction that took it commits, in place of a count of its pending MAC and ALU writes.
+     - Rename, Reader counts
+   * - MAC and ALU writes keep the flush epoch instead of the instruction number.
+     - Register file, Flush epochs
 
 Cell count
 ----------

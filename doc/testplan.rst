@@ -186,13 +186,41 @@ These tests follow the Register room section of the specification. The other con
    * - Test
      - Program and check
    * - ``room_bound``
-     - Context 0 holds registers of its own behind a load of 3,000 cycles and then offers a four-register gather. The register monitor counts the registers whose mapping a commit replaces from the cycle the command port takes the gather until the gather reaches the reorder buffer. The count must not pass ``4 * contexts + 4`` by more than six, one commit a cycle for the pipeline between the command port, decode and the dispatch port.
+     - Context 0 holds registers of its own behind a gather whose walk takes 3,000 cycles, which keeps their mappings from committing and the registers they replace from coming free, and then offers a four-register gather. The register monitor counts the registers whose mapping a commit replaces from the cycle the command port takes the gather until the gather reaches the reorder buffer. The count must not pass ``4 * contexts + 4`` by more than six, one commit a cycle for the pipeline between the command port, decode and the dispatch port.
    * - ``room_at_cap``
      - Context 0 fills its register cap behind a gather whose walk takes 15,000 cycles, and its next gather has no room under the cap. The streams must finish within 12,000 cycles, before the walk returns.
    * - ``room_bus_error``
      - Context 0 waits for a four-register gather when an error response on its older committed gather stops it. The streams must finish within 8,000 cycles of the interrupt, and the record must name an instruction of the program.
    * - ``room_blocked_class``
      - Small build only, reset caps. Context 0's gathers fill its class queue while the class is blocked, its next gather waits for class room with one ALU result behind it, and three registers stay free. Context 1 then runs 40 one-register results, which must finish before the class is restored.
+
+Early register release
+----------------------
+
+These tests follow the Register release section of the specification and review rows R22 to R27. They are not yet written at the top level. The unit tests listed after them run now.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Program and check
+   * - ``r22_*``
+     - An ALU result whose source load takes several hundred cycles commits its mapping, a younger write of the same register commits its mapping too, and another context renames every register that comes free. The commit and drain monitors must see no write into a register that another instruction has taken.
+   * - ``r23_*``
+     - A scatter has read its source and an older reader of the same register still waits, when the context is flushed. The older reader's register must not be taken by another context before the flush, and no reader count may fall below zero.
+   * - ``r24_*``
+     - A gather traps while committed-mapping ALU work of its context is still in the pipeline. Every group of the ALU result must be written with the model's data.
+   * - ``r25_*``
+     - A Q-channel request arrives at the end of a kernel whose last ALU chain waits on memory. The request must be denied, or accepted only after the chain has committed, and the lane clocks must follow the last commit.
+   * - ``r27_*``
+     - A gather gets an error response while younger ALU work has committed its mappings. After ``RESUME`` the program restarts from the record, writing every register it reads before writing it, and no physical register may be mapped in two contexts.
+   * - ``unit-rename``, ``early_test``
+     - A register replaced by a committed mapping stays deferred while its reader runs and, after the reader ends, until its producer commits. A flush of the context zeroes the reader count of a register read by a discarded instruction, keeps the committed mappings and sets the written bits of their discarded results.
+   * - ``unit-commit``
+     - MAC and ALU instructions enter their slots at random after dispatch. Map commits must come in program order, only for entries at or behind which every entry is past its trap point, and before or with the commit of the same entry. Every completion must be reported on ``read_done`` with the entry's sources in the next cycle, unless its context is flushed in the completion cycle.
+   * - ``unit-vrf``
+     - Written bits are set without a write for registers that hold data, and the groups are then read back.
 
 Random programs
 ---------------

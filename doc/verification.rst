@@ -84,7 +84,7 @@ The model keeps, for each instruction that writes ``vd``, the registers it left,
 - Commit monitor. When an instruction other than a gather or load commits, every group of each register of its ``dst`` group, at the physical register ``cmt_o`` names, must hold the model's value. A group that was never written fails.
 - Drain monitor. A dispatched gather, scatter gather or load becomes the owner of its destination registers. Every drain write must land on a register owned by a gather that has not been squashed, and counts against its group. When a gather's register is renamed again, or at the end of the test, each group of a committed gather must have been written exactly once, with the model's data. A flush squashes every uncommitted gather of its context, and a later drain write to one of its registers fails. A bus error excuses the groups of the burst it names, because their bytes are undefined.
 
-The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for, and the registers whose mapping a commit replaced, noted at every reorder-buffer entry, which the register-room tests compare with the bound of the specification.
+The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for, and the registers whose mapping a commit replaced, noted at every reorder-buffer entry. Since the early release a register can come free before the commit that replaced its mapping, so the register-room tests instead count the registers that enter rename's free list, through a module bound to ``elk_preg_free_list`` that reads ``free_o`` (not in a netlist simulation).
 
 A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``.
 
@@ -121,7 +121,7 @@ Attention kernel
 
 - KV goes through a ring of five four-register groups, refilled right after each group's reader. A block is four groups, 32 tokens in INT8 and FP8 and 16 in BF16 on the large build (8 and 4 on the small one).
 - Each block runs QK, the block maximum, the new integer running maximum through ``CEIL``, ``RESCALE`` by ``d = m - m'``, ``EXP2B`` with the input scale 0x3E0293EE, and ``PV``, with the running sum (``RSUMB``) placed after the second ``PV``.
-- On the large build the test writes the kernel's cap of 13 renamed registers into every context's ``CAPS`` before it issues the program.
+- On the large build the test writes the kernel's cap of 12 renamed registers into every context's ``CAPS`` before it issues the program.
 - A partial last group is reduced with ``vl`` cut to its tokens, so the zero tokens that the gather fills in take no part in the maximum or the sum.
 - After the last block each head's accumulator row is read out, converted to BF16 and written to a staging ring. After a ``FENCE`` the accumulators are cleared in BF16 and one ``PV`` per group of staged tokens, with ``1/l`` on the diagonal of the probabilities, divides. The result is read out and scattered to ring 0, whose base, size and write pointer are random, so the output can wrap.
 
@@ -332,7 +332,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - 160 distinct logical blocks gathered with 416 walks on the large build, 151 with 340 on the small one (``make top-large-large_tables``, ``make top-small-large_tables``)
    * - ``room_bound``, ``room_bus_error``
      - pass
-     - In ``room_bound`` the gather waited 10 cycles, in which 3 registers came free (``make top-large-room_bound``)
+     - In ``room_bound`` the gather waited 336 cycles, in which 7 registers came free (``make top-large-room_bound``), and 349 cycles with 7 on the small build (``make top-small-room_bound``)
    * - ``room_at_cap``
      - fail
      - The other contexts commit nothing in 12,000 cycles while context 0 sits at its cap. It is listed in the known issues
@@ -342,7 +342,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
 
-``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` fails: its output is bit-exact and within 2^-7 of float64 on all four contexts, and the register reads per MAC are 0.0044, within the target of 1/8, but the read-beat busy fraction is 0.49 against the target of 0.90. It is listed in the known issues.
+``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` passes: its output is bit-exact, and the read-beat busy fraction is 0.920 against the target of 0.90 (``make top-large-attn_perf``).
 
 Mutants
 -------
