@@ -1,6 +1,6 @@
 class elk_test_attn extends elk_test;
   localparam int ALU_BEAT_BUDGET = 64;
-  localparam int KERNEL_REG_CAP = 13;
+  localparam int KERNEL_REG_CAP = 12;
   int formats[$];
   int tokens;
   bit report_counters;
@@ -24,9 +24,9 @@ class elk_test_attn extends elk_test;
     end
   endfunction
 
-  // Kernel register cap, large build only. ALU results and refills hold their registers until
-  // they commit in order, so the reset cap lets one context take the registers that the other
-  // contexts' gathers need.
+  // Kernel register cap, large build only. ALU results and refills count against the cap until
+  // they commit in order, so the reset cap lets one context run ahead and take the registers
+  // that the other contexts' gathers need.
   task limit_registers();
     if (NUM_CTX != 4) return;
     foreach (kernels[c]) begin

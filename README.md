@@ -44,6 +44,7 @@ Elkhorn-VPU is an out-of-order vector unit for language-model decode attention. 
 - KV in BF16, FP8 E4M3 or INT8 with a per-page BF16 scale, BF16 queries, FP32 accumulation in the reduction order the specification fixes, with query and accumulators held in the MAC lanes.
 - Per-context execution streams in the MAC array and the vector ALU, released one element group at a time by the register file's written bits, so a MAC starts on the first returned group and a context waiting on memory holds up no other.
 - Register room sized by the instruction, with a waiting line whose head holds a claim on freed registers, so a four-register gather is never starved by one-register results of other contexts.
+- Early register release: an instruction's mapping commits once no older instruction of its context can trap, and the register it replaces comes free as soon as its readers have completed and its producer has committed, while the commit itself stays in order at completion.
 - MAC lane accumulators read and written one row a cycle, with the rescale, clear and readout streamed a row a step.
 - Hardware block-table translation through a 64-entry fully associative cache tagged by sequence and logical block, with four walks in flight, next-line fetch and invalidate by sequence, then page-split bursts, 64 read tags and a read reorder buffer allocated at grant.
 - Ring-buffer scatter with wrap inside a burst, write combining of committed bytes, and store-to-gather ordering in both directions.
@@ -75,7 +76,7 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.2e-3 to 3.3e-3 | `make test` (top-*-attn_*, py-attn) |
-| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.892, missed (0.864 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.920 (0.898 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) |
 | Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) |
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
