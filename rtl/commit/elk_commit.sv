@@ -742,10 +742,12 @@ module elk_commit
       a_cmt_order,
       cmt_go |-> (entry_ctx_q[cmt_entry] == cmt_ctx) && (entry_num_q[cmt_entry] == cmt_inum_q[cmt_ctx][ROB_W-1:0]))
   `ELK_ASSERT(a_cmt_not_trapped, cmt_go |-> !trapped_q[cmt_ctx])
-  `ELK_ASSERT(a_cmt_mapped, cmt_go |-> mapped_q[cmt_entry] || (map_go && (map_entry == cmt_entry)))
+  `ELK_ASSERT(a_cmt_mapped,
+              cmt_go |-> mapped_q[cmt_entry] || (map_go && (map_entry == cmt_entry)))
 
   // map commit
-  `ELK_ASSERT(a_map_past, map_go |-> busy_q[map_entry] && past_q[map_entry] && !mapped_q[map_entry])
+  `ELK_ASSERT(a_map_past,
+              map_go |-> busy_q[map_entry] && past_q[map_entry] && !mapped_q[map_entry])
   `ELK_ASSERT(a_map_order, map_go |-> (entry_ctx_q[map_entry] == map_ctx) &&
               (entry_num_q[map_entry] == map_num))
   `ELK_ASSERT(a_flush_not_map, flush_valid_o && map_valid_o |-> map_o.ctx != flush_ctx_o)

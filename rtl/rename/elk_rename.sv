@@ -325,11 +325,25 @@ module elk_rename
   logic      [ NUM_PREGS-1:0]                uncommitted_d;
   logic      [ NUM_PREGS-1:0]                flushed_regs;
   logic      [ NUM_PREGS-1:0]                vrf_set_q;
+  logic                                      stage_new_q;  // taken into the stage last cycle
+  logic                                      count_new;
   elk_srcs_t                                 new_srcs;
   logic      [ NUM_PREGS-1:0]                alloc_regs;
   logic      [ NUM_PREGS-1:0]                cmt_regs;
 
-  assign new_srcs = uop_srcs(uop);
+  // Sources are counted from the rename register in the cycle after acceptance, which keeps
+  // the map lookup out of the counts. A source cannot be released before then, because its
+  // overwriter is this instruction or a younger one and has not reached commit yet.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_new_q <= 1'b0;
+    end else begin
+      stage_new_q <= accept;
+    end
+  end
+
+  assign count_new = stage_new_q && !stage_kill;
+  assign new_srcs  = uop_srcs(stage_q);
 
   always_comb begin
     alloc_regs = '0;
@@ -352,7 +366,7 @@ module elk_rename
       up   = '0;
       down = '0;
       for (int k = 0; k < MAX_SRCS; k++) begin
-        up = up + READERS_W'(accept && new_srcs.valid[k] && (new_srcs.preg[k] == PREG_W'(p)));
+        up = up + READERS_W'(count_new && new_srcs.valid[k] && (new_srcs.preg[k] == PREG_W'(p)));
         for (int r = 0; r < READ_PORTS; r++) begin
           down = down + READERS_W'(read_done_valid_i[r] && read_done_i[r].valid[k]
                                    && (read_done_i[r].preg[k] == PREG_W'(p)));
@@ -374,8 +388,10 @@ module elk_rename
     end
 
 `ifndef SYNTHESIS
-    `ELK_ASSERT(a_readers_under, flushed_regs[p] || ({1'b0, readers_q[p]} + {1'b0, up} >= {1'b0, down}))
-    `ELK_ASSERT(a_readers_over, {1'b0, readers_q[p]} + {1'b0, up} <= (READERS_W + 1)'({READERS_W{1'b1}}))
+    `ELK_ASSERT(a_readers_under,
+                flushed_regs[p] || ({1'b0, readers_q[p]} + {1'b0, up} >= {1'b0, down}))
+    `ELK_ASSERT(a_readers_over,
+                {1'b0, readers_q[p]} + {1'b0, up} <= (READERS_W + 1)'({READERS_W{1'b1}}))
 `endif
   end
 
