@@ -386,7 +386,7 @@ Reader counts
 
 Every physical register has an eight-bit reader count and an uncommitted bit.
 
-- The count rises when an instruction that names the register as a source is taken into the rename register, once for each source field that names it. Instructions that complete at allocation are not counted.
+- The count rises in the cycle after an instruction that names the register as a source is taken into the rename register, once for each source field that names it, unless a flush of its context withdraws it in that cycle. The sources are read from the rename register, so the map lookup does not feed the counts. Instructions that complete at allocation are not counted.
 - Commit keeps the sources of each entry and sends them on ``read_done`` in the cycle after the entry completes, one port for each completion port. The count falls by each source that names the register. A completion implies that every read of the instruction has been granted, since a MAC or ALU instruction completes with its last write and a scatter once its data is in the store buffer.
 - The uncommitted bit is set when the register is taken and cleared by the commit event of the instruction that took it.
 

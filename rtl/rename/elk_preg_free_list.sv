@@ -14,6 +14,7 @@ module elk_preg_free_list
     input  logic [       CTX_W-1:0]             alloc_ctx_i,
     output logic [       SLOTS-1:0][PREG_W-1:0] cand_o,
     output logic [SLOT_COUNT_W-1:0]             cand_count_o,
+    output logic [   NUM_PREGS-1:0]             alloc_mask_o,  // registers taken this cycle
 
     // MAP COMMIT AND FLUSH
     input logic                                map_valid_i,
@@ -203,6 +204,7 @@ module elk_preg_free_list
 
   assign cand_o       = cand_q;
   assign cand_count_o = cand_count_q;
+  assign alloc_mask_o = alloc_mask;
   assign free_o       = free_q;
   assign spec_o       = spec_q;
   assign deferred_o   = deferred_q;

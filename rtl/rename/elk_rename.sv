@@ -69,6 +69,7 @@ module elk_rename
   logic [SLOT_COUNT_W-1:0]             cmt_count;
   logic [SLOT_COUNT_W-1:0]             map_count;
   logic [   NUM_PREGS-1:0]             hold;
+  logic [   NUM_PREGS-1:0]             alloc_regs;
   logic [   NUM_PREGS-1:0]             free;
   logic [   NUM_PREGS-1:0]             spec;
   logic [   NUM_PREGS-1:0]             deferred;
@@ -86,6 +87,7 @@ module elk_rename
       .alloc_ctx_i   (dec_i.ctx),
       .cand_o        (cand),
       .cand_count_o  (cand_count),
+      .alloc_mask_o  (alloc_regs),
       .map_valid_i   (map_valid_i),
       .map_ctx_i     (map_i.ctx),
       .map_count_i   (map_count),
@@ -328,7 +330,6 @@ module elk_rename
   logic                                      stage_new_q;  // taken into the stage last cycle
   logic                                      count_new;
   elk_srcs_t                                 new_srcs;
-  logic      [ NUM_PREGS-1:0]                alloc_regs;
   logic      [ NUM_PREGS-1:0]                cmt_regs;
 
   // Sources are counted from the rename register in the cycle after acceptance, which keeps
@@ -346,12 +347,8 @@ module elk_rename
   assign new_srcs  = uop_srcs(stage_q);
 
   always_comb begin
-    alloc_regs = '0;
-    cmt_regs   = '0;
+    cmt_regs = '0;
     for (int i = 0; i < SLOTS; i++) begin
-      if (accept && (SLOT_COUNT_W'(i) < need)) begin
-        alloc_regs[cand[i]] = 1'b1;
-      end
       if (cmt_valid_i && (SLOT_COUNT_W'(i) < cmt_count)) begin
         cmt_regs[cmt_i.pdst[i]] = 1'b1;
       end
