@@ -424,6 +424,20 @@ module elk_commit
   end
 
   // ENTRY STATUS
+  // Slot entries and completions without a trap mark entries past their trap point.
+  logic [NUM_ROB-1:0] past_set;
+
+  always_comb begin
+    past_set = '0;
+    for (int s = 0; s < 2; s++) begin
+      past_set = past_set | ({{(NUM_ROB - 1) {1'b0}}, slot_valid_i[s]} << slot_rob_i[s]);
+    end
+    for (int p = 0; p < NUM_CPL; p++) begin
+      past_set = past_set | ({{(NUM_ROB - 1) {1'b0}}, cpl_valid[p] && (cpl[p].trap == TRAP_NONE)}
+                             << cpl[p].rob);
+    end
+  end
+
   always_comb begin
     busy_d   = busy_q & ~flush_hit;
     done_d   = done_q;
@@ -439,16 +453,10 @@ module elk_commit
     if (map_go) begin
       mapped_d[map_entry] = 1'b1;
     end
-
-    for (int s = 0; s < 2; s++) begin
-      if (slot_valid_i[s]) begin
-        past_d[slot_rob_i[s]] = 1'b1;
-      end
-    end
+    past_d = past_q | past_set;
 
     for (int p = 0; p < NUM_CPL; p++) begin
       if (cpl_valid[p]) begin
-        past_d[cpl[p].rob]   = past_d[cpl[p].rob] || (cpl[p].trap == TRAP_NONE);
         done_d[cpl[p].rob]   = 1'b1;
         hazard_d[cpl[p].rob] = (cpl[p].trap != TRAP_NONE);
         trap_d[cpl[p].rob]   = cpl[p].trap;
