@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design meets the clock by the layout estimate (+2.6 ps) but misses by 359 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,901 of the 2,000 worst endpoints are in the MAC array. The ALU follows at -284 ps (its beat register into a lane's multiplier). No other unit has a path among the 2,000 worst (see the microarchitecture's Timing section, Whole block). Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate. The front end was synthesized once with its counter change and once with its room change, not with both, and rename and commit have not been synthesized since the early release (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. The accumulate stage needs a further split of its add, with the forwarding extended to match.
+- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design meets the clock by the layout estimate (+2.6 ps) but misses by 359 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,901 of the 2,000 worst endpoints are in the MAC array. The ALU follows at -284 ps (its beat register into a lane's multiplier). No other unit has a path among the 2,000 worst (see the microarchitecture's Timing section, Whole block). Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate. The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit of the large build were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. The accumulate stage needs a further split of its add, with the forwarding extended to match.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - One cover point of the RTL is missed in ``make coverage`` (seed 1, 99.2% of lines and 97.8% of branches, 118 points hit): ``c_all_banks_written`` of the register file, which cannot be hit because the register file has three write ports and each writes one bank a cycle. The test plan's point is three banks written in one cycle, which the register-file unit test reaches and checks (``cover_three_bank_writes``). The directed tests ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block, and the commit unit test fills all 64 reorder-buffer entries (``c_full``).
 - ``make pnr`` misses timing on the small build of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming (1,193,645 cells) by two paths after extraction. Every one of the 1,340,318 nets is routed with no router DRC violation, and the SPEF and GDS exist. ``psel_i`` to ``u_power.ret_q`` misses setup by 12.7 ps at the slow corner, because about 1,000 ps of the path are hold buffers. Inputs are timed from the clock edge at the port with a minimum delay of 139 ps, while the registers see the clock 360 ps or more later at the fast corner, so hold repair pads the paths from inputs. Hold repair added 24,279 buffers in all. Two accumulator registers of MAC lane 1 (``acc_q``) miss hold by 2.1 ps and 0.1 ps at the fast corner, on short paths with 51 ps of clock skew, where repair with global-route wires had left +4 ps. The fixes to try are a clock latency on the port delays in the constraints, which needs the SoC clock tree as its reason, and a hold margin for the repairs before detailed routing. The run took 56 minutes on 5 cores with the register-file macros placed by hand (see the microarchitecture, Layout of the small build), and a second layout did not fit in the time. The automatic macro placer had left 1,199 router violations at those macros, on the design before the execution streams.
@@ -20,7 +20,7 @@ Weaknesses and open points
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
 - After an imprecise bus error the registers named as destinations by instructions at or after the record's number are undefined, because their mappings may have committed ahead of the discarded results. Software must write them again before a restart reads them (the specification, Traps and restart). The top-level tests ``r22_*`` to ``r27_*`` of the early release are not yet written. Until then the early release is checked by the random programs with the commit and drain monitors, the room, trap and stream tests, and the rename, commit and register-file unit tests.
-- Rename and commit were not synthesized after the early release. Rename gained an eight-bit reader count and an uncommitted bit for each register, with 45 comparisons a count, and the reorder buffer keeps 81 bits of sources an entry, so their cell counts and timing in the microarchitecture's Cell count and Timing sections are those of the design before it.
+- The early release more than doubles rename (23,335 to 52,693 cells in the large build) and adds 70% to commit (48,297 to 81,650 cells), mostly in the reader counts and the sources kept in each reorder-buffer entry. Synthesized alone, rename misses the ideal clock by 14.9 ps on the free-list refill and meets the layout estimate by 38 ps, and commit meets both (the ``make synth-units-large`` rule run on the two units). The small build and the whole block were not synthesized again.
 - A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger until the class drains. With the reset caps of the small build the other context still gets the registers its words need and finishes (``room_blocked_class``). Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.

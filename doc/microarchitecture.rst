@@ -1320,7 +1320,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit, the register file and the ALU are from the present design, that of the MAC array from its lane-state redesign before the second timing pass, and those of rename and the power controller from the design before the execution streams. The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
+The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit, the register file and the ALU are from the present design, that of the MAC array from its lane-state redesign before the second timing pass, and those of rename and the power controller from the design before the execution streams. The large-build rows of rename and commit are from the early release, and their small-build rows from before it (see Timing, Rename and commit after the early release). The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
 
 .. list-table::
    :header-rows: 1
@@ -1338,13 +1338,13 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
    * - ``elk_rename``
      - 11,819
      - 1,729
-     - 22,078
-     - 3,411
+     - 52,693
+     - 5,045
    * - ``elk_commit``
      - 37,270
      - 7,940
-     - 48,297
-     - 9,117
+     - 81,650
+     - 14,931
    * - ``elk_issue``
      - 41,221
      - 9,990
@@ -1813,6 +1813,38 @@ The whole array was not synthesized again. The modules that hold these paths wer
      - +54.8
 
 Every failing path of ``elk_mac_score`` starts at an input. No path from ``scaled_q`` to ``score_q`` is among the 2,000 worst endpoints, and the failing endpoints among them fell from 2,000 to 1,240. The score module has 27,144 cells and 3,418 registers, against 28,383 and 3,158, and the lane 126,784 cells and 20,598 registers, against 127,279 and 20,590.
+
+Rename and commit after the early release
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+We synthesized rename and commit of the large build alone after the early release, with the script and settings of ``make synth-units-large`` and one thread. Slacks are in ps. The small build was not rerun.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells before
+     - Registers before
+     - Cells after
+     - Registers after
+     - Ideal after
+     - Estimate after
+   * - ``elk_rename``
+     - 23,335
+     - 3,444
+     - 52,693
+     - 5,045
+     - -14.9
+     - +38
+   * - ``elk_commit``
+     - 48,297
+     - 9,117
+     - 81,650
+     - 14,931
+     - +21.4
+     - +27
+
+Rename's first run failed by 52 ps under the ideal clock, from ``dec_i`` through the map lookup and the compare of every source to a reader count. The sources are now counted from the rename register a cycle later, and the uncommitted bits are set from the free list's allocation mask instead of a decode of their own, which had slowed the acceptance path into the cap flags to -118 ps. The worst path left is the free-list refill into ``free_q``. Commit's first run failed by 51 ps into the past bits, where each completion read the result of the slot entries before it, and the past bits are now set from one flat mask. Its worst path by the estimate runs from a map pointer through the entry fields into the map commit register. The before figures of rename are from the design before the early release, run in the same way, and those of commit from Rerun units.
 
 Failing paths
 ~~~~~~~~~~~~~
