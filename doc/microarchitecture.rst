@@ -392,7 +392,7 @@ Every physical register has an eight-bit reader count and an uncommitted bit.
 
 The architecture counts pending MAC and ALU writes instead of the uncommitted bit. Those writes end before the completion and so before the commit, and holding the register to the commit also keeps a committed result in place until its commit event, which the testbench's commit monitor compares against the model. Decrementing at completion rather than after the last group of each source costs the few cycles from the last read to the completion.
 
-Each count compares its register number with the nine sources of the renamed instruction and the nine of each ``read_done`` port, 45 comparisons a register. The reorder buffer keeps 81 bits of sources in each entry.
+Each count compares its register number with the nine sources of the renamed instruction and the nine of each ``read_done`` port, 45 comparisons a register. The reorder buffer keeps 81 bits of sources in each entry of the large build.
 
 Flush
 ~~~~~
