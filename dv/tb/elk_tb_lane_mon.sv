@@ -43,6 +43,8 @@ module elk_tb_lane_mon
         if (fall_at >= 0) begin
           pending = 0;
           falls++;
+          if (elk_tb_pkg::elk_reg_monitor::current != null)
+            elk_tb_pkg::elk_reg_monitor::current.lane_falls++;
           if (fall_at > slowest) slowest = fall_at;
         end else if (since_commit > LIMIT) begin
           pending = 0;

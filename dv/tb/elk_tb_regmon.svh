@@ -20,10 +20,37 @@ endclass
 
 typedef struct {
   int port;
+  int ctx;  // writer's context, MAC and ALU ports only
   int preg;
   int group;
   bit [GROUP_W-1:0] data;
 } elk_vrf_write_ev;
+
+// One allocation of a physical register, from the dispatch that renames it to its release.
+class elk_preg_alloc;
+  int preg;
+  int ctx;
+  int unsigned inum;
+  elk_op_e op;
+  longint unsigned cycle;
+  bit drained;
+  bit at_reset;  // the mapping of an architectural register out of reset
+  bit committed;
+  bit squashed;
+  bit released;  // the instruction that replaced this mapping committed
+  int writes[GROUPS_PER_REG];
+
+  function string show();
+    if (at_reset) return $sformatf("ctx %0d from reset", ctx);
+    return $sformatf("ctx %0d inum %0d %s", ctx, inum, op.name());
+  endfunction
+
+  function int groups_written();
+    int count = 0;
+    foreach (writes[g]) count += (writes[g] != 0);
+    return count;
+  endfunction
+endclass
 
 class elk_reg_monitor;
   static elk_reg_monitor current;
@@ -41,6 +68,8 @@ class elk_reg_monitor;
   longint unsigned gathers_checked;
   longint unsigned commit_flush_cycles;  // a gather commits in its context's flush cycle
   longint unsigned released;  // registers whose mapping was replaced by a commit
+  longint unsigned commit_events;
+  longint unsigned lane_falls;  // lane-group enables down after a last commit, from the lane monitor
   longint unsigned released_at_entry[longint unsigned];  // by context and instruction number
 
   // SHADOW OF THE REGISTER FILE
@@ -48,6 +77,19 @@ class elk_reg_monitor;
   bit known[NUM_PREGS][GROUPS_PER_REG];
   elk_gather_rec owner[NUM_PREGS];
   elk_gather_rec live[NUM_CTX][NUM_ROB];
+
+  // SHARING MONITOR
+  // Every physical register has one holder, set by the dispatch that renames it. With
+  // release_at_commit clear, a register may be taken before the commit event of the
+  // instruction that replaced its mapping, as with early release, and that commit must
+  // then follow before the end of the test.
+  bit release_at_commit = 1;
+  elk_preg_alloc holder[NUM_PREGS];
+  elk_preg_alloc uncommitted[longint unsigned][$];  // by context and instruction number
+  elk_preg_alloc flushed[longint unsigned][$];
+  elk_preg_alloc taken_early[$];  // given away before their mapping was replaced at commit
+  longint unsigned allocations[NUM_CTX];
+  longint unsigned mapped_writes;
 
   // EVENTS OF THE CURRENT CYCLE, filled by the taps
   elk_vrf_write_ev writes_now[$];
@@ -59,6 +101,7 @@ class elk_reg_monitor;
   bit reset_seen;
 
   function new();
+    void'($value$plusargs("release_at_commit=%d", release_at_commit));
     clear();
   endfunction
 
@@ -77,6 +120,20 @@ class elk_reg_monitor;
     flushes_now.delete();
     bus_traps_now.delete();
     bursts.delete();
+    uncommitted.delete();
+    flushed.delete();
+    taken_early.delete();
+    foreach (holder[p]) holder[p] = null;
+    for (int c = 0; c < NUM_CTX; c++)
+    for (int r = 0; r < NUM_AREGS; r++) begin
+      elk_preg_alloc alloc = new();
+      alloc.preg = NUM_AREGS * c + r;
+      alloc.ctx = c;
+      alloc.at_reset = 1;
+      alloc.committed = 1;
+      foreach (alloc.writes[g]) alloc.writes[g] = 1;
+      holder[alloc.preg] = alloc;
+    end
   endfunction
 
   static function bit is_drained(elk_op_e op);
@@ -84,9 +141,10 @@ class elk_reg_monitor;
   endfunction
 
   // TAPS
-  function void tap_write(int port, int preg, int group, bit [GROUP_W-1:0] data);
+  function void tap_write(int port, int ctx, int preg, int group, bit [GROUP_W-1:0] data);
     elk_vrf_write_ev ev;
     ev.port = port;
+    ev.ctx = ctx;
     ev.preg = preg;
     ev.group = group;
     ev.data = data;
@@ -131,11 +189,15 @@ class elk_reg_monitor;
     foreach (commits_now[i])
     if (is_drained(commits_now[i].op) && commits_now[i].ctx inside {flushes_now})
       commit_flush_cycles++;
+    commit_events += commits_now.size();
     foreach (commits_now[i]) check_commit(commits_now[i]);
     foreach (commits_now[i]) if (commits_now[i].dst.valid) released += commits_now[i].dst.n;
+    foreach (commits_now[i]) retire_mapping(commits_now[i]);
     foreach (flushes_now[i]) apply_flush(flushes_now[i]);
+    foreach (flushes_now[i]) squash(flushes_now[i]);
     foreach (bus_traps_now[i]) excuse(bus_traps_now[i]);
     foreach (entries_now[i]) take_entry(entries_now[i]);
+    foreach (entries_now[i]) allocate(entries_now[i]);
     writes_now.delete();
     commits_now.delete();
     flushes_now.delete();
@@ -147,6 +209,7 @@ class elk_reg_monitor;
     shadow[ev.preg][ev.group] = ev.data;
     known[ev.preg][ev.group] = 1;
     if (ev.port == 0) drain_write(ev);
+    else mapped_write(ev);
   endfunction
 
   // DRAIN MONITOR
@@ -297,12 +360,144 @@ class elk_reg_monitor;
     return "";
   endfunction
 
+  // SHARING MONITOR
+  // A MAC or ALU write must land on a register its own context holds for an arithmetic
+  // result, once per group of that allocation.
+  function void mapped_write(elk_vrf_write_ev ev);
+    elk_preg_alloc alloc = holder[ev.preg];
+    string unit = (ev.port == 1) ? "MAC" : "ALU";
+    mapped_writes++;
+    if (alloc == null) begin
+      fail($sformatf("%s write of ctx %0d to free register p%0d group %0d", unit, ev.ctx, ev.preg,
+                     ev.group));
+      return;
+    end
+    if (alloc.ctx != ev.ctx) begin
+      fail($sformatf("%s write of ctx %0d to p%0d group %0d, which %s holds since cycle %0d",
+                     unit, ev.ctx, ev.preg, ev.group, alloc.show(), alloc.cycle));
+    end else if (alloc.drained || alloc.at_reset) begin
+      fail($sformatf("%s write of ctx %0d to p%0d group %0d, which %s holds", unit, ev.ctx, ev.preg,
+                     ev.group, alloc.show()));
+    end else if (alloc.squashed && release_at_commit) begin
+      fail($sformatf("%s write to p%0d group %0d of squashed %s", unit, ev.preg, ev.group,
+                     alloc.show()));
+    end
+    alloc.writes[ev.group]++;
+    if (alloc.writes[ev.group] > 1)
+      fail($sformatf("%s write to p%0d group %0d of %s, written %0d times", unit, ev.preg,
+                     ev.group, alloc.show(), alloc.writes[ev.group]));
+  endfunction
+
+  // A register can be given to a new instruction once its holder was squashed, or once the
+  // instruction that replaced its mapping has committed and every group is written.
+  function void allocate(elk_uop_t uop);
+    int c = uop.dec.ctx;
+    longint unsigned key = entry_key(c, uop.dec.inum);
+    elk_preg_alloc taken[$];
+    if (!uop.dec.dst.valid) return;
+    if (flushed.exists(key)) flushed.delete(key);
+    for (int r = 0; r < uop.dec.dst.n; r++) begin
+      int p = uop.pdst[r];
+      int q = uop.pold[r];
+      elk_preg_alloc prev = holder[p];
+      elk_preg_alloc alloc = new();
+      if (holder[q] == null || holder[q].ctx != c)
+        fail($sformatf("ctx %0d inum %0d %s replaces v%0d at p%0d, which %s", c, uop.dec.inum,
+                       uop.dec.op.name(), uop.dec.dst.base + r, q,
+                       (holder[q] == null) ? "is free" :
+                       $sformatf("%s holds", holder[q].show())));
+      if (prev != null && !prev.squashed) begin
+        if (!prev.drained && prev.groups_written() < GROUPS_PER_REG)
+          fail($sformatf("p%0d given to ctx %0d inum %0d %s before %s wrote it (%0d of %0d groups)",
+                         p, c, uop.dec.inum, uop.dec.op.name(), prev.show(),
+                         prev.groups_written(), GROUPS_PER_REG));
+        else if (prev.drained && !prev.committed)
+          fail($sformatf("p%0d given to ctx %0d inum %0d %s while %s is uncommitted", p, c,
+                         uop.dec.inum, uop.dec.op.name(), prev.show()));
+        if (!prev.released) begin
+          if (release_at_commit)
+            fail($sformatf("p%0d given to ctx %0d inum %0d %s while %s still maps it", p, c,
+                           uop.dec.inum, uop.dec.op.name(), prev.show()));
+          else taken_early.push_back(prev);
+        end
+      end
+      alloc.preg = p;
+      alloc.ctx = c;
+      alloc.inum = uop.dec.inum;
+      alloc.op = uop.dec.op;
+      alloc.cycle = cycle;
+      alloc.drained = is_drained(uop.dec.op);
+      holder[p] = alloc;
+      taken.push_back(alloc);
+      allocations[c]++;
+    end
+    uncommitted[key] = taken;
+  endfunction
+
+  // The commit replaces the mappings in pold, which its own context must still hold.
+  function void retire_mapping(elk_cmt_t cmt);
+    longint unsigned key = entry_key(cmt.ctx, cmt.inum);
+    if (!cmt.dst.valid) return;
+    if (uncommitted.exists(key)) begin
+      elk_preg_alloc taken[$] = uncommitted[key];
+      foreach (taken[i]) taken[i].committed = 1;
+      uncommitted.delete(key);
+    end else if (flushed.exists(key)) begin
+      elk_preg_alloc taken[$] = flushed[key];
+      foreach (taken[i]) begin
+        elk_preg_alloc alloc = taken[i];
+        alloc.committed = 1;
+        alloc.squashed = 0;
+        if (holder[alloc.preg] != alloc)
+          fail($sformatf("%s commits after a flush, but p%0d went to %s", alloc.show(),
+                         alloc.preg, holder[alloc.preg].show()));
+      end
+      flushed.delete(key);
+    end
+    for (int r = 0; r < cmt.dst.n; r++) begin
+      int q = cmt.pold[r];
+      int early = -1;
+      foreach (taken_early[i])
+      if (early < 0 && taken_early[i].preg == q && taken_early[i].ctx == cmt.ctx) early = i;
+      if (early >= 0) begin
+        taken_early[early].released = 1;
+        taken_early.delete(early);
+      end else if (holder[q] != null && holder[q].ctx == cmt.ctx) begin
+        holder[q].released = 1;
+      end else begin
+        fail($sformatf("ctx %0d inum %0d %s commits over p%0d, which %s", cmt.ctx, cmt.inum,
+                       cmt.op.name(), q, (holder[q] == null) ? "is free" :
+                       $sformatf("%s holds", holder[q].show())));
+      end
+    end
+  endfunction
+
+  // Every uncommitted register of the context is released. One that commits later after
+  // all, which early release allows, is taken back by its commit.
+  function void squash(int c);
+    longint unsigned keys[$];
+    foreach (uncommitted[key]) if ((key >> 32) == c) keys.push_back(key);
+    foreach (keys[k]) begin
+      elk_preg_alloc taken[$] = uncommitted[keys[k]];
+      foreach (taken[i]) taken[i].squashed = 1;
+      flushed[keys[k]] = taken;
+      uncommitted.delete(keys[k]);
+    end
+  endfunction
+
   // END OF TEST
   // Committed gathers still owning their registers are checked at the end.
   function void finish();
+    longint unsigned total = 0;
     foreach (owner[p]) check_owner(p);
+    foreach (taken_early[i])
+    fail($sformatf("p%0d went to another instruction while %s still mapped it, and no commit replaced the mapping",
+                   taken_early[i].preg, taken_early[i].show()));
+    foreach (allocations[c]) total += allocations[c];
     $display("regmon: %0d commits (%0d groups) and %0d gathers checked, %0d drain writes, %0d errors",
              commits_checked, groups_checked, gathers_checked, drain_writes, errors);
+    $display("regmon: %0d registers renamed and %0d MAC and ALU writes checked for sharing",
+             total, mapped_writes);
   endfunction
 
   task run(virtual elk_tb_if vif);

@@ -19,13 +19,13 @@ module elk_tb_vrf_tap
       if (!rst_ni) begin
         elk_reg_monitor::current.tap_reset();
       end else begin
-        if (gw_valid_i) elk_reg_monitor::current.tap_write(0, gw_i.preg, gw_i.group, gw_i.data);
+        if (gw_valid_i) elk_reg_monitor::current.tap_write(0, 0, gw_i.preg, gw_i.group, gw_i.data);
         // A MAC or ALU write of a stale epoch is taken and dropped, so only the writes the
         // register file reports as done reach the shadow.
         if (wr_done_valid_o[1])
-          elk_reg_monitor::current.tap_write(1, mw_i.wr.preg, mw_i.wr.group, mw_i.wr.data);
+          elk_reg_monitor::current.tap_write(1, mw_i.ctx, mw_i.wr.preg, mw_i.wr.group, mw_i.wr.data);
         if (wr_done_valid_o[2])
-          elk_reg_monitor::current.tap_write(2, aw_i.wr.preg, aw_i.wr.group, aw_i.wr.data);
+          elk_reg_monitor::current.tap_write(2, aw_i.ctx, aw_i.wr.preg, aw_i.wr.group, aw_i.wr.data);
       end
     end
   end
