@@ -43,6 +43,7 @@ package elk_tb_pkg;
   `include "elk_test_streams.svh"
   `include "elk_test_cover_cases.svh"
   `include "elk_test_room.svh"
+  `include "elk_test_release.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -146,6 +147,11 @@ package elk_tb_pkg;
       end
       "room_bound", "room_at_cap", "room_bus_error", "room_blocked_class": begin
         elk_test_room test = new(env, name);
+        return test;
+      end
+      "r22_committed_write_pending", "r23_squash_read_source", "r24_trap_after_committed_alu",
+          "r25_qchannel_committed_work", "r27_bus_error_restart": begin
+        elk_test_release test = new(env, name);
         return test;
       end
       "large_tables": begin
