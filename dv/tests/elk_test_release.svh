@@ -134,28 +134,32 @@ class elk_test_release extends elk_test_directed;
   endtask
 
   // R22
-  // ALU results A0 wait on a slow load while younger A1 overwrite their architectural
-  // registers from ready sources. A0's registers must not go to another context before A0
-  // has written them, which the sharing monitor checks at every dispatch and write.
+  // ALU results A0 wait on a slow load, each followed by a younger A1 that overwrites its
+  // architectural register from a ready source. At most two pairs are sent, so that every
+  // one of them fits in the context's ALU slot together, which is where early release would
+  // commit their mappings. A0's register must not go to another context before A0 has
+  // written it, which the sharing monitor checks at every rename and write.
   task committed_write_pending();
-    int pairs = (NUM_PREGS == 160) ? 8 : 4;
-    for (int round = 0; round < rounds; round++) begin
+    for (int round = 0; round < 2 * rounds; round++) begin
       bit [63:0] words[$];
-      int latency = 600 + 500 * round;
+      int pairs = 1 + round % 2;
+      int latency = 600 + 250 * round;
       longint unsigned line = slow_load(round, latency);
       longint unsigned renamed_before;
       longint unsigned done_cycle;
       words.push_back(enc_cfg_vl(REG_BYTES / 4, KV_INT8));
       words.push_back(enc_load(31, 1, line));
-      for (int i = 0; i < pairs; i++) words.push_back(addi(4 + i, 31, 0.25 * (i + 1)));
-      for (int i = 0; i < pairs; i++) words.push_back(muli(4 + i, 12 + i, -2.0));
+      for (int i = 0; i < pairs; i++) begin
+        words.push_back(addi(4 + i, 31, 0.25 * (i + 1)));
+        words.push_back(muli(4 + i, 12 + i, -2.0));
+      end
       for (int i = 0; i < pairs; i++) words.push_back(addi(20 + i, 4 + i, 1.0));
       env.issue_all(0, words);
       renamed_before = others_renamed();
-      rename_others(40);
+      rename_others(30);
       wait_read_done(line, latency + 4000, done_cycle);
-      $display("%s: round %0d, load latency %0d, %0d registers renamed by other contexts while A0 waited",
-               name, round, latency, others_renamed() - renamed_before);
+      $display("%s: round %0d, %0d pairs, load latency %0d, %0d registers renamed by other contexts while A0 waited",
+               name, round, pairs, latency, others_renamed() - renamed_before);
       if (others_renamed() == renamed_before)
         env.fail($sformatf("%s: round %0d, no other context renamed while A0 waited", name, round));
       finish();
@@ -166,10 +170,11 @@ class elk_test_release extends elk_test_directed;
   endtask
 
   // R23
-  // Readers R of v12 to v15 wait on a slow load. A gather G then faults after a slow walk,
-  // and the scatters S of v12 to v15 behind it read their sources before the flush squashes
-  // them. After RESUME, VMOV overwrites of v12 to v15 commit while the other contexts rename.
-  // R must still read its own sources.
+  // Readers R of v12 and v13 wait on a slow load. A gather G then faults after a slow walk,
+  // and the scatters S of v12 and v13 behind it read their sources before the flush squashes
+  // them. After RESUME, VMOV overwrites of v12 and v13 commit while the other contexts rename.
+  // R must still read its own sources. Two readers and two overwrites fit in the ALU slot
+  // together, so that early release could commit the overwrites while R waits.
   task squash_read_source();
     int bad_block = 3;
     longint unsigned table_line = kernels[0].bt_base + 8 * bad_block;
@@ -187,11 +192,11 @@ class elk_test_release extends elk_test_directed;
       first = env.model.ctx[0].inum;
       words.push_back(enc_cfg_vl(REG_BYTES / 4, KV_INT8));
       words.push_back(enc_load(31, 1, line));
-      for (int i = 0; i < 4; i++)
+      for (int i = 0; i < 2; i++)
       words.push_back(encode(OP_VADD, .vd(20 + i), .vs1(31), .vs2(12 + i)));
       words.push_back(gather_n(0, 0, small_n(), 16 * bad_block, small_tokens()));
-      for (int i = 0; i < 4; i++) words.push_back(enc_scatter(12 + i, 1, 2));
-      for (int i = 0; i < 4; i++) words.push_back(encode(OP_VMOV, .vd(12 + i), .vs1(16 + i)));
+      for (int i = 0; i < 2; i++) words.push_back(enc_scatter(12 + i, 1, 2));
+      for (int i = 0; i < 2; i++) words.push_back(encode(OP_VMOV, .vd(12 + i), .vs1(16 + i)));
       env.issue_all(0, words);
       rename_others(30);
       wait_irq(load_latency + 6000);
@@ -289,30 +294,29 @@ class elk_test_release extends elk_test_directed;
   endtask
 
   // R25
-  // The last work of a kernel is an ALU chain on a slow load and QK that waits for the chain.
-  // Once every word is taken and no read or write is outstanding, the request must be
-  // denied, because the chain has not committed.
+  // The last work of a kernel is a chain of four ALU instructions on a slow load and four QK
+  // that wait for its last result, so that all of it can sit in the stream slots while the
+  // load is outstanding. Once the load has returned and no read or write is outstanding, the
+  // request must be denied, because the chain has not committed.
   task qchannel_committed_work();
     bit accepted;
     int answer_edge;
     for (int round = 0; round < rounds; round++) begin
       bit [63:0] words[$];
-      int delay = 12 * round;
+      int delay = 8 * round;
       int latency = 700 + 200 * round;
       longint unsigned line = slow_load(round, latency);
       longint unsigned done_cycle;
       longint unsigned commits_at_request;
+      longint unsigned request_cycle;
       longint unsigned falls_before = env.regmon.lane_falls;
+      words.push_back(enc_cfg_vl(REG_BYTES, KV_INT8));
       words.push_back(kernels[0].gather(0, 0, 8 * round, 4 * REG_BYTES / 128));
       words.push_back(enc_load(31, 1, line));
-      words.push_back(enc_cfg_vl(REG_BYTES, KV_INT8));
       words.push_back(encode(OP_VADDR, .vd(4), .vs1(8), .vs2(31), .n(4)));
-      for (int k = 0; k < 12; k++) begin
-        words.push_back(muli(12, 4, 0.75, 4));
-        words.push_back(encode(OP_VADD, .vd(4), .vs1(12), .vs2(8), .n(4)));
-      end
-      words.push_back(enc_cfg_vl(REG_BYTES / 4, KV_INT8));
-      words.push_back(encode(OP_VMOV, .vd(29), .vs1(4)));
+      words.push_back(muli(12, 4, 0.75, 4));
+      words.push_back(encode(OP_VADD, .vd(4), .vs1(12), .vs2(8), .n(4)));
+      words.push_back(encode(OP_RMAX, .vd(29), .vs1(4), .n(4)));
       for (int k = 0; k < 4; k++) words.push_back(encode(OP_QK, .vd(20 + k), .vs1(0), .n(4), .vs3(29)));
       env.issue_all(0, words);
       while (!env.cmd.empty()) env.wait_cycles(1);
@@ -320,11 +324,12 @@ class elk_test_release extends elk_test_directed;
       while (log.reads_outstanding() != 0 || log.writes_outstanding() != 0) env.wait_cycles(1);
       env.wait_cycles(delay);
       commits_at_request = env.regmon.commit_events;
+      request_cycle = log.cycle;
       q_request($sformatf("round %0d", round), accepted, answer_edge);
       q_release($sformatf("round %0d", round), accepted);
       finish();
-      $display("%s: round %0d, %0d commits after the request", name, round,
-               env.regmon.commit_events - commits_at_request);
+      $display("%s: round %0d, request %0d cycles after the last beat, %0d commits after it", name,
+               round, request_cycle - done_cycle, env.regmon.commit_events - commits_at_request);
       if (env.regmon.commit_events == commits_at_request)
         env.fail($sformatf("%s: round %0d, nothing committed after the request, so no work was in flight",
                            name, round));
