@@ -36,6 +36,7 @@ class elk_rand_prog;
   int w_mac = 10;
   int w_fence = 2;
   int w_config = 4;
+  int hot_regs = 0;  // when set, ALU results go to v0 upwards, so they overwrite each other
 
   bit [63:0] words[$];  // everything sent in the current phase
   trap_plan_e planned;
@@ -225,9 +226,11 @@ class elk_rand_prog;
     int vl = $urandom_range(n * REG_BYTES / 4, 1);
     int vs2_span = (op inside {OP_VADD, OP_VMUL, OP_VMAX}) ? n : 1;
     bit [31:0] imm = random_f32_special(8.0);
+    int vd;
     if ($urandom_range(3) == 0) vl = n * REG_BYTES / 4;
     set_vl(vl);
-    void'(send(encode(op, .vd($urandom_range(NUM_AREGS - n)), .vs1($urandom_range(NUM_AREGS - n)),
+    vd = (hot_regs >= n) ? $urandom_range(hot_regs - n) : $urandom_range(NUM_AREGS - n);
+    void'(send(encode(op, .vd(vd), .vs1($urandom_range(NUM_AREGS - n)),
                       .vs2($urandom_range(NUM_AREGS - vs2_span)), .n(n), .fields(36'(imm)))));
   endfunction
 

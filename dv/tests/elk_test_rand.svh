@@ -87,7 +87,7 @@ class elk_test_rand extends elk_test;
   endtask
 
   // PHASES
-  task run_phase(int number);
+  virtual task run_phase(int number);
     bit invalidate[NUM_CTX];
     for (int c = 0; c < NUM_CTX; c++) begin
       progs[c].plan($urandom_range(99) < trap_pct);
@@ -97,6 +97,7 @@ class elk_test_rand extends elk_test;
     for (int c = 0; c < NUM_CTX; c++)
     if (invalidate[c]) env.apb.write(APB_XLATE_INV, progs[c].seq_id);
     for (int c = 0; c < NUM_CTX; c++) progs[c].phase(words_per_phase);
+    extend_phase();
     $display("%s: phase %0d starts at cycle %0d", name, number, env.axi.cycle);
     for (int c = 0; c < NUM_CTX; c++)
     $display("%s: ctx %0d fmt %0d, %0d words, trap planned %s", name, c, progs[c].fmt,
@@ -107,6 +108,7 @@ class elk_test_rand extends elk_test;
       env.wait_idle();
     join
     env.wait_idle();
+    settle_phase();
     env.check_all();
     for (int c = 0; c < NUM_CTX; c++) begin
       if (!env.model.ctx[c].trap.valid) continue;
@@ -115,6 +117,18 @@ class elk_test_rand extends elk_test;
       env.resume(c);
       progs[c].fix_rings();
     end
+    after_resume();
+  endtask
+
+  // Hooks of a variant: more work sent with the phase, records the phase leaves to be
+  // entered before the checks, and work after every context has resumed.
+  virtual task extend_phase();
+  endtask
+
+  virtual task settle_phase();
+  endtask
+
+  virtual task after_resume();
   endtask
 
   // An error response at the end of one context's work: on its last store, or on the read
