@@ -27,7 +27,8 @@ TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_or
   commit_and_flush_same_cycle qos_table rand_pressure streams_first_group streams_no_wait streams_blocked_class streams_flush_qk \
   streams_flush_drain rob_full store_strict flush_every_tag fault_mid_gather large_tables \
   room_bound room_at_cap room_bus_error r22_committed_write_pending r23_squash_read_source \
-  r24_trap_after_committed_alu r25_qchannel_committed_work r27_bus_error_restart
+  r24_trap_after_committed_alu r25_qchannel_committed_work r27_bus_error_restart \
+  rand_release
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf \
   top-large-attn_perf250 top-small-room_blocked_class
 

@@ -154,6 +154,10 @@ package elk_tb_pkg;
         elk_test_release test = new(env, name);
         return test;
       end
+      "rand_release": begin
+        elk_test_rand_release test = new(env, name, 5);
+        return test;
+      end
       "large_tables": begin
         elk_test_large_tables test = new(env, name, 4);
         return test;

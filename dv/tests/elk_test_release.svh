@@ -463,3 +463,165 @@ class elk_test_release extends elk_test_directed;
     endcase
   endtask
 endclass
+
+// RANDOM PROGRAMS FOR EARLY RELEASE
+// The random generator with ALU results crowded onto a few registers, slow KV pages, more
+// planned traps, and in every phase a tail on one context: a gather that gets an error
+// response late, then ALU work that reads it and old registers and overwrites the crowded
+// ones. The tail holds no store and no configuration word, so the model needs no rewinding.
+// After the record, every register the tail names is loaded again, because those the record
+// leaves undefined are not known to the test.
+class elk_test_rand_release extends elk_test_rand;
+  int tail_ctx;
+  int unsigned tail_first;
+  int unsigned tail_end;
+  longint unsigned tail_error;
+  bit tail_named[NUM_AREGS];
+  int tails;
+
+  function new(elk_env env, string name, int seed);
+    super.new(env, name, seed);
+    trap_pct = 50;
+  endfunction
+
+  // Tokens of a context's phase that a gather already reads, by K or V and head
+  function bit token_read(int c, bit is_v, int head, int token);
+    foreach (progs[c].words[i]) begin
+      bit [63:0] word = progs[c].words[i];
+      if (word[63:58] != OP_GATHER || word[31] != is_v || int'(word[30:27]) != head) continue;
+      if (token >= int'(word[15:0]) && token < int'(word[15:0]) + int'(word[23:16])) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void slow_pages();
+    env.axi.slow_regions.delete();
+    for (int c = 0; c < NUM_CTX; c++) begin
+      longint unsigned page = progs[c].page_addr($urandom_range(progs[c].blocks() - 1));
+      env.axi.add_slow_region(page, page + (longint'(1) << progs[c].page_shift),
+                              $urandom_range(2500, 1000));
+    end
+  endfunction
+
+  task extend_phase();
+    elk_rand_prog prog;
+    elk_op_e ops[] = '{OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VADDI, OP_VMULI,
+                       OP_EXP2, OP_CEIL, OP_VMOV, OP_RMAX, OP_RSUM, OP_CVTFB};
+    int candidates[$];
+    int n;
+    int vd;
+    int t0;
+    int nt;
+    bit is_v;
+    int head;
+    int tries = 0;
+    int ops_in_tail;
+    slow_pages();
+    tail_ctx = -1;
+    for (int c = 0; c < NUM_CTX; c++)
+    if (progs[c].planned == elk_rand_prog::TRAP_PLAN_NONE && !progs[c].trapped())
+      candidates.push_back(c);
+    if (candidates.size() == 0) return;
+    tail_ctx = candidates[$urandom_range(candidates.size() - 1)];
+    prog = progs[tail_ctx];
+
+    // A token that no gather of the phase reads, so that only the tail's burst meets the error
+    n = prog.legal_gather_n();
+    nt = n * REG_BYTES / prog.token_bytes();
+    if (nt > prog.usable) nt = prog.usable;
+    do begin
+      is_v = $urandom_range(1);
+      head = $urandom_range(3);
+      t0 = $urandom_range(prog.usable - nt);
+    end while (token_read(tail_ctx, is_v, head, t0) && ++tries < 50);
+    if (tries >= 50) begin
+      tail_ctx = -1;
+      return;
+    end
+    tail_error = env.model.token_addr(tail_ctx, is_v, head, t0);
+    // The slave takes the first region that holds an address, and a slow page may hold this one
+    env.axi.add_slow_region(tail_error, tail_error + prog.token_bytes(), $urandom_range(2500, 1500));
+    env.axi.slow_regions.push_front(env.axi.slow_regions.pop_back());
+    env.axi.add_read_error(tail_error, tail_error + prog.token_bytes());
+    env.axi.error_reads.delete();
+
+    prog.set_vl(REG_BYTES / 4);
+    void'(prog.send(encode(OP_FENCE)));
+    tail_first = env.model.ctx[tail_ctx].inum;
+    foreach (tail_named[r]) tail_named[r] = 0;
+    vd = $urandom_range(NUM_AREGS - n);
+    void'(prog.send(prog.gather_word(vd, n, is_v, head, t0, nt)));
+    for (int r = 0; r < n; r++) tail_named[vd + r] = 1;
+    ops_in_tail = $urandom_range(12, 4);
+    for (int k = 1; k <= ops_in_tail; k++) begin
+      elk_op_e op = ops[$urandom_range(ops.size() - 1)];
+      int an = $urandom_range(4, 1);
+      int src = (k == 1 || $urandom_range(1) == 0) ? vd : $urandom_range(NUM_AREGS - an);
+      int span = (op inside {OP_VADD, OP_VMUL, OP_VMAX}) ? an : 1;
+      int dst = $urandom_range(prog.hot_regs - an);
+      if (src > NUM_AREGS - an) src = NUM_AREGS - an;
+      void'(prog.send(encode(op, .vd(dst), .vs1(src), .vs2($urandom_range(NUM_AREGS - span)),
+                             .n(an), .fields(36'(random_f32_special(8.0))))));
+      for (int r = 0; r < ((op inside {OP_RMAX, OP_RSUM}) ? 1 : an); r++) tail_named[dst + r] = 1;
+    end
+    tail_end = env.model.ctx[tail_ctx].inum;
+    if (prog.trapped())
+      env.fail($sformatf("%s: the tail of ctx %0d traps in the model (%s)", name, tail_ctx,
+                         env.model.ctx[tail_ctx].trap.show()));
+  endtask
+
+  // The record names the oldest instruction of the tail not committed, or the next number if
+  // the whole tail committed before the response. Walks of a
+  // planned walk error also answer with errors, so the tail's burst is found by its address.
+  task settle_phase();
+    bit [31:0] inum;
+    int found = -1;
+    if (tail_ctx < 0) return;
+    foreach (env.axi.error_reads[i])
+    if (env.axi.error_reads[i] >= tail_error &&
+        env.axi.error_reads[i] < tail_error + progs[tail_ctx].token_bytes())
+      found = i;
+    if (found < 0) begin
+      env.fail($sformatf("%s: the read error of the tail of ctx %0d was never given", name, tail_ctx));
+      tail_ctx = -1;
+      return;
+    end
+    env.apb.read(APB_TRAP + 16 * tail_ctx + 4, inum);
+    $display("%s: tail of ctx %0d, words %0d to %0d, record at %0d", name, tail_ctx, tail_first,
+             tail_end - 1, inum);
+    if (inum < tail_first || inum > tail_end)
+      env.fail($sformatf("%s: ctx %0d record names instruction %0d, outside %0d to %0d", name,
+                         tail_ctx, inum, tail_first, tail_end));
+    env.model.bus_error(tail_ctx, inum, env.axi.error_reads[found]);
+    tails++;
+  endtask
+
+  task after_resume();
+    if (tail_ctx < 0) return;
+    env.axi.slow_regions.delete();
+    foreach (tail_named[r]) if (tail_named[r]) void'(progs[tail_ctx].send(enc_load(r, 1, progs[tail_ctx].random_line(1))));
+    tail_ctx = -1;
+  endtask
+
+  task run_phase(int number);
+    if (number == 0)
+      foreach (progs[c]) begin
+        progs[c].w_gather = 18;
+        progs[c].w_sgather = 2;
+        progs[c].w_load = 4;
+        progs[c].w_scatter = 8;
+        progs[c].w_alu = 34;
+        progs[c].w_mac = 6;
+        progs[c].w_fence = 1;
+        progs[c].w_config = 3;
+        progs[c].hot_regs = 10;
+      end
+    super.run_phase(number);
+  endtask
+
+  task run();
+    super.run();
+    if (tails == 0) env.fail($sformatf("%s: no phase ran a tail with a bus error", name));
+    else $display("%s: %0d tails with a bus error", name, tails);
+  endtask
+endclass
