@@ -39,6 +39,7 @@ class elk_preg_alloc;
   bit squashed;
   bit released;  // the instruction that replaced this mapping committed
   int writes[GROUPS_PER_REG];
+  bit [GROUP_W-1:0] data[GROUPS_PER_REG];
 
   function string show();
     if (at_reset) return $sformatf("ctx %0d from reset", ctx);
@@ -330,16 +331,22 @@ class elk_reg_monitor;
     commits_checked++;
     for (int r = 0; r < cmt.dst.n; r++) begin
       int p = cmt.pdst[r];
+      elk_preg_alloc alloc = own_alloc(cmt, p);
+      // A register released before its producer's commit event may hold a new owner's data
+      // by then, so the producer's own writes are compared instead.
+      bit moved = alloc != null && holder[p] != alloc;
       for (int g = 0; g < GROUPS_PER_REG; g++) begin
         bit [GROUP_W-1:0] expected = want.group(r, g);
+        bit written = moved ? alloc.writes[g] != 0 : known[p][g];
+        bit [GROUP_W-1:0] seen = moved ? alloc.data[g] : shadow[p][g];
         groups_checked++;
-        if (!known[p][g]) begin
+        if (!written) begin
           fail($sformatf("ctx %0d inum %0d %s commits v%0d (p%0d) group %0d, never written",
                          cmt.ctx, cmt.inum, cmt.op.name(), cmt.dst.base + r, p, g));
-        end else if (shadow[p][g] != expected) begin
+        end else if (seen != expected) begin
           fail($sformatf("ctx %0d inum %0d %s commits v%0d (p%0d) group %0d unlike the model%s",
                          cmt.ctx, cmt.inum, cmt.op.name(), cmt.dst.base + r, p, g,
-                         diff_bytes(shadow[p][g], expected)));
+                         diff_bytes(seen, expected)));
         end
       end
     end
@@ -383,6 +390,7 @@ class elk_reg_monitor;
                      alloc.show()));
     end
     alloc.writes[ev.group]++;
+    alloc.data[ev.group] = ev.data;
     if (alloc.writes[ev.group] > 1)
       fail($sformatf("%s write to p%0d group %0d of %s, written %0d times", unit, ev.preg,
                      ev.group, alloc.show(), alloc.writes[ev.group]));
@@ -432,6 +440,16 @@ class elk_reg_monitor;
       allocations[c]++;
     end
     uncommitted[key] = taken;
+  endfunction
+
+  // The holder record of a committing instruction's register, squashed or not.
+  function elk_preg_alloc own_alloc(elk_cmt_t cmt, int p);
+    longint unsigned key = entry_key(cmt.ctx, cmt.inum);
+    elk_preg_alloc taken[$];
+    if (uncommitted.exists(key)) taken = uncommitted[key];
+    else if (flushed.exists(key)) taken = flushed[key];
+    foreach (taken[i]) if (taken[i].preg == p) return taken[i];
+    return null;
   endfunction
 
   // The commit replaces the mappings in pold, which its own context must still hold.
