@@ -136,22 +136,26 @@ The plan was reviewed against the requirements before design work started, by wo
      - Early commit of an arithmetic instruction's mapping freed a register whose producer had not written it yet. ALU instruction A0 committed its mapping of a register while its source was still in memory, a younger writer of the same architectural register committed, the old physical register had no readers and no bursts and went to another context's gather, and A0 then wrote it.
      - high
      - Applies only to the early-release step, which is not built. Registers are released at in-order commit of the overwriting instruction and only when no burst targets them, so a producer always writes its register before the register can be released.
-     - none needed while mappings commit in order; the commit and drain monitors (``regmon``) run in every top-level test
+     - * ``r22_committed_write_pending``, ALU results on a slow load overwritten by younger results while the other contexts rename
+       * ``rand_release``
+       * the sharing monitor of ``regmon`` in every top-level test
    * - R23
      - With reader counts, a squash decremented the count of a source already read, so the register was freed while an older reader still waited.
      - high
      - Applies only to the early-release step, which is not built. The design keeps no reader counts.
-     - none needed
+     - ``r23_squash_read_source``, scatters squashed after reading their sources while older readers wait
    * - R24
      - One flush epoch per context could not keep committed writes and drop squashed ones once mappings commit early. A committed ALU result's last groups were dropped after a younger gather trapped.
      - high
      - Applies only to the early-release step, which is not built. Every MAC and ALU write is of an uncommitted instruction, so dropping every write of the flushed context's old epoch is right.
-     - ``streams_flush_qk`` and the register-file unit test keep covering the epoch rule
+     - * ``r24_trap_after_committed_alu``, a gather trapping behind ALU and ``QK`` work still in flight
+       * ``streams_flush_qk`` and the register-file unit test keep covering the epoch rule
    * - R25
      - With commit at slot entry, the idle test saw no uncommitted work while committed work was still in a slot, so a Q-channel request was accepted under it and lane enables could not fall within 16 cycles of the last commit.
      - high
      - Applies only to the early-release step, which is not built. Commit stays at completion, which the idle test, the counters and the lane-clock rule see.
-     - ``qchannel`` and the lane-clock bound monitor of every top-level test
+     - * ``r25_qchannel_committed_work``, a request while a kernel's last ALU chain and ``QK`` run after their load returned
+       * ``qchannel`` and the lane-clock bound monitor of every top-level test
    * - R26
      - A reservation for a multi-register allocation ignored the caps. A context at its cap, trapped, or stopped by a bus error held every freed register and stopped the other contexts for good.
      - high
@@ -164,4 +168,5 @@ The plan was reviewed against the requirements before design work started, by wo
      - If only the release moved early and the committed map did not, an imprecise bus error followed by restart would reload a map naming a register already given to another context.
      - medium
      - Applies only to the early-release step, which is not built. The committed map and the release both move at in-order commit.
-     - ``traps`` (imprecise bus error and restart) and ``regmon``
+     - * ``r27_bus_error_restart``, a late read error behind committed ALU results, then restart
+       * ``rand_release``, ``traps`` and the sharing monitor of ``regmon``

@@ -194,10 +194,32 @@ These tests follow the Register room section of the specification. The other con
    * - ``room_blocked_class``
      - Small build only, reset caps. Context 0's gathers fill its class queue while the class is blocked, its next gather waits for class room with one ALU result behind it, and three registers stay free. Context 1 then runs 40 one-register results, which must finish before the class is restored.
 
+Release of physical registers
+-----------------------------
+
+These tests follow review rows R22 to R25 and R27, which concern the early release of the architecture's second step. They pass on the present design, where mappings commit in order, and set up each case so that an early-release design with the fault of the row would fail. A mapping can commit early only once its instruction is in its context's stream slot, which holds four ALU and four MAC instructions, so each case keeps the instructions that must commit together within one slot. Context 0 runs the case with the largest register cap. The other contexts also run at the largest cap, with short loads and gathers at 20 to 60 cycles of latency, each read at once by an ALU result and stored, so that a register released too early is taken and written within tens of cycles. The sharing monitor of the verification notes checks every rename and every MAC and ALU write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Program and check
+   * - ``r22_committed_write_pending``
+     - Eight rounds of a ``LOAD`` of v31 from a line that answers after 600 to 2,350 cycles, then one pair (two in odd rounds) of ``VADDI`` A0 into v4 or v5 from v31 and ``VMULI`` A1 into the same register from a ready one, then readers of A1's results. No register may go to another instruction before A0 has written it, and every result matches the model. The test fails if the other contexts renamed nothing while A0 waited.
+   * - ``r23_squash_read_source``
+     - Four rounds. Two ``VADD`` readers of v12 and v13 wait on a ``LOAD`` of 1,700 to 2,600 cycles. Behind them a gather faults on a block whose table line answers after 500 to 1,400 cycles, and then come scatters of v12 and v13 and ``VMOV`` overwrites of both. The record is the block-table fault and nothing of the scatters reaches memory. After the entry is repaired and ``RESUME``, the gather, scatters and overwrites are sent again while the other contexts rename, and the readers' results must match the model.
+   * - ``r24_trap_after_committed_alu``
+     - Four rounds. A four-register K gather and a ``LOAD`` answer after 500 to 1,800 cycles. An ALU chain and a ``QK`` on them, and two four-register ALU results on the K group, are followed by a gather that traps on bounds (even rounds) or on a block whose walk takes half the load latency (odd rounds). After ``RESUME`` a legal gather takes its place and consumers read every result of the chain. A dropped write hangs them, which the watchdog or the idle wait reports, or shows in the data.
+   * - ``r25_qchannel_committed_work``
+     - Context 0 alone. Four rounds of a K gather, a ``LOAD`` of 700 to 1,300 cycles, four four-register ALU instructions on it ending in ``RMAX``, and four ``QK`` that use that result as their scales. Once every word is taken, the load has returned and no read or write is outstanding, the test waits 0 to 24 cycles and lowers ``qreqn_i``. The request must be denied within 64 cycles, at least one instruction must commit after it, and the lane-clock monitor must count a fall after the last commit. An idle request at the end must be accepted.
+   * - ``r27_bus_error_restart``
+     - Four rounds. A gather gets an error response after 800 to 2,000 cycles. Four ``VADDI`` on ready registers come next, then a reader of the gathered register, twelve ``VMULI`` overwrites of v4 to v15 and a ``VMAX``. The record must name an instruction of the program. After ``RESUME`` every register that no instruction at or after the record names is scattered and must hold its committed value. The gather and the words from the record are then sent again, and at the end every register of every context is compared with the model.
+
 Random programs
 ---------------
 
-``rand1``, ``rand2`` and ``rand3`` run random programs on every context at once, as the verification notes describe, with planned traps and ``RESUME``, mid-run APB writes, blocked classes, table mode and AXI errors. One of the planned traps is a block-table walk that gets an error response on every read of its line, which the gather that needs the line sees as a block-table fault at the first block of that line. ``large_tables`` runs the same generator on sequences of ``160 / contexts`` pages a context, so the logical blocks in use are far more than the 64 the translator caches, and it fails unless more than 64 distinct blocks were gathered. The AXI slave checks in every test that each walk reads a line between the first and the last entry of a table that a ``CFG_SEQ`` has named, so a next-line fetch past the end of a table fails. ``rand_pressure`` steers the same generator at a full reorder buffer, stores that commit between gathers of two read generations, and ALU results that meet gather drains and MAC writes at the register file. The commit and drain monitors check every register these programs write.
+``rand1``, ``rand2`` and ``rand3`` run random programs on every context at once, as the verification notes describe, with planned traps and ``RESUME``, mid-run APB writes, blocked classes, table mode and AXI errors. One of the planned traps is a block-table walk that gets an error response on every read of its line, which the gather that needs the line sees as a block-table fault at the first block of that line. ``large_tables`` runs the same generator on sequences of ``160 / contexts`` pages a context, so the logical blocks in use are far more than the 64 the translator caches, and it fails unless more than 64 distinct blocks were gathered. The AXI slave checks in every test that each walk reads a line between the first and the last entry of a table that a ``CFG_SEQ`` has named, so a next-line fetch past the end of a table fails. ``rand_pressure`` steers the same generator at a full reorder buffer, stores that commit between gathers of two read generations, and ALU results that meet gather drains and MAC writes at the register file. ``rand_release`` crowds ALU results onto ten registers, makes one KV page of each context slow, plans a trap for each context in half the phases on average, and ends each phase on one context without a planned trap with a gather that gets a late error response behind ALU work that reads it. The commit, drain and sharing monitors check every register these programs write.
 
 Status
 ------

@@ -60,7 +60,7 @@ The watchdog stops the run with ``$fatal`` after 30,000 cycles without a handsha
 Monitors on unit ports
 ----------------------
 
-Two monitors check registers while a program runs, so that a wrong value is caught at the instruction that wrote it and not only when a test scatters it. They read unit ports through modules bound to ``elk_vrf``, ``elk_commit`` and ``elk_gather`` (dv/tb/elk_tb_taps.sv), which is the one place that names the ports they tap:
+Three monitors check registers while a program runs, so that a wrong value is caught at the instruction that wrote it and not only when a test scatters it. They read unit ports through modules bound to ``elk_vrf``, ``elk_commit`` and ``elk_gather`` (dv/tb/elk_tb_taps.sv), which is the one place that names the ports they tap:
 
 .. list-table::
    :header-rows: 1
@@ -71,7 +71,7 @@ Two monitors check registers while a program runs, so that a wrong value is caug
      - Used for
    * - ``elk_vrf``
      - ``gw_valid_i``/``gw_i``, ``mw_valid_i``/``mw_i``/``mw_ready_o``, ``aw_valid_i``/``aw_i``/``aw_ready_o``
-     - a shadow of every physical register group, updated by each accepted write. A ``gw`` write is a drain write
+     - a shadow of every physical register group, updated by each accepted write, and the context of each MAC and ALU write. A ``gw`` write is a drain write
    * - ``elk_commit``
      - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``
      - the owner of each destination register, commits, flushes and bus errors
@@ -83,10 +83,13 @@ The model keeps, for each instruction that writes ``vd``, the registers it left,
 
 - Commit monitor. When an instruction other than a gather or load commits, every group of each register of its ``dst`` group, at the physical register ``cmt_o`` names, must hold the model's value. A group that was never written fails.
 - Drain monitor. A dispatched gather, scatter gather or load becomes the owner of its destination registers. Every drain write must land on a register owned by a gather that has not been squashed, and counts against its group. When a gather's register is renamed again, or at the end of the test, each group of a committed gather must have been written exactly once, with the model's data. A flush squashes every uncommitted gather of its context, and a later drain write to one of its registers fails. A bus error excuses the groups of the burst it names, because their bytes are undefined.
+- Sharing monitor. Every physical register has one holder, set by the dispatch that renames it, and the registers of the reset mapping start with their contexts. A dispatch may take a register only from a holder that was squashed, or from one whose groups were all written and whose mapping a commit has since replaced. The register a dispatch replaces (``pold``) and the registers a commit releases must be held by the same context. A MAC or ALU write must land on a register that the writer's context holds for an arithmetic result, and each group is written at most once for each holder.
 
 The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for, and the registers whose mapping a commit replaced, noted at every reorder-buffer entry, which the register-room tests compare with the bound of the specification.
 
-A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``.
+A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``. In a run of ``r22_committed_write_pending`` the sharing monitor was made to see one dispatch of context 1 take the register of a context 0 ALU result that had not yet written it. It reported that dispatch, the next rename of the register by context 0 and the writes that followed.
+
+Early release may free a register before the commit event of the instruction that replaced its mapping, because that event stays at completion. With ``+release_at_commit=0`` the sharing monitor accepts this order, provided the commit follows before the end of the test, and a squashed holder that commits after all must still hold its register. The default follows the present design, which frees a register only at that commit.
 
 Random programs
 ---------------
@@ -96,6 +99,8 @@ Random programs
 The body mixes gathers and scatter gathers over random tokens, loads, scatters, every ALU operation with random groups and ``vl``, ``QK``, ``PV``, ``RESCALE``, ``ACCRD`` and ``ACCCLR``, fences and configuration changes. Dependencies arise from the random register choice. A phase may plan one trap per context at a random point: an illegal word, a gather whose first block translates and whose next block is invalid, a gather whose next block lies on a table line whose every walk gets ``SLVERR``, a bounds error, or a misaligned ring. A walk error is given to the model as a faulting line, so the record is a block-table fault at the first block of that line, and ordinary gathers of the phase stay below the line. After a phase the test checks memory, trap records and counters, makes the faulting entry valid again or stops the error responses, writes ``XLATE_INV``, sends ``RESUME``, and realigns the ring pointers.
 
 While a phase runs, a second thread writes ``XLATE_INV`` for live sequences, lowers ``CAPS`` fields, changes weights and credits, blocks a class for 2,200 to 4,000 cycles, and runs a spell in table mode with every class listed, reading back each scheduler register it writes. The last phase ends with an error response on one context's last store or on the read of its last gather. The AXI slave's latency range and the backpressure on AR, AW, W, R and B are drawn per run. The tests ``rand1``, ``rand2`` and ``rand3`` run eight phases of 120 words a context, each on its own seed derived from the simulator's seed. ``large_tables`` runs four phases of 150 words, weighted toward gathers, on sequences of ``160 / contexts`` pages a context, which is more than twice the translator's 64 entries over all contexts.
+
+``rand_release`` aims the generator at the release of physical registers. ALU results go to v0 to v9, so they overwrite each other while their sources are drawn from every register, one random page of each context answers after 1,000 to 2,500 cycles, and a trap is planned for each context in half the phases on average. Each phase also ends one context without a planned trap with a tail: a ``FENCE``, a gather that gets an error response after 1,500 to 2,500 cycles on a token no other gather of the phase reads, and four to twelve ALU instructions that read the gathered register or old ones and write the crowded registers. The tail holds no store and no configuration word, so the model needs no rewinding. The record must name an instruction of the tail, or the number after it, and after ``RESUME`` every register the tail names is loaded again.
 
 Start state
 -----------
@@ -161,6 +166,10 @@ The file lists dv/tb/tb_large.f and dv/tb/tb_small.f include the build's RTL lis
      - read latency range, 100 to 250 cycles by default
    * - ``+stall_limit=N``, ``+cycle_limit=N``
      - watchdog bounds
+   * - ``+rounds=N``
+     - rounds of the release tests, 4 by default (``r22_committed_write_pending`` runs twice as many)
+   * - ``+release_at_commit=0``
+     - lets the sharing monitor accept a register freed before the commit that replaced its mapping
    * - ``+model_verbose=1``
      - prints every instruction the model runs
 
@@ -251,6 +260,18 @@ Each test runs on fixed seeds, the large build first and then the small one.
      - A context waiting for registers and stopped by a bus error leaves the streams of the other contexts running
    * - ``room_blocked_class``
      - Small build only. A context held by a blocked class with the reset caps leaves the other context the registers for its one-register work
+   * - ``r22_committed_write_pending``
+     - Review row R22. ALU results wait on a slow load, each followed by a younger overwrite of its register from a ready source, while the other contexts rename as fast as registers come free
+   * - ``r23_squash_read_source``
+     - Review row R23. Scatters read their sources and are squashed by a block-table fault, while older readers of the same registers wait on a slow load. After ``RESUME`` the overwrites of those registers commit while the other contexts rename
+   * - ``r24_trap_after_committed_alu``
+     - Review row R24. A gather traps on bounds or after a slow walk, behind ALU and ``QK`` work on slow data. Consumers after ``RESUME`` read every result of that work
+   * - ``r25_qchannel_committed_work``
+     - Review row R25. A Q-channel request after a kernel's last load has returned, while its last ALU chain and ``QK`` run. The request must be denied, work must commit after it, and the lane-clock monitor must see the enables fall after the last commit
+   * - ``r27_bus_error_restart``
+     - Review row R27. An error response on a gather after younger ALU results have committed, with a reader and overwrites waiting behind it. The registers that no instruction at or after the record names must hold their committed values, and the program then runs again
+   * - ``rand_release``
+     - Random programs with ALU results crowded onto ten registers, slow KV pages and a bus error in every phase behind younger ALU work
 
 Status
 ------
@@ -415,3 +436,4 @@ Where the specification leaves a choice, the model takes the reading below.
 - An APB read whose setup phase falls before the second edge after reset waits for ``PREADY`` and then completes normally.
 - The AXI slave writes the data of a write it answers with ``SLVERR``, so memory comparisons stay meaningful.
 - Of a read error on a committed gather followed by ``FENCE``, the record may name either instruction, depending on whether the gather had committed when the beat arrived.
+- After an imprecise record, ``r27_bus_error_restart`` and ``rand_release`` check only the registers that no instruction at or after the recorded number names, and load or recompute the others. The present design restores those registers as for a precise trap, while with early release they are undefined, so the tests hold under both.
