@@ -18,6 +18,8 @@ Weaknesses and open points
 
 - ``.ci/run`` takes 47 minutes on a clean clone, past the thirty minutes we aim at. The coverage builds take about 22 of them (the MAC array's unit testbench and the top level compile on one thread each), the proofs about 14 and the tests about 10.
 - Registers are released only when their context commits in order, so the result of a completed ALU instruction or gather waits behind the oldest ``QK`` or ``PV`` of its context. This is what limits the read-bandwidth run. The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room). The early release of the architecture's second step (the mapping of an arithmetic instruction committed once it is in its stream slot, with reader and pending-write counts for every register) is not built. It changes the MAC array, the ALU, the issue unit, the register file and commit.
+- The sharing monitor of the testbench sees no register-file reads, so a register freed while an older reader still waits for it (review row R23) shows only in that reader's result. ``r23_squash_read_source`` therefore has the other contexts take and write freed registers within tens of cycles, while the readers wait hundreds more. The release tests also cannot see the stream slots, and place their cases for the slot depth of four in the package.
+- The sharing monitor frees a register only at the commit that replaced its mapping, as the present design does. An early-release design must be run with ``+release_at_commit=0``, which accepts a register renamed before that commit as long as the commit follows.
 - A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger until the class drains. With the reset caps of the small build the other context still gets the registers its words need and finishes (``room_blocked_class``). Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.
