@@ -89,6 +89,7 @@ class elk_reg_monitor;
   elk_preg_alloc uncommitted[longint unsigned][$];  // by context and instruction number
   elk_preg_alloc flushed[longint unsigned][$];
   elk_preg_alloc taken_early[$];  // given away before their mapping was replaced at commit
+  bit holders_set;
   longint unsigned allocations[NUM_CTX];
   longint unsigned mapped_writes;
 
@@ -125,6 +126,13 @@ class elk_reg_monitor;
     flushed.delete();
     taken_early.delete();
     foreach (holder[p]) holder[p] = null;
+    holders_set = 0;
+  endfunction
+
+  // The holders of the reset mapping are made in the monitor's own thread. A new object draws
+  // its seed from the thread that makes it, and made in the constructor they would move the
+  // seeds of every thread the environment starts later, and so the stimulus of every test.
+  function void set_reset_holders();
     for (int c = 0; c < NUM_CTX; c++)
     for (int r = 0; r < NUM_AREGS; r++) begin
       elk_preg_alloc alloc = new();
@@ -135,6 +143,7 @@ class elk_reg_monitor;
       foreach (alloc.writes[g]) alloc.writes[g] = 1;
       holder[alloc.preg] = alloc;
     end
+    holders_set = 1;
   endfunction
 
   static function bit is_drained(elk_op_e op);
@@ -186,6 +195,7 @@ class elk_reg_monitor;
       clear();
       return;
     end
+    if (!holders_set) set_reset_holders();
     foreach (writes_now[i]) apply_write(writes_now[i]);
     foreach (commits_now[i])
     if (is_drained(commits_now[i].op) && commits_now[i].ctx inside {flushes_now})
