@@ -362,19 +362,19 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - Context 1 does not finish while context 0's class is blocked. It is listed in the known issues
    * - ``r22_committed_write_pending``
      - pass
-     - On seeds 1 to 5 the other contexts renamed 67 to 204 registers while A0 waited (35 to 120 on the small build), and no register was taken before its producer wrote it (``make top-large-r22_committed_write_pending SEED=N``, ``make top-small-r22_committed_write_pending SEED=N``)
+     - On seeds 1 to 5 the other contexts renamed 67 to 206 registers while A0 waited (34 to 121 on the small build), and no register was taken before its producer wrote it (``make top-large-r22_committed_write_pending SEED=N``, ``make top-small-r22_committed_write_pending SEED=N``)
    * - ``r23_squash_read_source``, ``r24_trap_after_committed_alu``
      - pass
      - On seeds 1 to 5 of both builds every record, reader result and consumer matched the model
    * - ``r25_qchannel_committed_work``
      - pass
-     - On seeds 1 to 5 of both builds each of the 40 requests, 5 to 29 cycles after the load's last beat, was denied at the third edge and 8 instructions committed after it. The idle request was accepted at the eighth edge, and the lane-clock monitor counted no violation
+     - On seeds 1 to 5 of both builds each of the 40 requests, 0 to 31 cycles after the load's last beat, was denied at the third edge and 8 instructions committed after it. The idle request was accepted at the eighth edge, and the lane-clock monitor counted no violation
    * - ``r27_bus_error_restart``
      - pass
      - On seeds 1 to 5 of both builds the record named the reader of the gathered register (word 5 of 19) in every round, and the registers it leaves defined held their committed values
    * - ``rand_release``
      - pass
-     - On seeds 1 to 5 each run took 6 to 8 tails with a bus error and renamed 2,825 to 5,998 registers, all checked by the sharing monitor
+     - On seeds 1 to 5 each run took 3 to 8 tails with a bus error and renamed 2,362 to 5,937 registers, all checked by the sharing monitor
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
 
