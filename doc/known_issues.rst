@@ -19,8 +19,9 @@ Weaknesses and open points
 - At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. In the run at 100 to 250 cycles (0.920, ``make top-large-attn_perf``) decode still waits for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
-- After an imprecise bus error the registers named as destinations by instructions at or after the record's number are undefined, because their mappings may have committed ahead of the discarded results. Software must write them again before a restart reads them (the specification, Traps and restart). The top-level tests ``r22_*`` to ``r27_*`` of the early release are not yet written. Until then the early release is checked by the random programs with the commit and drain monitors, the room, trap and stream tests, and the rename, commit and register-file unit tests.
+- After an imprecise bus error the registers named as destinations by instructions at or after the record's number are undefined, because their mappings may have committed ahead of the discarded results. Software must write them again before a restart reads them (the specification, Traps and restart).
 - The early release more than doubles rename (23,335 to 52,693 cells in the large build) and adds 70% to commit (48,297 to 81,650 cells), mostly in the reader counts and the sources kept in each reorder-buffer entry. Synthesized alone, rename misses the ideal clock by 14.9 ps on the free-list refill and meets the layout estimate by 38 ps, and commit meets both (the ``make synth-units-large`` rule run on the two units). The small build and the whole block were not synthesized again.
+- The sharing monitor of the testbench sees no register-file reads, so a register freed while an older reader still waits for it (review row R23) shows only in that reader's result. ``r23_squash_read_source`` therefore has the other contexts take and write freed registers within tens of cycles, while the readers wait hundreds more. The release tests also cannot see the stream slots, and place their cases for the slot depth of four in the package.
 - A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger until the class drains. With the reset caps of the small build the other context still gets the registers its words need and finishes (``room_blocked_class``). Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.
 - A line of a committed store may also wait for younger gathers of its context when both store generations are busy. The wait is bounded.

@@ -45,6 +45,7 @@ package elk_tb_pkg;
   `include "elk_test_cover_cases.svh"
   `include "elk_test_room.svh"
   `include "elk_test_rows.svh"
+  `include "elk_test_release.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -152,6 +153,15 @@ package elk_tb_pkg;
       end
       "rows_pv", "rows_lane": begin
         elk_test_rows test = new(env, name);
+        return test;
+      end
+      "r22_committed_write_pending", "r23_squash_read_source", "r24_trap_after_committed_alu",
+          "r25_qchannel_committed_work", "r27_bus_error_restart": begin
+        elk_test_release test = new(env, name);
+        return test;
+      end
+      "rand_release": begin
+        elk_test_rand_release test = new(env, name, 5);
         return test;
       end
       "large_tables": begin
