@@ -32,7 +32,7 @@ module elk_valu_fmul
   logic                         s1_zero_q;
   logic                         s1_sign_q;
   logic signed [9:0]            s1_exp_q;
-  logic        [1:0][1:0][23:0] s1_part_q;  // 12-bit halves of a times 12-bit halves of b
+  logic        [2:0][2:0][15:0] s1_part_q;  // bytes of a times bytes of b
 
   always_ff @(posedge clk_i) begin
     s1_nan_q  <= a_nan || b_nan || (a_inf && b_zero) || (b_inf && a_zero);
@@ -40,9 +40,9 @@ module elk_valu_fmul
     s1_zero_q <= a_zero || b_zero;
     s1_sign_q <= a_i[31] ^ b_i[31];
     s1_exp_q  <= $signed({2'b00, a_i[30:23]}) + $signed({2'b00, b_i[30:23]}) - 10'sd127;
-    for (int high_a = 0; high_a < 2; high_a++) begin
-      for (int high_b = 0; high_b < 2; high_b++) begin
-        s1_part_q[high_a][high_b] <= a_man[12*high_a+:12] * b_man[12*high_b+:12];
+    for (int byte_a = 0; byte_a < 3; byte_a++) begin
+      for (int byte_b = 0; byte_b < 3; byte_b++) begin
+        s1_part_q[byte_a][byte_b] <= a_man[8*byte_a+:8] * b_man[8*byte_b+:8];
       end
     end
   end
@@ -54,6 +54,16 @@ module elk_valu_fmul
   logic               s2_sign_q;
   logic signed [ 9:0] s2_exp_q;
   logic        [47:0] s2_prod_q;
+  logic        [47:0] prod;
+
+  always_comb begin
+    prod = '0;
+    for (int byte_a = 0; byte_a < 3; byte_a++) begin
+      for (int byte_b = 0; byte_b < 3; byte_b++) begin
+        prod = prod + (48'(s1_part_q[byte_a][byte_b]) << (8 * (byte_a + byte_b)));
+      end
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     s2_nan_q <= s1_nan_q;
@@ -61,8 +71,7 @@ module elk_valu_fmul
     s2_zero_q <= s1_zero_q;
     s2_sign_q <= s1_sign_q;
     s2_exp_q <= s1_exp_q;
-    s2_prod_q <= {24'd0, s1_part_q[0][0]} + {12'd0, s1_part_q[0][1], 12'd0}
-        + {12'd0, s1_part_q[1][0], 12'd0} + {s1_part_q[1][1], 24'd0};
+    s2_prod_q <= prod;
   end
 
   // STAGE 3: NORMALIZE AND ROUND
