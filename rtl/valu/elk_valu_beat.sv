@@ -141,7 +141,9 @@ module elk_valu_beat
         end
       end
 
-      // Pairs: S0 + S1 into S0 and S2 + S3 into S2 of every row.
+      // Pairs: S0 + S1 into S0 and S2 + S3 into S3 of every row. Each sum goes to a partial sum
+      // whose number equals its lane modulo LANES, as in the data beats, so that every lane
+      // writes only partial sums of its own and the reduction needs no write crossbar.
       P_TAIL1: begin
         for (int lane = 0; lane < LANES; lane++) begin
           slot = 5'(elem_base) + 5'(lane);
@@ -153,7 +155,7 @@ module elk_valu_beat
             opnd[lane].y_chain  = CHAIN_W'({slot[3], 1'b1, slot[2:0]});
             opnd[lane].y_init   = !touched[opnd[lane].y_chain];
             beat.wb[lane]       = 1'b1;
-            beat.wb_chain[lane] = opnd[lane].x_chain;
+            beat.wb_chain[lane] = slot[3] ? opnd[lane].y_chain : opnd[lane].x_chain;
           end
         end
       end
@@ -166,7 +168,7 @@ module elk_valu_beat
             opnd[lane].x_acc   = 1'b1;
             opnd[lane].x_chain = CHAIN_W'({2'b00, slot[2:0]});
             opnd[lane].y_acc   = 1'b1;
-            opnd[lane].y_chain = CHAIN_W'({2'b10, slot[2:0]});
+            opnd[lane].y_chain = CHAIN_W'({2'b11, slot[2:0]});
             beat.mask[lane]    = 1'b1;
           end
         end

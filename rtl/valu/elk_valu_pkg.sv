@@ -289,6 +289,46 @@ package elk_valu_pkg;
     endcase
   endfunction
 
+  // PARTIAL SUMS A LANE READS
+  // These follow the operand rules of elk_valu_beat, so that the row reduction selects each
+  // lane's operands from the few partial sums that lane can ever read.
+  function automatic logic lane_reads_x(input int unsigned lane, input int unsigned chain);
+    int unsigned slot;
+    for (int unsigned beat = 0; beat < TAIL1_BEATS; beat++) begin
+      slot = beat * LANES + lane;
+      if (slot < 2 * QHEADS && chain == (slot / QHEADS) * 2 * QHEADS + slot % QHEADS) begin
+        return 1'b1;
+      end
+    end
+    for (int unsigned beat = 0; beat < TAIL2_BEATS; beat++) begin
+      slot = beat * LANES + lane;
+      if (slot < QHEADS && chain == slot) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic lane_reads_y(input int unsigned lane, input int unsigned chain);
+    int unsigned slot;
+    if (chain % LANES == lane) begin
+      return 1'b1;
+    end
+    for (int unsigned beat = 0; beat < TAIL1_BEATS; beat++) begin
+      slot = beat * LANES + lane;
+      if (slot < 2 * QHEADS && chain == (slot / QHEADS) * 2 * QHEADS + QHEADS + slot % QHEADS) begin
+        return 1'b1;
+      end
+    end
+    for (int unsigned beat = 0; beat < TAIL2_BEATS; beat++) begin
+      slot = beat * LANES + lane;
+      if (slot < QHEADS && chain == 3 * QHEADS + slot) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
