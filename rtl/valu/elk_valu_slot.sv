@@ -125,11 +125,14 @@ module elk_valu_slot
   logic        [        SLOT_W-1:0] head_q;
   logic        [        SLOT_W-1:0] release_q;
   valu_prog_t                       prog_q;
+  valu_instr_t                      head_instr_q;
   valu_instr_t                      head;
   logic                             head_last;
+  logic                             arriving;
 
-  assign head      = entry_q[head_q[IDX_W-1:0]];
+  assign head      = head_instr_q;
   assign head_last = beat_last(head, prog_q);
+  assign arriving  = in_valid_i && !flush_i;
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i && !flush_i) begin
@@ -167,6 +170,32 @@ module elk_valu_slot
     end
   end
 
+  // HEAD COPY
+  // The head instruction is kept in a register of its own, so that the pick reads it without
+  // the entry select. It follows every move of the head and an arrival into an empty slot.
+  logic [SLOT_W-1:0] head_d;
+  valu_instr_t       head_instr_d;
+
+  always_comb begin
+    if (rewind_i) begin
+      head_d       = rewind_head_i;
+      head_instr_d = entry_q[rewind_head_i[IDX_W-1:0]];
+    end else if (pick_i && head_last) begin
+      head_d       = head_q + SLOT_W'(1);
+      head_instr_d = entry_q[head_d[IDX_W-1:0]];
+    end else begin
+      head_d       = head_q;
+      head_instr_d = head_instr_q;
+    end
+    if (arriving && head_d == alloc_q) begin
+      head_instr_d = decode(in_i, epoch_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_instr_q <= head_instr_d;
+  end
+
   assign head_valid_o  = head_q != alloc_q;
   assign head_o        = head;
   assign prog_o        = prog_q;
@@ -195,7 +224,6 @@ module elk_valu_slot
   valu_instr_t                nxt_instr;
   valu_prog_t                 nxt_prog;
   logic          [SLOT_W-1:0] nxt_head;
-  logic                       arriving;
   logic                       next_arrives;  // the arrival is the instruction after the head
   logic                       arrival_b;  // the first beat of the arrival reads a second source
   logic                       arrival_ready;
@@ -203,7 +231,6 @@ module elk_valu_slot
   elk_vrf_addr_t              arrival_b_addr;
   valu_reads_t                arrival_reads;
 
-  assign arriving = in_valid_i && !flush_i;
   assign next_arrives = cur_known && head_last && nxt_head == alloc_q;
   assign arrival_b = in_i.dec.op inside {OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR,
                                          OP_EXP2, OP_EXP2B};
@@ -295,6 +322,7 @@ module elk_valu_slot
 
   `ELK_ASSERT(a_credit_respected, in_valid_i && !flush_i |-> held < SLOT_W'(ALU_SLOT_DEPTH))
   `ELK_ASSERT(a_head_in_range, head_q - release_q <= held)
+  `ELK_ASSERT(a_head_copy, head_q != alloc_q |-> head_instr_q == entry_q[head_q[IDX_W-1:0]])
   `ELK_ASSERT(a_pick_ready, pick_i |-> ready_o && head_valid_o)
   `ELK_ASSERT(a_no_pick_on_rewind, !(pick_i && rewind_i))
   `ELK_ASSERT(a_release_held, release_i |-> release_q != head_q || rewind_i)
