@@ -129,13 +129,28 @@ module elk_valu_fadd
   end
 
   // STAGE 3: NORMALIZE AND ROUND
+  // The carry out of the rounding increment is formed beside the increment, and the result is
+  // packed for both outcomes, so the carry only chooses between two finished words.
+  function automatic logic [31:0] pack(input logic sign, input logic signed [9:0] exponent,
+                                       input logic [22:0] mantissa);
+    if (exponent >= 10'sd255) begin
+      return {sign, 8'hff, 23'd0};
+    end else if (exponent <= 10'sd0) begin
+      return {sign, 31'd0};
+    end
+    return {sign, exponent[7:0], mantissa};
+  endfunction
+
   logic        [26:0] shifted;
   logic        [23:0] norm_man;
   logic               guard;
   logic               sticky;
-  logic        [24:0] rounded;
+  logic               round_up;
+  logic               carry;
+  logic        [22:0] rounded;
   logic signed [ 9:0] exp_norm;
-  logic signed [ 9:0] exp_final;
+  logic        [31:0] y_kept;
+  logic        [31:0] y_carried;
 
   always_comb begin
     shifted = s2_sum_q[26:0] << s2_lead_zeros_q;
@@ -150,8 +165,11 @@ module elk_valu_fadd
       sticky   = |shifted[1:0];
       exp_norm = $signed({2'b00, s2_exp_q}) - $signed({5'd0, s2_lead_zeros_q});
     end
-    rounded   = {1'b0, norm_man} + 25'(guard && (sticky || norm_man[0]));
-    exp_final = rounded[24] ? exp_norm + 10'sd1 : exp_norm;
+    round_up  = guard && (sticky || norm_man[0]);
+    carry     = round_up && &norm_man;
+    rounded   = norm_man[22:0] + 23'(round_up);
+    y_kept    = pack(s2_sign_q, exp_norm, rounded);
+    y_carried = pack(s2_sign_q, exp_norm + 10'sd1, 23'd0);
   end
 
   always_comb begin
@@ -163,12 +181,8 @@ module elk_valu_fadd
       y_o = {s2_zero_sign_q, 31'd0};
     end else if (s2_sum_q == '0) begin
       y_o = 32'd0;
-    end else if (exp_final >= 10'sd255) begin
-      y_o = {s2_sign_q, 8'hff, 23'd0};
-    end else if (exp_final <= 10'sd0) begin
-      y_o = {s2_sign_q, 31'd0};
     end else begin
-      y_o = {s2_sign_q, exp_final[7:0], rounded[24] ? rounded[23:1] : rounded[22:0]};
+      y_o = carry ? y_carried : y_kept;
     end
   end
 
