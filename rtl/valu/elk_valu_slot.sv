@@ -129,14 +129,16 @@ module elk_valu_slot
   valu_instr_t                      head;
   logic                             head_last;
   logic                             arriving;
+  valu_instr_t                      arrival_instr;
 
-  assign head      = head_instr_q;
-  assign head_last = beat_last(head, prog_q);
-  assign arriving  = in_valid_i && !flush_i;
+  assign head          = head_instr_q;
+  assign head_last     = beat_last(head, prog_q);
+  assign arriving      = in_valid_i && !flush_i;
+  assign arrival_instr = decode(in_i, epoch_i);
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i && !flush_i) begin
-      entry_q[alloc_q[IDX_W-1:0]] <= decode(in_i, epoch_i);
+      entry_q[alloc_q[IDX_W-1:0]] <= arrival_instr;
     end
   end
 
@@ -173,27 +175,30 @@ module elk_valu_slot
   // HEAD COPY
   // The head instruction is kept in a register of its own, so that the pick reads it without
   // the entry select. It follows every move of the head and an arrival into an empty slot.
-  logic [SLOT_W-1:0] head_d;
-  valu_instr_t       head_instr_d;
+  // The pick comes late in the cycle, so it only chooses between two finished words.
+  logic [SLOT_W-1:0] head_next;
+  valu_instr_t       head_kept;
+  valu_instr_t       head_moved;
+
+  assign head_next = head_q + SLOT_W'(1);
 
   always_comb begin
     if (rewind_i) begin
-      head_d       = rewind_head_i;
-      head_instr_d = entry_q[rewind_head_i[IDX_W-1:0]];
-    end else if (pick_i && head_last) begin
-      head_d       = head_q + SLOT_W'(1);
-      head_instr_d = entry_q[head_d[IDX_W-1:0]];
+      head_kept = entry_q[rewind_head_i[IDX_W-1:0]];
+    end else if (arriving && head_q == alloc_q) begin
+      head_kept = arrival_instr;
     end else begin
-      head_d       = head_q;
-      head_instr_d = head_instr_q;
+      head_kept = head_instr_q;
     end
-    if (arriving && head_d == alloc_q) begin
-      head_instr_d = decode(in_i, epoch_i);
+    if (arriving && head_next == alloc_q) begin
+      head_moved = arrival_instr;
+    end else begin
+      head_moved = entry_q[head_next[IDX_W-1:0]];
     end
   end
 
   always_ff @(posedge clk_i) begin
-    head_instr_q <= head_instr_d;
+    head_instr_q <= pick_i && head_last ? head_moved : head_kept;
   end
 
   assign head_valid_o  = head_q != alloc_q;
