@@ -255,7 +255,7 @@ module elk_valu_pick
       room_ok[ctx] = !beat_push(head_i[ctx], prog_i[ctx]) || out_room;
 
       base_ok[ctx] = head_valid_i[ctx] && ready_i[ctx] && chain_ok[ctx] && order_ok[ctx]
-          && room_ok[ctx] && !(flush_valid_i && 32'(flush_ctx_i) == 32'(ctx));
+          && room_ok[ctx];
     end
   end
 
@@ -407,6 +407,9 @@ module elk_valu_pick
   always_comb begin
     picked_beat = '0;
     picked_beat.valid = pick;
+    // A flush arrives late, so it does not stop the pick. The beat of a context flushed in the
+    // pick cycle reads stream A and goes on dead, like one flushed a cycle later.
+    picked_beat.dead = flush_valid_i && flush_ctx_i == pick_ctx;
     picked_beat.slot = pick_ctx;
     picked_beat.instr = picked;
     picked_beat.prog = picked_prog;
