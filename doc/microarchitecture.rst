@@ -1076,6 +1076,8 @@ A slot has ``ALU_SLOT_DEPTH`` (4) entries, counting the instruction in progress.
 
 The slot walks its instruction beat by beat (``valu_prog_t``): the data beats, then for a reduction the two combining steps. For the current beat and the one after it, the slot looks up the written bits of the groups they read, with the register file's write bypass, and registers the result. In the next cycle the pick uses the first if it did not take the slot, and the second if it did, so the pick is register to register. An instruction that arrives as the current or the following instruction is looked up from the arriving uop in its arrival cycle. Its first beat reads group 0 of ``psrc_a[0]`` and of ``psrc_b[0]``, so only that column of the written bits is searched. A new instruction in an empty slot can then be picked in the cycle after it arrives. A slot whose beat was taken back loses one cycle to the lookahead.
 
+The head instruction is held in a register of its own rather than read through the entry select, because the pick reads many of its fields. The register takes the next entry when the pick takes the last beat of the head, the entry named by a take-back, or an instruction that arrives into an empty slot. The pick only chooses between the word for a moved head and the word for a kept one, since it comes late in the cycle. An assertion checks that the copy equals the entry at the head.
+
 Pick and reads
 ~~~~~~~~~~~~~~
 
@@ -1103,7 +1105,7 @@ A beat is only eligible if one of the ways with stream B one cycle after the pic
 
 A beat with a late read is slow. It is built a cycle later than other beats, from stream A data held a cycle longer and stream B data that arrives in that cycle. The beat picked in the cycle after a slow beat is slow as well, so two beats never meet at the beat assembly, and so is a reduction beat picked two or three cycles after one, so partial sums are never read sooner than the pick order promises.
 
-With every port free, twelve independent full-length ``VADD`` instructions of one context write their 192 groups in 207 cycles from the first send on either build, and in 193 cycles (large) and 195 cycles (small) from the first write (``make test``, ``unit-valu-large`` and ``unit-valu-small``). The beats that still wait are those whose two sources, in two registers, sit in the bank of the previous beat's stream B read while the previous beat's sources also share one bank. No order of reads serves such a pair at one beat a cycle with two read ports.
+With every port free, twelve independent full-length ``VADD`` instructions of one context write their 192 groups in 206 cycles (large) and 207 cycles (small) from the first send, and in 192 cycles (large) and 193 cycles (small) from the first write (``make test``, seed 1, ``unit-valu-large`` and ``unit-valu-small``). The beats that still wait are those whose two sources, in two registers, sit in the bank of the previous beat's stream B read while the previous beat's sources also share one bank. No order of reads serves such a pair at one beat a cycle with two read ports.
 
 Lane pipeline
 ~~~~~~~~~~~~~
@@ -1162,12 +1164,14 @@ Element ``e`` belongs to row ``e mod 8`` and partial sum ``(e / 8) mod 4``. Part
 
 We keep the partial sums per context rather than allowing one reduction at a time. With a single set, a reduction that stalls on a group still being gathered would hold every other context's reductions, and the kernel's ``RMAX`` follows the ``QK`` that writes its scores group by group. The cost is 3,072 more flops in the large build and a wider read select.
 
-A partial sum not yet written by the current reduction of its context reads as its initial value (+0 for ``RSUM`` and ``RSUMB``, negative infinity for ``RMAX``), so no clearing step is needed. The first combining step forms ``S0 + S1`` and ``S2 + S3`` of each row. The second adds the two and is the result beat, with row ``r`` in element ``r``. ``RMAX`` uses the same steps with the maximum, which gives the same result in any order.
+A partial sum not yet written by the current reduction of its context reads as its initial value (+0 for ``RSUM`` and ``RSUMB``, negative infinity for ``RMAX``), so no clearing step is needed. The first combining step forms ``S0 + S1`` and ``S2 + S3`` of each row and writes them into ``S0`` and ``S3``. The second adds the two and is the result beat, with row ``r`` in element ``r``. ``RMAX`` uses the same steps with the maximum, which gives the same result in any order.
+
+Every partial sum is written by one lane only, the lane whose number equals the register number modulo the lane count. This holds for the data beats by the element layout, and the first combining step keeps it by writing ``S2 + S3`` into ``S3`` rather than ``S2``. A lane's result therefore reaches two registers of each context in the large build (eight in the small one) and not all 32. The read side is narrowed the same way. A lane selects each operand only from the registers that its beats can name (``lane_reads_x`` and ``lane_reads_y`` in ``elk_valu_pkg``), which in the large build is one register of each context for the first operand and at most four for the second. Assertions check both rules.
 
 Flush and reset
 ~~~~~~~~~~~~~~~
 
-A flush of context ``c`` empties its slot in the flush cycle and returns no credit for ``c`` in that cycle. An instruction of ``c`` that arrives in the flush cycle is ignored. Beats of ``c`` between the pick and the result queue are marked dead and still pass, so the room counters stay exact, but they write nothing and complete nothing. Result-queue entries of ``c`` are marked dead too, except that a write already offered in the flush cycle stays offered (the register file drops it). Every write carries the epoch of its instruction in ``elk_vrf_ewr_t``, and a completion whose epoch differs from ``epoch_i`` of its context, or whose context is flushed in that cycle, is dropped.
+A flush of context ``c`` empties its slot in the flush cycle and returns no credit for ``c`` in that cycle. An instruction of ``c`` that arrives in the flush cycle is ignored. Beats of ``c`` between the pick and the result queue are marked dead and still pass, so the room counters stay exact, but they write nothing and complete nothing. The flush does not take ``c`` out of the pick of its own cycle, because it arrives late. A beat of ``c`` picked in the flush cycle reads stream A and is dead from the pick on. Result-queue entries of ``c`` are marked dead too, except that a write already offered in the flush cycle stays offered (the register file drops it). Every write carries the epoch of its instruction in ``elk_vrf_ewr_t``, and a completion whose epoch differs from ``epoch_i`` of its context, or whose context is flushed in that cycle, is dropped.
 
 Everything held in the unit is lost in a reset, and the issue unit, which is reset with it, resends nothing and starts with full credits.
 
@@ -1187,7 +1191,7 @@ Counters
 Arithmetic
 ~~~~~~~~~~
 
-The results are defined in the specification, section Numerics. The units read subnormal inputs as zero, and the multiplier and adder round with an unbounded exponent and flush a rounded result below ``2^-126``. No unit produces a subnormal. ``VMOV`` copies bits, NaN payloads included. The reciprocal's lower limit ``2^23`` and exp2's upper limit ``2^24 - 1`` are built as the specification states them, although no input reaches either.
+The results are defined in the specification, section Numerics. The units read subnormal inputs as zero, and the multiplier and adder round with an unbounded exponent and flush a rounded result below ``2^-126``. No unit produces a subnormal. The multiplier forms the nine products of the mantissa bytes in its first stage and adds them in its second. The adder forms the carry out of its rounding increment beside the increment, and packs its result for both values of that carry, so the carry only selects between two finished words. ``VMOV`` copies bits, NaN payloads included. The reciprocal's lower limit ``2^23`` and exp2's upper limit ``2^24 - 1`` are built as the specification states them, although no input reaches either.
 
 Power controller
 ----------------
@@ -1259,7 +1263,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit, the register file and the ALU are from the present design, that of the MAC array from its lane-state redesign before the second timing pass, and those of rename and the power controller from the design before the execution streams. The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
+The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit and the register file are from the present design, that of the ALU from the present design after its timing pass (see Timing, Vector ALU timing pass), that of the MAC array from its lane-state redesign before the second timing pass, and those of rename and the power controller from the design before the execution streams. The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
 
 .. list-table::
    :header-rows: 1
@@ -1320,20 +1324,20 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 2,288,993 (lanes kept)
      - 409,013 (lanes kept)
    * - ``elk_valu``
-     - 68,384
-     - 13,627
-     - 228,660
-     - 40,746
+     - 68,773
+     - 14,144
+     - 225,057
+     - 42,211
    * - ``elk_power``
      - 262
      - 46
      - 271
      - 48
    * - Sum of units
-     - 1,158,507
-     - 230,721
-     - 2,913,335
-     - 534,057
+     - 1,158,896
+     - 231,238
+     - 2,909,732
+     - 535,522
 
 The five rerun units changed as below for timing (see Timing, Rerun units) and, in the issue unit, for the queue entries (see Issue queues, Entries). Both columns are from the present design, before and after those changes.
 
@@ -1567,11 +1571,11 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - +3.8
      - after the lane-state redesign (see Cell count) and before the second pass (see MAC array, second pass), the accumulate stage into the row write on the large build; on the small build the group sums into ``token_q`` through the chain adder, the K scale into ``score_q``, -304, and the accumulate stage, -224
    * - ``elk_valu``
-     - -240
-     - +5
-     - -113
-     - +28
-     - ``flush_valid_i`` to the pick's count of writing beats in flight (``inflight_q``); on the small build the adder's normalization into the row reduction ``acc_q``
+     - -20
+     - -3.9
+     - +49
+     - +19
+     - after its timing pass (see Vector ALU timing pass), a slot's ``prog_q`` through the pick to the output ``a_addr_o``; the estimate from ``kv_addr_i`` to ``a_addr_o``, an input-to-output path
    * - ``elk_power``
      - +399
      - +400
@@ -1753,12 +1757,75 @@ The whole array was not synthesized again. The modules that hold these paths wer
 
 Every failing path of ``elk_mac_score`` starts at an input. No path from ``scaled_q`` to ``score_q`` is among the 2,000 worst endpoints, and the failing endpoints among them fell from 2,000 to 1,240. The score module has 27,144 cells and 3,418 registers, against 28,383 and 3,158, and the lane 126,784 cells and 20,598 registers, against 127,279 and 20,590.
 
+Vector ALU timing pass
+~~~~~~~~~~~~~~~~~~~~~~
+
+We synthesized the ALU alone before and after the changes below, with the command of ``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu`` with its lanes kept. Every result stays bit-exact, and every lane stage and every latency at the unit's ports is as before. Slacks are in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells before
+     - Ideal before
+     - Estimate before
+     - Cells after
+     - Ideal after
+     - Estimate after
+   * - large
+     - 228,506
+     - -185.7
+     - +1.9
+     - 225,057
+     - -19.7
+     - -3.9
+   * - small
+     - 68,467
+     - -65.4
+     - +21.2
+     - 68,773
+     - +49.1
+     - +19.3
+
+The paths of the large build below are those that failed before, each with the worst slack of its endpoints under the ideal clock. Before the changes every one of the 2,000 worst endpoints failed. After them, 10 of the 2,000 worst fail, all at ``a_addr_o``, and the list ends at +291.6 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Before
+     - After
+   * - the adder's rounding stage (from ``s2_lead_zeros_q``) into the row reduction's ``acc_q``
+     - -185.7
+     - not among the 2,000 worst
+   * - the beat register ``s0_opnd_o`` into the multiplier's ``s1_part_q``
+     - -156.7
+     - not among the 2,000 worst
+   * - ``flush_ctx_i`` into the pick's ``inflight_q``
+     - -77.9
+     - +50.7, from ``kv_addr_i``
+   * - a slot through the pick to ``a_addr_o``
+     - -64.5, from ``head_q``
+     - -19.7, from ``prog_q``
+   * - the beat register into the adder's ``s1_small_q``
+     - -63.1
+     - +96.3
+
+The changes, in the order of the paths:
+
+- Row reduction. Each lane's adder result went through a write select of all 16 lanes to every one of the 128 partial sums of the four contexts, so one result bit drove 128 registers before any buffering. Each partial sum now has one writing lane (see Row reductions), and a result bit drives 8. The read select offers a lane only the partial sums it can name, which shortened the path into the adder's align stage.
+- Adder. The rounding carry is formed beside the increment, and the result is packed for both values of the carry, so the exponent range checks and the 32-bit result select no longer wait for the increment. This took the adder's last stage off the list.
+- Multiplier. The first stage formed four 12-bit by 12-bit products behind the beat register, which also feeds the function unit, the conversions and the reduction select. It now forms nine byte products, and the second stage adds them. The second stage's worst path is +272 ps.
+- Pick. Each slot keeps its head instruction in a register of its own (see Stream slots), which took the entry select off every pick path. A flush no longer takes its context out of the pick of its own cycle, and the beat goes on dead instead (see Flush and reset), which took the flush off the paths to ``a_addr_o`` and ``inflight_q``.
+
+The remaining failure, ``prog_q`` to ``a_addr_o``, forms the reads of the slot's following beat and chooses the order of the reads in the same cycle, and ends at an output with 40% of the period outside the unit. The estimate's worst path, ``kv_addr_i`` to ``a_addr_o`` (-3.9 ps), runs straight through the unit and has a fifth of the period here. In the block, ``kv_addr_i`` comes from the MAC array's issue register. A further step would look up the following beat's reads in the slot a cycle ahead, as the written bits are.
+
 Failing paths
 ~~~~~~~~~~~~~
 
 The paths below still fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
 
-- ALU, ``flush_valid_i`` to ``inflight_q``: -240 ps ideal and +5 ps estimated on the large build. The flush takes its context out of the pick, and the pick adds to the count of writing beats in flight in the same cycle. The row reduction's ``acc_q`` is written from the adder's last stage before its register (-113 ps ideal on the small build, -91 ps on the large). Both meet the clock in the estimate. Suggested fix for the first: add a picked beat to the count a cycle later, from the register after the pick, and let the room check count the beat held there.
+- ALU, a slot's ``prog_q`` through the pick to ``a_addr_o``: -19.7 ps ideal on the large build after the timing pass (see Vector ALU timing pass), and -3.9 ps estimated from ``kv_addr_i`` to ``a_addr_o``. The small build meets the clock both ways. Suggested fix: look up the reads of the slot's following beat a cycle ahead and register them, so the pick's choice of read order starts from registers.
 - MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. Suggested fix for the chain: interleave the chains of two tokens through a two-stage adder, with the group sums of the second token held meanwhile. Suggested fix for the accumulate stage: a leading-zero anticipator in the align stage, so the normalize shift starts with the difference. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage without these fixes, and the whole array has not been synthesized since, so these figures are of the design before it.
 
 Whole block
@@ -1782,7 +1849,7 @@ Whole block
      - -284
      - the beat stage's operand register ``s0_opnd_o`` into a lane's multiplier (``s1_part_q``)
 
-No other unit has a path among the 2,000 worst. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 81 ps beyond the 278 ps we allow under the ideal clock, and the ALU path 6 ps.
+No other unit has a path among the 2,000 worst. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 81 ps beyond the 278 ps we allow under the ideal clock, and the ALU path 6 ps. The ALU row is of the design before the ALU timing pass (see Vector ALU timing pass), which took that path off the list of the ALU alone. The whole block has not been synthesized since.
 
 The whole small build of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming (the synthesis of ``make pnr``) misses by 169.5 ps under an ideal clock, from a MAC lane's ``mid_q`` into its ``acc_q``, and its layout estimate is +85.9 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
 
