@@ -46,23 +46,22 @@ module elk_valu
   `include "elk_assert.svh"
 
   // STREAM SLOTS
-  logic        [NUM_CTX-1:0]             head_valid;
-  valu_instr_t [NUM_CTX-1:0]             head;
-  valu_prog_t  [NUM_CTX-1:0]             prog;
-  logic        [NUM_CTX-1:0][SLOT_W-1:0] head_ptr;
-  logic        [NUM_CTX-1:0]             next_valid;
-  valu_instr_t [NUM_CTX-1:0]             next;
-  logic        [NUM_CTX-1:0][SLOT_W-2:0] alloc_index;
-  logic        [NUM_CTX-1:0]             ready;
-  valu_reads_t [NUM_CTX-1:0]             reads;
-  logic        [NUM_CTX-1:0]             waits;
-  logic        [NUM_CTX-1:0]             pick;
-  logic        [NUM_CTX-1:0]             rewind;
-  logic        [ SLOT_W-1:0]             rewind_head;
-  valu_prog_t                            rewind_prog;
-  logic        [NUM_CTX-1:0]             release_slot;
-  logic        [NUM_CTX-1:0]             flush;
-  logic                                  arrive;
+  logic         [NUM_CTX-1:0]             head_valid;
+  valu_instr_t  [NUM_CTX-1:0]             head;
+  valu_prog_t   [NUM_CTX-1:0]             prog;
+  logic         [NUM_CTX-1:0][SLOT_W-1:0] head_ptr;
+  valu_follow_t [NUM_CTX-1:0]             follow;
+  logic         [NUM_CTX-1:0][SLOT_W-2:0] alloc_index;
+  logic         [NUM_CTX-1:0]             ready;
+  valu_reads_t  [NUM_CTX-1:0]             reads;
+  logic         [NUM_CTX-1:0]             waits;
+  logic         [NUM_CTX-1:0]             pick;
+  logic         [NUM_CTX-1:0]             rewind;
+  logic         [ SLOT_W-1:0]             rewind_head;
+  valu_prog_t                             rewind_prog;
+  logic         [NUM_CTX-1:0]             release_slot;
+  logic         [NUM_CTX-1:0]             flush;
+  logic                                   arrive;
 
   // An instruction of a context that is flushed in the same cycle is ignored.
   assign arrive = ai_valid_i && !(flush_valid_i && flush_ctx_i == ai_i.dec.ctx);
@@ -89,8 +88,7 @@ module elk_valu
         .head_o         (head[ctx]),
         .prog_o         (prog[ctx]),
         .head_ptr_o     (head_ptr[ctx]),
-        .next_valid_o   (next_valid[ctx]),
-        .next_o         (next[ctx]),
+        .follow_o       (follow[ctx]),
         .alloc_index_o  (alloc_index[ctx]),
         .ready_o        (ready[ctx]),
         .reads_o        (reads[ctx]),
@@ -132,8 +130,7 @@ module elk_valu
       .head_i       (head),
       .prog_i       (prog),
       .head_ptr_i   (head_ptr),
-      .next_valid_i (next_valid),
-      .next_i       (next),
+      .follow_i     (follow),
       .alloc_index_i(alloc_index),
       .ready_i      (ready),
       .reads_i      (reads),

@@ -9,15 +9,14 @@ module elk_valu_pick
     input logic [CTX_W-1:0] arrive_ctx_i,  // ai arrival, for the age order
     input logic             arrive_i,
 
-    input logic        [NUM_CTX-1:0]             head_valid_i,
-    input valu_instr_t [NUM_CTX-1:0]             head_i,
-    input valu_prog_t  [NUM_CTX-1:0]             prog_i,
-    input logic        [NUM_CTX-1:0][SLOT_W-1:0] head_ptr_i,
-    input logic        [NUM_CTX-1:0]             next_valid_i,
-    input valu_instr_t [NUM_CTX-1:0]             next_i,
-    input logic        [NUM_CTX-1:0][SLOT_W-2:0] alloc_index_i,
-    input logic        [NUM_CTX-1:0]             ready_i,
-    input valu_reads_t [NUM_CTX-1:0]             reads_i,
+    input logic         [NUM_CTX-1:0]             head_valid_i,
+    input valu_instr_t  [NUM_CTX-1:0]             head_i,
+    input valu_prog_t   [NUM_CTX-1:0]             prog_i,
+    input logic         [NUM_CTX-1:0][SLOT_W-1:0] head_ptr_i,
+    input valu_follow_t [NUM_CTX-1:0]             follow_i,
+    input logic         [NUM_CTX-1:0][SLOT_W-2:0] alloc_index_i,
+    input logic         [NUM_CTX-1:0]             ready_i,
+    input valu_reads_t  [NUM_CTX-1:0]             reads_i,
 
     output logic       [NUM_CTX-1:0] pick_o,
     output logic       [NUM_CTX-1:0] rewind_o,
@@ -196,8 +195,6 @@ module elk_valu_pick
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       valu_reads_t following;
-      valu_instr_t follow_instr;
-      valu_prog_t  follow_prog;
       logic        follow_vv;
       logic        has_follow;
 
@@ -216,18 +213,9 @@ module elk_valu_pick
       // A stream B read one cycle after the pick must leave a bank free for the stream A read
       // of the slot's following beat. Where neither way round does, stream B reads a cycle
       // later, and the following beat can go at once if it needs stream A only.
-      if (beat_last(head_i[ctx], prog_i[ctx])) begin
-        follow_instr = next_i[ctx];
-        follow_prog  = '{phase: P_DATA, cnt: '0};
-        has_follow   = next_valid_i[ctx];
-      end else begin
-        follow_instr = head_i[ctx];
-        follow_prog  = beat_next(head_i[ctx], prog_i[ctx]);
-        has_follow   = 1'b1;
-      end
-      following = beat_reads(follow_instr, follow_prog);
-      follow_vv = follow_instr.kind == K_VV && follow_prog.phase == P_DATA
-          && following.a_addr != following.b_addr;
+      following  = follow_i[ctx].reads;
+      follow_vv  = follow_i[ctx].vv;
+      has_follow = follow_i[ctx].valid;
       straight_blocks[ctx] = has_follow && straight[ctx].b_need && follow_blocked(
           following, follow_vv, vrf_bank(straight[ctx].b_addr.preg, straight[ctx].b_addr.group));
       swapped_blocks[ctx] = has_follow && follow_blocked(

@@ -108,6 +108,13 @@ package elk_valu_pkg;
     elk_vrf_addr_t b_addr;
   } valu_reads_t;
 
+  // Reads of the beat that follows a slot's current beat
+  typedef struct packed {
+    logic        valid;
+    logic        vv;     // two different groups of two vector sources
+    valu_reads_t reads;
+  } valu_follow_t;
+
   // BEAT CONTROL
   typedef struct packed {
     logic                                  valid;
@@ -249,6 +256,16 @@ package elk_valu_pkg;
       endcase
     end
     return reads;
+  endfunction
+
+  function automatic valu_follow_t beat_follow(input logic valid, input valu_instr_t instr,
+                                               input valu_prog_t prog);
+    valu_follow_t follow;
+    follow.valid = valid;
+    follow.reads = beat_reads(instr, prog);
+    follow.vv    = instr.kind == K_VV && prog.phase == P_DATA
+        && follow.reads.a_addr != follow.reads.b_addr;
+    return follow;
   endfunction
 
   function automatic valu_entry_e beat_entry(input valu_instr_t instr, input valu_prog_t prog);

@@ -25,11 +25,10 @@ module elk_valu_slot
     output valu_instr_t              head_o,
     output valu_prog_t               prog_o,
     output logic        [SLOT_W-1:0] head_ptr_o,
-    output logic                     next_valid_o,   // the instruction after the head
-    output valu_instr_t              next_o,
     output logic        [SLOT_W-2:0] alloc_index_o,
     output logic                     ready_o,
     output valu_reads_t              reads_o,
+    output valu_follow_t             follow_o,
     output logic                     wait_o
 );
 
@@ -269,17 +268,54 @@ module elk_valu_slot
     nxt_reads = beat_reads(nxt_instr, nxt_prog);
   end
 
-  assign next_valid_o = nxt_head != alloc_q && head_q != alloc_q;
-  assign next_o       = entry_q[nxt_head[IDX_W-1:0]];
+  // FOLLOWING BEAT
+  // The pick also needs the reads of the beat after the one it may take, for the current beat
+  // and for the beat after it, so these are looked up a cycle ahead as well. An arrival can be
+  // the instruction of either, or of both when it arrives into an empty slot.
+  localparam valu_prog_t FIRST = '{phase: P_DATA, cnt: '0};
 
-  logic        look_ok_q;
-  logic        picked_q;
-  logic        cur_known_q;
-  logic        nxt_known_q;
-  logic        cur_ready_q;
-  logic        nxt_ready_q;
-  valu_reads_t cur_reads_q;
-  valu_reads_t nxt_reads_q;
+  valu_follow_t              arrival_first;
+  valu_follow_t              arrival_second;
+  valu_follow_t              cur_follow;
+  valu_follow_t              nxt_follow;
+  logic         [SLOT_W-1:0] nxt_ptr;
+  logic         [SLOT_W-1:0] after_ptr;
+
+  assign arrival_first  = beat_follow(arriving, arrival_instr, FIRST);
+  assign arrival_second = beat_follow(arriving && !beat_last(arrival_instr, FIRST), arrival_instr,
+                                      beat_next(arrival_instr, FIRST));
+  assign nxt_ptr        = head_last ? nxt_head : head_q;
+  assign after_ptr      = nxt_ptr + SLOT_W'(1);
+
+  always_comb begin
+    if (!cur_known) begin
+      cur_follow = arrival_second;
+      nxt_follow = arrival_second;
+    end else if (next_arrives) begin
+      cur_follow = arrival_first;
+      nxt_follow = arrival_second;
+    end else begin
+      cur_follow = beat_follow(nxt_known, nxt_instr, nxt_prog);
+      if (!beat_last(nxt_instr, nxt_prog)) begin
+        nxt_follow = beat_follow(1'b1, nxt_instr, beat_next(nxt_instr, nxt_prog));
+      end else if (after_ptr == alloc_q) begin
+        nxt_follow = arrival_first;
+      end else begin
+        nxt_follow = beat_follow(1'b1, entry_q[after_ptr[IDX_W-1:0]], FIRST);
+      end
+    end
+  end
+
+  logic         look_ok_q;
+  logic         picked_q;
+  logic         cur_known_q;
+  logic         nxt_known_q;
+  logic         cur_ready_q;
+  logic         nxt_ready_q;
+  valu_reads_t  cur_reads_q;
+  valu_reads_t  nxt_reads_q;
+  valu_follow_t cur_follow_q;
+  valu_follow_t nxt_follow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,8 +325,10 @@ module elk_valu_slot
       nxt_known_q <= 1'b0;
       cur_ready_q <= 1'b0;
       nxt_ready_q <= 1'b0;
-      cur_reads_q <= '0;
-      nxt_reads_q <= '0;
+      cur_reads_q  <= '0;
+      nxt_reads_q  <= '0;
+      cur_follow_q <= '0;
+      nxt_follow_q <= '0;
     end else begin
       look_ok_q <= !rewind_i && !flush_i;
       picked_q  <= pick_i;
@@ -308,25 +346,32 @@ module elk_valu_slot
         nxt_known_q <= nxt_known;
         nxt_ready_q <= reads_written(nxt_reads, written_i, wr_done_valid_i, wr_done_i);
       end
-      cur_reads_q <= cur_known ? cur_reads : arrival_reads;
-      nxt_reads_q <= next_arrives ? arrival_reads : nxt_reads;
+      cur_reads_q  <= cur_known ? cur_reads : arrival_reads;
+      nxt_reads_q  <= next_arrives ? arrival_reads : nxt_reads;
+      cur_follow_q <= cur_follow;
+      nxt_follow_q <= nxt_follow;
     end
   end
 
   logic known;
 
-  assign known   = look_ok_q && (picked_q ? nxt_known_q : cur_known_q);
-  assign ready_o = known && (picked_q ? nxt_ready_q : cur_ready_q);
-  assign reads_o = picked_q ? nxt_reads_q : cur_reads_q;
-  assign wait_o  = known && !ready_o;
+  assign known    = look_ok_q && (picked_q ? nxt_known_q : cur_known_q);
+  assign ready_o  = known && (picked_q ? nxt_ready_q : cur_ready_q);
+  assign reads_o  = picked_q ? nxt_reads_q : cur_reads_q;
+  assign follow_o = picked_q ? nxt_follow_q : cur_follow_q;
+  assign wait_o   = known && !ready_o;
 
   // ASSERTIONS
-  logic [SLOT_W-1:0] held;
+  logic         [SLOT_W-1:0] held;
+  valu_follow_t              follow_now;  // the following beat as found from the head now
 
-  assign held = alloc_q - release_q;
+  assign held       = alloc_q - release_q;
+  assign follow_now = beat_follow(nxt_known, nxt_instr, nxt_prog);
 
   `ELK_ASSERT(a_credit_respected, in_valid_i && !flush_i |-> held < SLOT_W'(ALU_SLOT_DEPTH))
   `ELK_ASSERT(a_head_in_range, head_q - release_q <= held)
+  `ELK_ASSERT(a_follow_ahead, known |-> follow_o.valid == follow_now.valid
+              && (!follow_now.valid || follow_o == follow_now))
   `ELK_ASSERT(a_head_copy, head_q != alloc_q |-> head_instr_q == entry_q[head_q[IDX_W-1:0]])
   `ELK_ASSERT(a_pick_ready, pick_i |-> ready_o && head_valid_o)
   `ELK_ASSERT(a_no_pick_on_rewind, !(pick_i && rewind_i))
