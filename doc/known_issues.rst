@@ -7,7 +7,7 @@ Failing tests and missed targets
 --------------------------------
 
 - ``top-large-attn_perf`` fails. The read-beat busy fraction is 0.892 against the 0.90 target (``make test``, seed 1, 4,096 INT8 tokens, four contexts, latency 100 to 250 cycles). It was 0.49 with one in-order queue in each of the MAC array and the ALU, 0.806 with the execution streams and the new kernel and 0.862 after the kernel's register plan was tuned. Four changes then moved it: the translator of 64 separately tagged entries (0.885 alone, and translation stalls down from 0.144 of cycles to 0.006 in the present run), the register room sized by the word with the waiting line and its claim (0.886 alone, with the kernel's register cap retuned to 13), the gather unit's translation slots and the scheduler's grant a cycle (no gain alone), and the MAC array's second timing pass (0.883 before it and 0.892 after, a step we have not traced to its cause). Decode still waits for free physical registers in about 0.73 of cycles while some 47 of 64 read tags are in use, so registers remain the limit. They are released only when their context commits in order, and a probe of the run found about 24 of the 29 speculative registers held by finished gathers and ALU or ``QK`` results waiting behind the oldest ``QK`` or ``PV`` of their context. The early release of the architecture's second step would free most of them and is not built (see below). The run at a fixed latency of 250 cycles (``top-large-attn_perf250``) reaches 0.864.
-- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design meets the clock by the layout estimate (+2.6 ps) but misses by 359 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,901 of the 2,000 worst endpoints are in the MAC array. The ALU followed at -284 ps (its beat register into a lane's multiplier). No other unit has a path among the 2,000 worst (see the microarchitecture's Timing section, Whole block). The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to -19.7 ps on the large build and from -65.4 ps to +49.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints. The large unit's layout estimate is -3.9 ps, on the input-to-output path from ``kv_addr_i`` to ``a_addr_o``, which has a fifth of the period in a unit run. The whole block has not been synthesized since. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every other unit meets the clock by the layout estimate. The front end was synthesized once with its counter change and once with its room change, not with both. We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. The accumulate stage needs a further split of its add, with the forwarding extended to match.
+- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design meets the clock by the layout estimate (+2.6 ps) but misses by 359 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,901 of the 2,000 worst endpoints are in the MAC array. The ALU followed at -284 ps (its beat register into a lane's multiplier). No other unit has a path among the 2,000 worst (see the microarchitecture's Timing section, Whole block). The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints. The whole block has not been synthesized since. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input. The front end was synthesized once with its counter change and once with its room change, not with both. We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. The accumulate stage needs a further split of its add, with the forwarding extended to match.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - One cover point of the RTL is missed in ``make coverage`` (seed 1, 99.2% of lines and 97.8% of branches, 118 points hit): ``c_all_banks_written`` of the register file, which cannot be hit because the register file has three write ports and each writes one bank a cycle. The test plan's point is three banks written in one cycle, which the register-file unit test reaches and checks (``cover_three_bank_writes``). The directed tests ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block, and the commit unit test fills all 64 reorder-buffer entries (``c_full``).
 - ``make pnr`` misses timing on the small build of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming (1,193,645 cells) by two paths after extraction. Every one of the 1,340,318 nets is routed with no router DRC violation, and the SPEF and GDS exist. ``psel_i`` to ``u_power.ret_q`` misses setup by 12.7 ps at the slow corner, because about 1,000 ps of the path are hold buffers. Inputs are timed from the clock edge at the port with a minimum delay of 139 ps, while the registers see the clock 360 ps or more later at the fast corner, so hold repair pads the paths from inputs. Hold repair added 24,279 buffers in all. Two accumulator registers of MAC lane 1 (``acc_q``) miss hold by 2.1 ps and 0.1 ps at the fast corner, on short paths with 51 ps of clock skew, where repair with global-route wires had left +4 ps. The fixes to try are a clock latency on the port delays in the constraints, which needs the SoC clock tree as its reason, and a hold margin for the repairs before detailed routing. The run took 56 minutes on 5 cores with the register-file macros placed by hand (see the microarchitecture, Layout of the small build), and a second layout did not fit in the time. The automatic macro placer had left 1,199 router violations at those macros, on the design before the execution streams.

@@ -1074,7 +1074,7 @@ Stream slots
 
 A slot has ``ALU_SLOT_DEPTH`` (4) entries, counting the instruction in progress. The issue unit sends without waiting for sources and spends a credit per instruction. An entry is held until the last beat of its instruction is two cycles past its pick, where no read can refuse it any more, and the credit goes back on ``ai_credit_o`` in the cycle after. The decoded entry carries the epoch of its context on arrival.
 
-The slot walks its instruction beat by beat (``valu_prog_t``): the data beats, then for a reduction the two combining steps. For the current beat and the one after it, the slot looks up the written bits of the groups they read, with the register file's write bypass, and registers the result. In the next cycle the pick uses the first if it did not take the slot, and the second if it did, so the pick is register to register. An instruction that arrives as the current or the following instruction is looked up from the arriving uop in its arrival cycle. Its first beat reads group 0 of ``psrc_a[0]`` and of ``psrc_b[0]``, so only that column of the written bits is searched. A new instruction in an empty slot can then be picked in the cycle after it arrives. A slot whose beat was taken back loses one cycle to the lookahead.
+The slot walks its instruction beat by beat (``valu_prog_t``): the data beats, then for a reduction the two combining steps. For the current beat and the one after it, the slot looks up the written bits of the groups they read, with the register file's write bypass, and registers the result. In the next cycle the pick uses the first if it did not take the slot, and the second if it did, so the pick is register to register. The reads of the beat that follows each of the two, which the pick needs to keep a bank free for the following beat, are looked up and chosen the same way, and an assertion checks them against the reads found from the head. An instruction that arrives as the current or the following instruction is looked up from the arriving uop in its arrival cycle. Its first beat reads group 0 of ``psrc_a[0]`` and of ``psrc_b[0]``, so only that column of the written bits is searched. A new instruction in an empty slot can then be picked in the cycle after it arrives. A slot whose beat was taken back loses one cycle to the lookahead.
 
 The head instruction is held in a register of its own rather than read through the entry select, because the pick reads many of its fields. The register takes the next entry when the pick takes the last beat of the head, the entry named by a take-back, or an instruction that arrives into an empty slot. The pick only chooses between the word for a moved head and the word for a kept one, since it comes late in the cycle. An assertion checks that the copy equals the entry at the head.
 
@@ -1324,20 +1324,20 @@ The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of
      - 2,288,993 (lanes kept)
      - 409,013 (lanes kept)
    * - ``elk_valu``
-     - 68,773
-     - 14,144
-     - 225,057
-     - 42,211
+     - 69,735
+     - 14,192
+     - 227,367
+     - 42,307
    * - ``elk_power``
      - 262
      - 46
      - 271
      - 48
    * - Sum of units
-     - 1,158,896
-     - 231,238
-     - 2,909,732
-     - 535,522
+     - 1,159,858
+     - 231,286
+     - 2,912,042
+     - 535,618
 
 The five rerun units changed as below for timing (see Timing, Rerun units) and, in the issue unit, for the queue entries (see Issue queues, Entries). Both columns are from the present design, before and after those changes.
 
@@ -1571,11 +1571,11 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - +3.8
      - after the lane-state redesign (see Cell count) and before the second pass (see MAC array, second pass), the accumulate stage into the row write on the large build; on the small build the group sums into ``token_q`` through the chain adder, the K scale into ``score_q``, -304, and the accumulate stage, -224
    * - ``elk_valu``
-     - -20
-     - -3.9
-     - +49
-     - +19
-     - after its timing pass (see Vector ALU timing pass), a slot's ``prog_q`` through the pick to the output ``a_addr_o``; the estimate from ``kv_addr_i`` to ``a_addr_o``, an input-to-output path
+     - +76
+     - +16
+     - +13
+     - -0.1
+     - none failing under the ideal clock after its timing pass (see Vector ALU timing pass), the pick to ``a_addr_o`` sets the ideal slack; the small build's estimate is the beat register into a kept lane's input
    * - ``elk_power``
      - +399
      - +400
@@ -1776,18 +1776,18 @@ We synthesized the ALU alone before and after the changes below, with the comman
      - 228,506
      - -185.7
      - +1.9
-     - 225,057
-     - -19.7
-     - -3.9
+     - 227,367
+     - +75.5
+     - +16.3
    * - small
      - 68,467
      - -65.4
      - +21.2
-     - 68,773
-     - +49.1
-     - +19.3
+     - 69,735
+     - +13.1
+     - -0.1
 
-The paths of the large build below are those that failed before, each with the worst slack of its endpoints under the ideal clock. Before the changes every one of the 2,000 worst endpoints failed. After them, 10 of the 2,000 worst fail, all at ``a_addr_o``, and the list ends at +291.6 ps.
+The paths of the large build below are those that failed before, each with the worst slack of its endpoints under the ideal clock. Before the changes every one of the 2,000 worst endpoints failed. After them none of the 2,000 worst fails, and the list ends at +387.1 ps.
 
 .. list-table::
    :header-rows: 1
@@ -1803,29 +1803,28 @@ The paths of the large build below are those that failed before, each with the w
      - not among the 2,000 worst
    * - ``flush_ctx_i`` into the pick's ``inflight_q``
      - -77.9
-     - +50.7, from ``kv_addr_i``
+     - +196.5, from ``kv_addr_i``
    * - a slot through the pick to ``a_addr_o``
      - -64.5, from ``head_q``
-     - -19.7, from ``prog_q``
+     - +75.5, from the pick's ``r2_q``
    * - the beat register into the adder's ``s1_small_q``
      - -63.1
-     - +96.3
+     - +180.8
 
 The changes, in the order of the paths:
 
 - Row reduction. Each lane's adder result went through a write select of all 16 lanes to every one of the 128 partial sums of the four contexts, so one result bit drove 128 registers before any buffering. Each partial sum now has one writing lane (see Row reductions), and a result bit drives 8. The read select offers a lane only the partial sums it can name, which shortened the path into the adder's align stage.
 - Adder. The rounding carry is formed beside the increment, and the result is packed for both values of the carry, so the exponent range checks and the 32-bit result select no longer wait for the increment. This took the adder's last stage off the list.
 - Multiplier. The first stage formed four 12-bit by 12-bit products behind the beat register, which also feeds the function unit, the conversions and the reduction select. It now forms nine byte products, and the second stage adds them. The second stage's worst path is +272 ps.
-- Pick. Each slot keeps its head instruction in a register of its own (see Stream slots), which took the entry select off every pick path. A flush no longer takes its context out of the pick of its own cycle, and the beat goes on dead instead (see Flush and reset), which took the flush off the paths to ``a_addr_o`` and ``inflight_q``.
+- Pick. Each slot keeps its head instruction in a register of its own and looks up the reads of the following beat a cycle ahead (see Stream slots), which took the entry select and the beat sequence off every pick path. A flush no longer takes its context out of the pick of its own cycle, and the beat goes on dead instead (see Flush and reset), which took the flush off the paths to ``a_addr_o`` and ``inflight_q``.
 
-The remaining failure, ``prog_q`` to ``a_addr_o``, forms the reads of the slot's following beat and chooses the order of the reads in the same cycle, and ends at an output with 40% of the period outside the unit. The estimate's worst path, ``kv_addr_i`` to ``a_addr_o`` (-3.9 ps), runs straight through the unit and has a fifth of the period here. In the block, ``kv_addr_i`` comes from the MAC array's issue register. A further step would look up the following beat's reads in the slot a cycle ahead, as the written bits are.
+The estimate's worst path on the large build is ``kv_addr_i`` to ``a_addr_o`` (+16.3 ps), which runs straight through the unit and has a fifth of the period here. In the block, ``kv_addr_i`` comes from the MAC array's issue register. On the small build the estimate is -0.1 ps, from the beat register to the input of a kept lane, and the synthesis run calls the clock met with 10 ps to spare. The small build's worst ideal slack was +49.1 ps before the last change, the following-beat lookahead, and is +13.1 ps after it. The slot's ``picked_q`` now also chooses between the two lookups of the following beat, and its larger load delays the pick to ``a_addr_o``.
 
 Failing paths
 ~~~~~~~~~~~~~
 
 The paths below still fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
 
-- ALU, a slot's ``prog_q`` through the pick to ``a_addr_o``: -19.7 ps ideal on the large build after the timing pass (see Vector ALU timing pass), and -3.9 ps estimated from ``kv_addr_i`` to ``a_addr_o``. The small build meets the clock both ways. Suggested fix: look up the reads of the slot's following beat a cycle ahead and register them, so the pick's choice of read order starts from registers.
 - MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. Suggested fix for the chain: interleave the chains of two tokens through a two-stage adder, with the group sums of the second token held meanwhile. Suggested fix for the accumulate stage: a leading-zero anticipator in the align stage, so the normalize shift starts with the difference. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage without these fixes, and the whole array has not been synthesized since, so these figures are of the design before it.
 
 Whole block
