@@ -1049,7 +1049,7 @@ The ALU (``elk_valu``) takes one element group a cycle through 16 FP32 lanes (4 
    * - Module
      - Contents
    * - ``elk_valu_slot``
-     - one context's slot, decode into beat counts, progress of the oldest instruction, written-bit lookahead
+     - one context's slot, decode into beat counts, progress of the oldest instruction, a copy of its head, lookahead of the written bits and of the following beat's reads
    * - ``elk_valu_pick``
      - age order, eligibility, the pick, read requests A and B, the stages up to beat assembly
    * - ``elk_valu_beat``
