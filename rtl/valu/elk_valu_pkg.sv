@@ -108,6 +108,13 @@ package elk_valu_pkg;
     elk_vrf_addr_t b_addr;
   } valu_reads_t;
 
+  // Reads of the beat that follows a slot's current beat
+  typedef struct packed {
+    logic        valid;
+    logic        vv;     // two different groups of two vector sources
+    valu_reads_t reads;
+  } valu_follow_t;
+
   // BEAT CONTROL
   typedef struct packed {
     logic                                  valid;
@@ -251,6 +258,16 @@ package elk_valu_pkg;
     return reads;
   endfunction
 
+  function automatic valu_follow_t beat_follow(input logic valid, input valu_instr_t instr,
+                                               input valu_prog_t prog);
+    valu_follow_t follow;
+    follow.valid = valid;
+    follow.reads = beat_reads(instr, prog);
+    follow.vv    = instr.kind == K_VV && prog.phase == P_DATA
+        && follow.reads.a_addr != follow.reads.b_addr;
+    return follow;
+  endfunction
+
   function automatic valu_entry_e beat_entry(input valu_instr_t instr, input valu_prog_t prog);
     return (prog.phase == P_DATA) ? instr.entry : ENTRY_A;
   endfunction
@@ -287,6 +304,46 @@ package elk_valu_pkg;
       P_TAIL1: return older == P_DATA;
       default: return 1'b1;
     endcase
+  endfunction
+
+  // PARTIAL SUMS A LANE READS
+  // These follow the operand rules of elk_valu_beat, so that the row reduction selects each
+  // lane's operands from the few partial sums that lane can ever read.
+  function automatic logic lane_reads_x(input int unsigned lane, input int unsigned chain);
+    int unsigned slot;
+    for (int unsigned beat = 0; beat < TAIL1_BEATS; beat++) begin
+      slot = beat * LANES + lane;
+      if (slot < 2 * QHEADS && chain == (slot / QHEADS) * 2 * QHEADS + slot % QHEADS) begin
+        return 1'b1;
+      end
+    end
+    for (int unsigned beat = 0; beat < TAIL2_BEATS; beat++) begin
+      slot = beat * LANES + lane;
+      if (slot < QHEADS && chain == slot) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic logic lane_reads_y(input int unsigned lane, input int unsigned chain);
+    int unsigned slot;
+    if (chain % LANES == lane) begin
+      return 1'b1;
+    end
+    for (int unsigned beat = 0; beat < TAIL1_BEATS; beat++) begin
+      slot = beat * LANES + lane;
+      if (slot < 2 * QHEADS && chain == (slot / QHEADS) * 2 * QHEADS + QHEADS + slot % QHEADS) begin
+        return 1'b1;
+      end
+    end
+    for (int unsigned beat = 0; beat < TAIL2_BEATS; beat++) begin
+      slot = beat * LANES + lane;
+      if (slot < QHEADS && chain == 3 * QHEADS + slot) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

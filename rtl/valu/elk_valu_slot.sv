@@ -25,11 +25,10 @@ module elk_valu_slot
     output valu_instr_t              head_o,
     output valu_prog_t               prog_o,
     output logic        [SLOT_W-1:0] head_ptr_o,
-    output logic                     next_valid_o,   // the instruction after the head
-    output valu_instr_t              next_o,
     output logic        [SLOT_W-2:0] alloc_index_o,
     output logic                     ready_o,
     output valu_reads_t              reads_o,
+    output valu_follow_t             follow_o,
     output logic                     wait_o
 );
 
@@ -125,15 +124,20 @@ module elk_valu_slot
   logic        [        SLOT_W-1:0] head_q;
   logic        [        SLOT_W-1:0] release_q;
   valu_prog_t                       prog_q;
+  valu_instr_t                      head_instr_q;
   valu_instr_t                      head;
   logic                             head_last;
+  logic                             arriving;
+  valu_instr_t                      arrival_instr;
 
-  assign head      = entry_q[head_q[IDX_W-1:0]];
-  assign head_last = beat_last(head, prog_q);
+  assign head          = head_instr_q;
+  assign head_last     = beat_last(head, prog_q);
+  assign arriving      = in_valid_i && !flush_i;
+  assign arrival_instr = decode(in_i, epoch_i);
 
   always_ff @(posedge clk_i) begin
     if (in_valid_i && !flush_i) begin
-      entry_q[alloc_q[IDX_W-1:0]] <= decode(in_i, epoch_i);
+      entry_q[alloc_q[IDX_W-1:0]] <= arrival_instr;
     end
   end
 
@@ -167,6 +171,35 @@ module elk_valu_slot
     end
   end
 
+  // HEAD COPY
+  // The head instruction is kept in a register of its own, so that the pick reads it without
+  // the entry select. It follows every move of the head and an arrival into an empty slot.
+  // The pick comes late in the cycle, so it only chooses between two finished words.
+  logic [SLOT_W-1:0] head_next;
+  valu_instr_t       head_kept;
+  valu_instr_t       head_moved;
+
+  assign head_next = head_q + SLOT_W'(1);
+
+  always_comb begin
+    if (rewind_i) begin
+      head_kept = entry_q[rewind_head_i[IDX_W-1:0]];
+    end else if (arriving && head_q == alloc_q) begin
+      head_kept = arrival_instr;
+    end else begin
+      head_kept = head_instr_q;
+    end
+    if (arriving && head_next == alloc_q) begin
+      head_moved = arrival_instr;
+    end else begin
+      head_moved = entry_q[head_next[IDX_W-1:0]];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    head_instr_q <= pick_i && head_last ? head_moved : head_kept;
+  end
+
   assign head_valid_o  = head_q != alloc_q;
   assign head_o        = head;
   assign prog_o        = prog_q;
@@ -195,7 +228,6 @@ module elk_valu_slot
   valu_instr_t                nxt_instr;
   valu_prog_t                 nxt_prog;
   logic          [SLOT_W-1:0] nxt_head;
-  logic                       arriving;
   logic                       next_arrives;  // the arrival is the instruction after the head
   logic                       arrival_b;  // the first beat of the arrival reads a second source
   logic                       arrival_ready;
@@ -203,7 +235,6 @@ module elk_valu_slot
   elk_vrf_addr_t              arrival_b_addr;
   valu_reads_t                arrival_reads;
 
-  assign arriving = in_valid_i && !flush_i;
   assign next_arrives = cur_known && head_last && nxt_head == alloc_q;
   assign arrival_b = in_i.dec.op inside {OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR,
                                          OP_EXP2, OP_EXP2B};
@@ -237,17 +268,54 @@ module elk_valu_slot
     nxt_reads = beat_reads(nxt_instr, nxt_prog);
   end
 
-  assign next_valid_o = nxt_head != alloc_q && head_q != alloc_q;
-  assign next_o       = entry_q[nxt_head[IDX_W-1:0]];
+  // FOLLOWING BEAT
+  // The pick also needs the reads of the beat after the one it may take, for the current beat
+  // and for the beat after it, so these are looked up a cycle ahead as well. An arrival can be
+  // the instruction of either, or of both when it arrives into an empty slot.
+  localparam valu_prog_t FIRST = '{phase: P_DATA, cnt: '0};
 
-  logic        look_ok_q;
-  logic        picked_q;
-  logic        cur_known_q;
-  logic        nxt_known_q;
-  logic        cur_ready_q;
-  logic        nxt_ready_q;
-  valu_reads_t cur_reads_q;
-  valu_reads_t nxt_reads_q;
+  valu_follow_t              arrival_first;
+  valu_follow_t              arrival_second;
+  valu_follow_t              cur_follow;
+  valu_follow_t              nxt_follow;
+  logic         [SLOT_W-1:0] nxt_ptr;
+  logic         [SLOT_W-1:0] after_ptr;
+
+  assign arrival_first  = beat_follow(arriving, arrival_instr, FIRST);
+  assign arrival_second = beat_follow(arriving && !beat_last(arrival_instr, FIRST), arrival_instr,
+                                      beat_next(arrival_instr, FIRST));
+  assign nxt_ptr        = head_last ? nxt_head : head_q;
+  assign after_ptr      = nxt_ptr + SLOT_W'(1);
+
+  always_comb begin
+    if (!cur_known) begin
+      cur_follow = arrival_second;
+      nxt_follow = arrival_second;
+    end else if (next_arrives) begin
+      cur_follow = arrival_first;
+      nxt_follow = arrival_second;
+    end else begin
+      cur_follow = beat_follow(nxt_known, nxt_instr, nxt_prog);
+      if (!beat_last(nxt_instr, nxt_prog)) begin
+        nxt_follow = beat_follow(1'b1, nxt_instr, beat_next(nxt_instr, nxt_prog));
+      end else if (after_ptr == alloc_q) begin
+        nxt_follow = arrival_first;
+      end else begin
+        nxt_follow = beat_follow(1'b1, entry_q[after_ptr[IDX_W-1:0]], FIRST);
+      end
+    end
+  end
+
+  logic         look_ok_q;
+  logic         picked_q;
+  logic         cur_known_q;
+  logic         nxt_known_q;
+  logic         cur_ready_q;
+  logic         nxt_ready_q;
+  valu_reads_t  cur_reads_q;
+  valu_reads_t  nxt_reads_q;
+  valu_follow_t cur_follow_q;
+  valu_follow_t nxt_follow_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -257,8 +325,10 @@ module elk_valu_slot
       nxt_known_q <= 1'b0;
       cur_ready_q <= 1'b0;
       nxt_ready_q <= 1'b0;
-      cur_reads_q <= '0;
-      nxt_reads_q <= '0;
+      cur_reads_q  <= '0;
+      nxt_reads_q  <= '0;
+      cur_follow_q <= '0;
+      nxt_follow_q <= '0;
     end else begin
       look_ok_q <= !rewind_i && !flush_i;
       picked_q  <= pick_i;
@@ -276,25 +346,33 @@ module elk_valu_slot
         nxt_known_q <= nxt_known;
         nxt_ready_q <= reads_written(nxt_reads, written_i, wr_done_valid_i, wr_done_i);
       end
-      cur_reads_q <= cur_known ? cur_reads : arrival_reads;
-      nxt_reads_q <= next_arrives ? arrival_reads : nxt_reads;
+      cur_reads_q  <= cur_known ? cur_reads : arrival_reads;
+      nxt_reads_q  <= next_arrives ? arrival_reads : nxt_reads;
+      cur_follow_q <= cur_follow;
+      nxt_follow_q <= nxt_follow;
     end
   end
 
   logic known;
 
-  assign known   = look_ok_q && (picked_q ? nxt_known_q : cur_known_q);
-  assign ready_o = known && (picked_q ? nxt_ready_q : cur_ready_q);
-  assign reads_o = picked_q ? nxt_reads_q : cur_reads_q;
-  assign wait_o  = known && !ready_o;
+  assign known    = look_ok_q && (picked_q ? nxt_known_q : cur_known_q);
+  assign ready_o  = known && (picked_q ? nxt_ready_q : cur_ready_q);
+  assign reads_o  = picked_q ? nxt_reads_q : cur_reads_q;
+  assign follow_o = picked_q ? nxt_follow_q : cur_follow_q;
+  assign wait_o   = known && !ready_o;
 
   // ASSERTIONS
-  logic [SLOT_W-1:0] held;
+  logic         [SLOT_W-1:0] held;
+  valu_follow_t              follow_now;  // the following beat as found from the head now
 
-  assign held = alloc_q - release_q;
+  assign held       = alloc_q - release_q;
+  assign follow_now = beat_follow(nxt_known, nxt_instr, nxt_prog);
 
   `ELK_ASSERT(a_credit_respected, in_valid_i && !flush_i |-> held < SLOT_W'(ALU_SLOT_DEPTH))
   `ELK_ASSERT(a_head_in_range, head_q - release_q <= held)
+  `ELK_ASSERT(a_follow_ahead, known |-> follow_o.valid == follow_now.valid
+              && (!follow_now.valid || follow_o == follow_now))
+  `ELK_ASSERT(a_head_copy, head_q != alloc_q |-> head_instr_q == entry_q[head_q[IDX_W-1:0]])
   `ELK_ASSERT(a_pick_ready, pick_i |-> ready_o && head_valid_o)
   `ELK_ASSERT(a_no_pick_on_rewind, !(pick_i && rewind_i))
   `ELK_ASSERT(a_release_held, release_i |-> release_q != head_q || rewind_i)
