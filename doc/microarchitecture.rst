@@ -1948,7 +1948,7 @@ The whole small build of the design before the 64-entry translator, the register
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. On the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming its synthesis gives 1,193,645 cells, 204,024 of them registers, in 169,870 um2 of cell area, and at 45% utilization the die is 618 um square. The netlist holds ten register-file macros.
+``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. The last layout ran on the design before the early register release, the ALU timing pass and the corrected order assertions of the issue unit. Its synthesis gives 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of cell area, and at 45% utilization the die is 612 um square. Synthesis keeps the units and the MAC and ALU lanes as modules (``elk_mac_lane``, ``elk_valu_lane``), and the layout keeps them too (``OPENROAD_HIERARCHICAL``), with the module ports left as they are, so that the routed netlist can be proved equal to the RTL one unit at a time. The netlist holds ten register-file macros.
 
 .. list-table::
    :header-rows: 1
@@ -1967,9 +1967,11 @@ Every signal pin of these macros sits on M4 along one long edge, 210 pins in 32 
 
 This floorplan replaces the automatic macro placer, which packed the eight bank macros into three columns 0.7 um apart. Up to 636 pins of a column then faced the back of the next column across a 10 um channel, and the router left 1,199 violations there (229 with 2 um halos). Note that the blockage must stay inside the rows' halo, because the cut rows end in fixed endcaps and a fixed cell under a hard blockage fails detailed placement.
 
-Global placement runs without its timing and routability modes (``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``). With them the placer grew past 10 GB and was stopped for lack of memory three times on the machine the layout shares. Timing is repaired from placement on, and clock tree synthesis peaked at 14.9 GB.
+Global placement runs without its timing and routability modes (``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``). With them the placer grew past 10 GB and was stopped for lack of memory three times on the machine the layout shares. Timing is repaired from placement on. Detailed routing peaked at 14.0 GB.
 
-Timing of that run is below (``make pnr``, slow corner for setup, fast corner for hold).
+The ports are timed against ``port_clk``, a clock of the same period whose source latency of 450 ps stands for the SoC's tree to the registers beside the block (see Ports in the specification). The layout's tree reaches the block's registers after about 450 ps at the fast corner and about 620 ps at the slow one. Before this, the port delays were counted from the clock at ``clk_i``, and hold repair padded every input path by the whole insertion delay, which cost the slow corner its setup on ``psel_i``. Hold repair also aims 10 ps past the requirement (``HOLD_SLACK_MARGIN``), because extraction took up to 6 ps from paths it had left just met.
+
+Timing of that run is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
 
 .. list-table::
    :header-rows: 1
@@ -1979,33 +1981,25 @@ Timing of that run is below (``make pnr``, slow corner for setup, fast corner fo
      - Worst hold slack (ps)
      - Worst endpoint
    * - Synthesis, ideal clock
-     - -169.5
+     - -343.8
      - not timed
-     - MAC lane ``acc_q``, from ``mid_q``
-   * - Synthesis, layout estimate
-     - +85.9
-     - not timed
-     - MAC lane ``mid_q``, from ``slot_q``
-   * - Placement, after repair
-     - -621
-     - not timed
-     - MAC lane ``mid_q``, from ``slot_q``
+     - MAC array
    * - Clock tree, after repair
-     - +4.2
-     - +6.2
-     - ``psel_i`` to ``qactive_o`` for setup, an ALU lane register for hold
+     - +163.1
+     - +10.0
+     - ``qactive_o`` for setup
    * - Global route, after repair
-     - +64.7
-     - +4.0
-     - ``m_axi_wdata_o`` for setup, ``cmd_word_i`` into the command queue for hold
+     - +212.9
+     - +10.0
+     - ``qactive_o`` for setup
    * - Routed, extracted (sign-off)
-     - -12.7
-     - -2.1
-     - ``psel_i`` to ``u_power.ret_q`` for setup, a MAC lane ``acc_q`` for hold
+     - +230.0
+     - -31.7
+     - ``cmd_valid_i`` to ``qactive_o`` for setup, ``ret_req_o[0]`` for hold
 
-The run took 56 minutes on 5 cores. The router connected all 1,340,318 nets with no DRC violation, and the flow wrote the SPEF and the GDS. Setup at the fast corner has +306.6 ps and hold at the slow corner +26.4 ps. The block ends at 184,592 um2 of cells, 49% of the core. The clock tree has 204,018 sinks and 5,728 buffers, with a latency of 641 to 657 ps and 15.6 ps of skew as clock tree synthesis reports them. Hold repair added 13,335 buffers after clock tree synthesis and 10,944 after global routing. The placement figure is under an ideal clock with placement parasitics. Its worst path is the lane-state select of the MAC array (Cell count), which the repair after clock tree synthesis closes.
+At the slow corner hold has +24.2 ps, and at the fast corner setup has +368.7 ps. The router connected all 1,244,485 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 230,318 sinks and 6,372 buffers. Hold repair added 4,206 buffers after clock tree synthesis and 13,156 after global routing, against 24,279 in all with the old port timing. The block ends at 177,600 um2 of cells, 48% of the core. The steps took about 65 minutes on 5 and 6 cores. Global routing was stopped once for lack of memory, when other jobs shared the machine, and the flow was run again from the clock tree that had been written.
 
-Two paths keep the layout from sign-off.
+Hold at the fast corner fails at 163 endpoints.
 
-- ``psel_i`` to ``u_power.ret_q`` misses setup by 12.7 ps at the slow corner, the only failing endpoint. About 1,000 ps of the path are hold buffers. The input is timed from the clock edge at the port with a minimum delay of 139 ps, while the registers see the clock 360 to 410 ps later at the fast corner (567 ps at ``ret_q`` at the slow one). Hold repair pads the path at the fast corner, and the slow corner then pays for the padding. The logic itself is the APB decode into the power controller, some 20 cells deep. The same mismatch of port timing and clock latency drives most of the 24,279 hold buffers.
-- Two MAC lane accumulator registers (``g_lane[1].u_lane.acc_q``) miss hold by 2.1 ps and 0.1 ps at the fast corner, on three-cell paths with 51 ps of clock skew. Repair after global routing left them at +4 ps with estimated wires, and extraction took that away.
+- 160 outputs miss by up to 31.7 ps (72 bits of ``m_axi_wdata_o``, 32 of ``m_axi_araddr_o``, 16 of ``prdata_o``, 16 of ``m_axi_wstrb_o`` and others). The registers behind them see the clock at 414 to 450 ps at the fast corner, no later than ``port_clk``, and the receiver's hold requirement (2% of the period) and the clock uncertainty add 76 ps, more than the clock-to-output delay of the short paths. Hold repair did not pad these output paths. One latency for both corners cannot follow the tree at each, and the value was chosen for the inputs.
+- Three data and enable pins of one register-file macro (``u_vrf.g_bank[0]``) miss by 4.3, 1.5 and 0.8 ps, on paths that repair with global-route wires left above its 10 ps margin.
