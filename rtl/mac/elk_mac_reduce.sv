@@ -27,13 +27,17 @@ module elk_mac_reduce
   logic                 nz_q;
   logic                 spec_q;
 
+  // Taken as a tree, because a chain over sixteen lanes takes more than the period.
+  logic [2*NUM_LANES-1:1][X_W-1:0] xtree;
+
   always_comb begin
-    xbig_d = {1'b1, {(X_W - 1) {1'b0}}};
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (nz_i[l] && $signed(xmax_i[l]) > $signed(xbig_d)) begin
-        xbig_d = xmax_i[l];
-      end
+      xtree[NUM_LANES+l] = nz_i[l] ? xmax_i[l] : {1'b1, {(X_W - 1) {1'b0}}};
     end
+    for (int i = NUM_LANES - 1; i >= 1; i--) begin
+      xtree[i] = ($signed(xtree[2*i+1]) > $signed(xtree[2*i])) ? xtree[2*i+1] : xtree[2*i];
+    end
+    xbig_d = xtree[1];
   end
 
   always_ff @(posedge clk_i) begin
@@ -152,5 +156,6 @@ module elk_mac_reduce
   end
 
   `ELK_ASSERT_INIT(TreeDepth, N3 == 1)
+  `ELK_ASSERT_INIT(LaneTree, (NUM_LANES & (NUM_LANES - 1)) == 0)
 
 endmodule
