@@ -6,8 +6,9 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design meets the clock by the layout estimate (+2.6 ps) but misses by 359 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,901 of the 2,000 worst endpoints are in the MAC array. The ALU followed at -284 ps (its beat register into a lane's multiplier). No other unit has a path among the 2,000 worst (see the microarchitecture's Timing section, Whole block). The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints. The whole block has not been synthesized since. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input. The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit of the large build were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. The accumulate stage needs a further split of its add, with the forwarding extended to match.
+- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design meets the clock by the layout estimate (+2.6 ps) but misses by 359 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,901 of the 2,000 worst endpoints are in the MAC array. The ALU followed at -284 ps (its beat register into a lane's multiplier). No other unit has a path among the 2,000 worst (see the microarchitecture's Timing section, Whole block). The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints. The whole block has not been synthesized since. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input. The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit of the large build were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. A third pass split the accumulate add into three stages, with the forwarding extended, and took the accumulate stage off the MAC array's failing paths (the array alone went from -515.3 ps to -353.7 ps under the ideal clock on the large build, its worst path then the token chain, with the ``synth-units-large`` rule run for ``elk_mac``). A ``PV`` of one context returns to the same accumulator every two cycles in the large build, so the three-stage loop needs the pick to hold such a step for a cycle, and that cut the read-beat busy fraction to 0.879 without the early release and 0.821 with it (``make top-large-attn_perf``). The third pass is therefore not in the design, except its tree for the largest exponent across the lanes, which gives the same value as the chain it replaced. Full rate with the clock needs an accumulate loop of two cycles, which missed the clock by 335 ps in the large build, or a reduction order that interleaves two tokens, which the specification would have to allow.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
+- ``top-large-rows_pv`` fails on seed 1 since the early register release, because no ``PV`` revisit of one context has all three other contexts stepping in between, a point the test requires (``make top-large-rows_pv``). Every result matches the model, and seeds 2 and 3 reach the point and pass (``make top-large-rows_pv SEED=2``). The release changed when the contexts' words are decoded, and the test's stimulus does not force the case.
 - One cover point of the RTL is missed in ``make coverage`` (seed 1, 99.2% of lines and 97.8% of branches, 118 points hit): ``c_all_banks_written`` of the register file, which cannot be hit because the register file has three write ports and each writes one bank a cycle. The test plan's point is three banks written in one cycle, which the register-file unit test reaches and checks (``cover_three_bank_writes``). The directed tests ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block, and the commit unit test fills all 64 reorder-buffer entries (``c_full``).
 - ``make pnr`` misses hold at the fast corner on the small build, at 163 of its endpoints, by up to 31.7 ps (``make pnr-report``). The layout ran on the design before the early register release and the ALU timing pass (1,118,330 cells). Every one of the 1,244,485 nets is routed with no router DRC violation, the SPEF and GDS exist, setup is met at both corners (+230.0 ps at the slow one) and hold at the slow corner (+24.2 ps). This was the second layout of the present floorplan, with the ports timed against a port clock 450 ps late and a hold margin of 10 ps (see the microarchitecture, Layout of the small build), and it removed both failures of the first, -12.7 ps of setup at ``psel_i`` and -2.1 ps of hold at MAC lane registers. 160 of the failing endpoints are outputs (mostly ``m_axi_wdata_o``, ``m_axi_araddr_o``, ``prdata_o`` and ``m_axi_wstrb_o``), whose registers see the clock at 414 to 450 ps at the fast corner, no later than the port clock, while the receiver's hold requirement and the uncertainty add 76 ps. Hold repair did not pad them. The three others are data and enable pins of a register-file macro, at -4.3, -1.5 and -0.8 ps after extraction. The fixes to try are a port latency for the outputs below that of the inputs, which the constraints allow with a second port clock, a hold margin of 20 ps, and a look at why repair leaves the output ports alone. The routed netlist passes the smoke test (``make signoff-smoke``) and the reset check from unknown state (``make signoff-reset``).
 - The routed netlist of the small build is not proved equal to its RTL. On that design the equivalence checker gave no answer on the whole routed netlist in 34 minutes within 12 GB, when the run was stopped (``make signoff-equiv``), and that counts as a failure. A proof unit by unit needs a netlist that keeps the units, and the layout flattens it. On the design before the execution streams the flat synthesized netlist gave no answer within the same memory (``make signoff-equiv-synth``), and of the units synthesized alone 11 of 12 proved equal while the MAC array gave no answer in 21 minutes. The routed netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
