@@ -35,9 +35,11 @@ class elk_preg_alloc;
   longint unsigned cycle;
   bit drained;
   bit at_reset;  // the mapping of an architectural register out of reset
+  bit mapped;  // in the committed map
   bit committed;
-  bit squashed;
-  bit released;  // the instruction that replaced this mapping committed
+  bit squashed;  // discarded before its mapping was committed
+  bit discarded;  // discarded by a bus error after its mapping was committed
+  bit released;  // the mapping that replaced this one is committed
   int writes[GROUPS_PER_REG];
   bit [GROUP_W-1:0] data[GROUPS_PER_REG];
 
@@ -70,6 +72,8 @@ class elk_reg_monitor;
   longint unsigned commit_flush_cycles;  // a gather commits in its context's flush cycle
   longint unsigned released;  // registers whose mapping was replaced by a commit
   longint unsigned commit_events;
+  longint unsigned map_commits;  // of instructions that write registers
+  longint unsigned kept_mapped;  // registers of discarded instructions left in the committed map
   longint unsigned lane_falls;  // lane-group enables down after a last commit, from the lane monitor
   longint unsigned released_at_entry[longint unsigned];  // by context and instruction number
 
@@ -80,15 +84,12 @@ class elk_reg_monitor;
   elk_gather_rec live[NUM_CTX][NUM_ROB];
 
   // SHARING MONITOR
-  // Every physical register has one holder, set by the dispatch that renames it. With
-  // release_at_commit clear, a register may be taken before the commit event of the
-  // instruction that replaced its mapping, as with early release, and that commit must
-  // then follow before the end of the test.
+  // Every physical register has one holder, set by the dispatch that renames it. The
+  // committed map moves at map commit events, or at commit events with release_at_commit
+  // set, as in a design without early release.
   bit release_at_commit = 0;
   elk_preg_alloc holder[NUM_PREGS];
   elk_preg_alloc uncommitted[longint unsigned][$];  // by context and instruction number
-  elk_preg_alloc flushed[longint unsigned][$];
-  elk_preg_alloc taken_early[$];  // given away before their mapping was replaced at commit
   bit holders_set;
   longint unsigned allocations[NUM_CTX];
   longint unsigned mapped_writes;
@@ -96,6 +97,7 @@ class elk_reg_monitor;
   // EVENTS OF THE CURRENT CYCLE, filled by the taps
   elk_vrf_write_ev writes_now[$];
   elk_uop_t entries_now[$];
+  elk_cmt_t maps_now[$];
   elk_cmt_t commits_now[$];
   int flushes_now[$];
   elk_trap_rec_t bus_traps_now[$];
@@ -118,13 +120,12 @@ class elk_reg_monitor;
     foreach (live[c, r]) live[c][r] = null;
     writes_now.delete();
     entries_now.delete();
+    maps_now.delete();
     commits_now.delete();
     flushes_now.delete();
     bus_traps_now.delete();
     bursts.delete();
     uncommitted.delete();
-    flushed.delete();
-    taken_early.delete();
     foreach (holder[p]) holder[p] = null;
     holders_set = 0;
   endfunction
@@ -165,6 +166,10 @@ class elk_reg_monitor;
     entries_now.push_back(uop);
   endfunction
 
+  function void tap_map(elk_cmt_t map);
+    maps_now.push_back(map);
+  endfunction
+
   function void tap_commit(elk_cmt_t cmt);
     commits_now.push_back(cmt);
   endfunction
@@ -186,8 +191,8 @@ class elk_reg_monitor;
   endfunction
 
   // PER CYCLE
-  // Writes land before the commits of the same cycle are checked, a flush follows the
-  // commit of its cycle, and entries of the cycle are taken after the flush.
+  // Writes land before the commits of the same cycle are checked, a map commit goes before
+  // the commit of its cycle, a flush follows both, and entries are taken after the flush.
   function void step();
     cycle++;
     if (reset_seen) begin
@@ -197,19 +202,21 @@ class elk_reg_monitor;
     end
     if (!holders_set) set_reset_holders();
     foreach (writes_now[i]) apply_write(writes_now[i]);
+    if (!release_at_commit) foreach (maps_now[i]) commit_mapping(maps_now[i]);
     foreach (commits_now[i])
     if (is_drained(commits_now[i].op) && commits_now[i].ctx inside {flushes_now})
       commit_flush_cycles++;
     commit_events += commits_now.size();
     foreach (commits_now[i]) check_commit(commits_now[i]);
     foreach (commits_now[i]) if (commits_now[i].dst.valid) released += commits_now[i].dst.n;
-    foreach (commits_now[i]) retire_mapping(commits_now[i]);
+    foreach (commits_now[i]) retire(commits_now[i]);
     foreach (flushes_now[i]) apply_flush(flushes_now[i]);
     foreach (flushes_now[i]) squash(flushes_now[i]);
     foreach (bus_traps_now[i]) excuse(bus_traps_now[i]);
     foreach (entries_now[i]) take_entry(entries_now[i]);
     foreach (entries_now[i]) allocate(entries_now[i]);
     writes_now.delete();
+    maps_now.delete();
     commits_now.delete();
     flushes_now.delete();
     bus_traps_now.delete();
@@ -395,8 +402,8 @@ class elk_reg_monitor;
     end else if (alloc.drained || alloc.at_reset) begin
       fail($sformatf("%s write of ctx %0d to p%0d group %0d, which %s holds", unit, ev.ctx, ev.preg,
                      ev.group, alloc.show()));
-    end else if (alloc.squashed && release_at_commit) begin
-      fail($sformatf("%s write to p%0d group %0d of squashed %s", unit, ev.preg, ev.group,
+    end else if (alloc.squashed || alloc.discarded) begin
+      fail($sformatf("%s write to p%0d group %0d of discarded %s", unit, ev.preg, ev.group,
                      alloc.show()));
     end
     alloc.writes[ev.group]++;
@@ -406,38 +413,34 @@ class elk_reg_monitor;
                      ev.group, alloc.show(), alloc.writes[ev.group]));
   endfunction
 
-  // A register can be given to a new instruction once its holder was squashed, or once the
-  // instruction that replaced its mapping has committed and every group is written.
+  // A register can be given to a new instruction once its holder was discarded before its
+  // mapping was committed, or once a committed mapping has replaced it and its holder has
+  // committed and written every group, or was discarded.
   function void allocate(elk_uop_t uop);
     int c = uop.dec.ctx;
     longint unsigned key = entry_key(c, uop.dec.inum);
     elk_preg_alloc taken[$];
     if (!uop.dec.dst.valid) return;
-    if (flushed.exists(key)) flushed.delete(key);
     for (int r = 0; r < uop.dec.dst.n; r++) begin
       int p = uop.pdst[r];
       int q = uop.pold[r];
       elk_preg_alloc prev = holder[p];
       elk_preg_alloc alloc = new();
-      if (holder[q] == null || holder[q].ctx != c)
+      if (holder[q] == null || holder[q].ctx != c || holder[q].squashed || holder[q].released)
         fail($sformatf("ctx %0d inum %0d %s replaces v%0d at p%0d, which %s", c, uop.dec.inum,
-                       uop.dec.op.name(), uop.dec.dst.base + r, q,
-                       (holder[q] == null) ? "is free" :
-                       $sformatf("%s holds", holder[q].show())));
+                       uop.dec.op.name(), uop.dec.dst.base + r, q, describe(q)));
       if (prev != null && !prev.squashed) begin
-        if (!prev.drained && prev.groups_written() < GROUPS_PER_REG)
+        if (!prev.released)
+          fail($sformatf("p%0d given to ctx %0d inum %0d %s while %s still maps it%s", p, c,
+                         uop.dec.inum, uop.dec.op.name(), prev.show(),
+                         prev.discarded ? " in the committed map" : ""));
+        else if (!prev.discarded && !prev.committed)
+          fail($sformatf("p%0d given to ctx %0d inum %0d %s while %s is uncommitted", p, c,
+                         uop.dec.inum, uop.dec.op.name(), prev.show()));
+        else if (!prev.discarded && !prev.drained && prev.groups_written() < GROUPS_PER_REG)
           fail($sformatf("p%0d given to ctx %0d inum %0d %s before %s wrote it (%0d of %0d groups)",
                          p, c, uop.dec.inum, uop.dec.op.name(), prev.show(),
                          prev.groups_written(), GROUPS_PER_REG));
-        else if (prev.drained && !prev.committed)
-          fail($sformatf("p%0d given to ctx %0d inum %0d %s while %s is uncommitted", p, c,
-                         uop.dec.inum, uop.dec.op.name(), prev.show()));
-        if (!prev.released) begin
-          if (release_at_commit)
-            fail($sformatf("p%0d given to ctx %0d inum %0d %s while %s still maps it", p, c,
-                           uop.dec.inum, uop.dec.op.name(), prev.show()));
-          else taken_early.push_back(prev);
-        end
       end
       alloc.preg = p;
       alloc.ctx = c;
@@ -452,63 +455,87 @@ class elk_reg_monitor;
     uncommitted[key] = taken;
   endfunction
 
-  // The holder record of a committing instruction's register, squashed or not.
+  function string describe(int p);
+    elk_preg_alloc alloc = holder[p];
+    if (alloc == null) return "is free";
+    if (alloc.squashed) return $sformatf("squashed %s held", alloc.show());
+    if (alloc.released) return $sformatf("%s held until a committed mapping replaced it",
+                                         alloc.show());
+    return $sformatf("%s holds", alloc.show());
+  endfunction
+
+  // The holder record of a committing instruction's register.
   function elk_preg_alloc own_alloc(elk_cmt_t cmt, int p);
     longint unsigned key = entry_key(cmt.ctx, cmt.inum);
     elk_preg_alloc taken[$];
     if (uncommitted.exists(key)) taken = uncommitted[key];
-    else if (flushed.exists(key)) taken = flushed[key];
     foreach (taken[i]) if (taken[i].preg == p) return taken[i];
     return null;
   endfunction
 
-  // The commit replaces the mappings in pold, which its own context must still hold.
-  function void retire_mapping(elk_cmt_t cmt);
-    longint unsigned key = entry_key(cmt.ctx, cmt.inum);
-    if (!cmt.dst.valid) return;
-    if (uncommitted.exists(key)) begin
-      elk_preg_alloc taken[$] = uncommitted[key];
-      foreach (taken[i]) taken[i].committed = 1;
-      uncommitted.delete(key);
-    end else if (flushed.exists(key)) begin
-      elk_preg_alloc taken[$] = flushed[key];
-      foreach (taken[i]) begin
-        elk_preg_alloc alloc = taken[i];
-        alloc.committed = 1;
-        alloc.squashed = 0;
-        if (holder[alloc.preg] != alloc)
-          fail($sformatf("%s commits after a flush, but p%0d went to %s", alloc.show(),
-                         alloc.preg, holder[alloc.preg].show()));
-      end
-      flushed.delete(key);
+  // The mapping enters the committed map of its context and releases the mappings in pold,
+  // which that context must still hold.
+  function void commit_mapping(elk_cmt_t map);
+    longint unsigned key = entry_key(map.ctx, map.inum);
+    elk_preg_alloc taken[$];
+    if (!map.dst.valid) return;
+    if (!uncommitted.exists(key)) begin
+      fail($sformatf("ctx %0d inum %0d %s commits its mapping, but no uncommitted dispatch has it",
+                     map.ctx, map.inum, map.op.name()));
+      return;
     end
-    for (int r = 0; r < cmt.dst.n; r++) begin
-      int q = cmt.pold[r];
-      int early = -1;
-      foreach (taken_early[i])
-      if (early < 0 && taken_early[i].preg == q && taken_early[i].ctx == cmt.ctx) early = i;
-      if (early >= 0) begin
-        taken_early[early].released = 1;
-        taken_early.delete(early);
-      end else if (holder[q] != null && holder[q].ctx == cmt.ctx) begin
+    map_commits++;
+    taken = uncommitted[key];
+    foreach (taken[i]) begin
+      if (taken[i].mapped) fail($sformatf("%s commits its mapping twice", taken[i].show()));
+      taken[i].mapped = 1;
+    end
+    for (int r = 0; r < map.dst.n; r++) begin
+      int q = map.pold[r];
+      if (holder[q] != null && holder[q].ctx == map.ctx && !holder[q].squashed &&
+          !holder[q].released)
         holder[q].released = 1;
-      end else begin
-        fail($sformatf("ctx %0d inum %0d %s commits over p%0d, which %s", cmt.ctx, cmt.inum,
-                       cmt.op.name(), q, (holder[q] == null) ? "is free" :
-                       $sformatf("%s holds", holder[q].show())));
-      end
+      else
+        fail($sformatf("ctx %0d inum %0d %s commits a mapping over p%0d, which %s", map.ctx,
+                       map.inum, map.op.name(), q, describe(q)));
     end
   endfunction
 
-  // Every uncommitted register of the context is released. One that commits later after
-  // all, which early release allows, is taken back by its commit.
+  // The commit needs its mapping committed, in the same cycle at the latest.
+  function void retire(elk_cmt_t cmt);
+    longint unsigned key = entry_key(cmt.ctx, cmt.inum);
+    elk_preg_alloc taken[$];
+    if (!cmt.dst.valid) return;
+    if (release_at_commit) commit_mapping(cmt);
+    if (!uncommitted.exists(key)) begin
+      fail($sformatf("ctx %0d inum %0d %s commits, but no uncommitted dispatch has it", cmt.ctx,
+                     cmt.inum, cmt.op.name()));
+      return;
+    end
+    taken = uncommitted[key];
+    uncommitted.delete(key);
+    if (!taken[0].mapped)
+      fail($sformatf("%s commits before its mapping", taken[0].show()));
+    foreach (taken[i]) taken[i].committed = 1;
+  endfunction
+
+  // A flush discards every uncommitted instruction of the context. A register whose mapping
+  // was not committed is free at once. A bus error can also discard instructions whose
+  // mappings were committed, and their registers stay in the committed map with undefined
+  // contents until a later committed mapping replaces them.
   function void squash(int c);
     longint unsigned keys[$];
     foreach (uncommitted[key]) if ((key >> 32) == c) keys.push_back(key);
     foreach (keys[k]) begin
       elk_preg_alloc taken[$] = uncommitted[keys[k]];
-      foreach (taken[i]) taken[i].squashed = 1;
-      flushed[keys[k]] = taken;
+      foreach (taken[i]) begin
+        if (taken[i].mapped) begin
+          taken[i].discarded = 1;
+          kept_mapped++;
+        end else begin
+          taken[i].squashed = 1;
+        end
+      end
       uncommitted.delete(keys[k]);
     end
   endfunction
@@ -518,14 +545,13 @@ class elk_reg_monitor;
   function void finish();
     longint unsigned total = 0;
     foreach (owner[p]) check_owner(p);
-    foreach (taken_early[i])
-    fail($sformatf("p%0d went to another instruction while %s still mapped it, and no commit replaced the mapping",
-                   taken_early[i].preg, taken_early[i].show()));
     foreach (allocations[c]) total += allocations[c];
     $display("regmon: %0d commits (%0d groups) and %0d gathers checked, %0d drain writes, %0d errors",
              commits_checked, groups_checked, gathers_checked, drain_writes, errors);
     $display("regmon: %0d registers renamed and %0d MAC and ALU writes checked for sharing",
              total, mapped_writes);
+    $display("regmon: %0d mappings committed, %0d registers of discarded instructions kept mapped",
+             map_commits, kept_mapped);
   endfunction
 
   task run(virtual elk_tb_if vif);

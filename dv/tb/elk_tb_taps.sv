@@ -34,7 +34,7 @@ module elk_tb_vrf_tap
   end
 endmodule
 
-// REORDER BUFFER ENTRY, COMMIT, FLUSH AND TRAP
+// REORDER BUFFER ENTRY, MAP COMMIT, COMMIT, FLUSH AND TRAP
 module elk_tb_commit_tap
   import elk_pkg::*;
 (
@@ -45,6 +45,8 @@ module elk_tb_commit_tap
     input logic                      dsp_ready_i,
     input logic                      cmt_valid_o,
     input elk_cmt_t                  cmt_o,
+    input logic                      map_valid_o,
+    input elk_cmt_t                  map_o,
     input logic                      flush_valid_o,
     input logic          [CTX_W-1:0] flush_ctx_o,
     input logic                      trap_valid_o,
@@ -61,6 +63,7 @@ module elk_tb_commit_tap
     end
     if (elk_reg_monitor::current != null && rst_ni) begin
       if (dsp_valid_o && dsp_ready_i) elk_reg_monitor::current.tap_entry(dsp_o);
+      if (map_valid_o) elk_reg_monitor::current.tap_map(map_o);
       if (cmt_valid_o) elk_reg_monitor::current.tap_commit(cmt_o);
       if (flush_valid_o) elk_reg_monitor::current.tap_flush(flush_ctx_o);
       if (trap_valid_o) elk_reg_monitor::current.tap_trap(trap_ctx_o, trap_rec_o);
