@@ -458,7 +458,7 @@ class elk_reg_monitor;
   function string describe(int p);
     elk_preg_alloc alloc = holder[p];
     if (alloc == null) return "is free";
-    if (alloc.squashed) return $sformatf("squashed %s held", alloc.show());
+    if (alloc.squashed) return $sformatf("was freed with squashed %s", alloc.show());
     if (alloc.released) return $sformatf("%s held until a committed mapping replaced it",
                                          alloc.show());
     return $sformatf("%s holds", alloc.show());
