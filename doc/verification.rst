@@ -76,8 +76,8 @@ Three monitors check registers while a program runs, so that a wrong value is ca
      - ``gw_valid_i``/``gw_i``, ``mw_valid_i``/``mw_i``/``mw_ready_o``, ``aw_valid_i``/``aw_i``/``aw_ready_o``
      - a shadow of every physical register group, updated by each accepted write, and the context of each MAC and ALU write. A ``gw`` write is a drain write
    * - ``elk_commit``
-     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``
-     - the owner of each destination register, commits, flushes and bus errors
+     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``map_valid_o``/``map_o``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``
+     - the owner of each destination register, map commits, commits, flushes and bus errors
    * - ``elk_gather``
      - ``grant_valid_i``/``grant_i``
      - the address, register and groups of each granted burst, to find the groups a bus error leaves undefined
@@ -85,17 +85,19 @@ Three monitors check registers while a program runs, so that a wrong value is ca
      - ``cnt_busy_o``
      - the cycle of every step of the MAC array, for the row monitor
 
-The model keeps, for each instruction that writes ``vd``, the registers it left, keyed by context and instruction number (a number that runs again after a trap takes the newer result). The monitors process a cycle's events at the falling edge, in the order writes, commits, flushes, bus errors and new dispatches.
+The model keeps, for each instruction that writes ``vd``, the registers it left, keyed by context and instruction number (a number that runs again after a trap takes the newer result). The monitors process a cycle's events at the falling edge, in the order writes, map commits, commits, flushes, bus errors and new dispatches.
 
 - Commit monitor. When an instruction other than a gather or load commits, every group of each register of its ``dst`` group, at the physical register ``cmt_o`` names, must hold the model's value. A group that was never written fails.
 - Drain monitor. A dispatched gather, scatter gather or load becomes the owner of its destination registers. Every drain write must land on a register owned by a gather that has not been squashed, and counts against its group. When a gather's register is renamed again, or at the end of the test, each group of a committed gather must have been written exactly once, with the model's data. A flush squashes every uncommitted gather of its context, and a later drain write to one of its registers fails. A bus error excuses the groups of the burst it names, because their bytes are undefined.
-- Sharing monitor. Every physical register has one holder, set by the dispatch that renames it, and the registers of the reset mapping start with their contexts. A dispatch may take a register only from a holder that was squashed, or from one whose groups were all written and whose mapping a commit has since replaced. The register a dispatch replaces (``pold``) and the registers a commit releases must be held by the same context. A MAC or ALU write must land on a register that the writer's context holds for an arithmetic result, and each group is written at most once for each holder.
+- Sharing monitor. Every physical register has one holder, set by the dispatch that renames it, and the registers of the reset mapping start with their contexts. The monitor follows the release rule of the specification (Register release). A map commit event puts the instruction's mapping into the committed map of its context and releases the registers in its ``pold``, which that context must hold. A dispatch may take a register only from a holder that was discarded before its mapping was committed, or from one whose mapping a committed mapping has since replaced and that has itself committed with every group written, or been discarded. The register a dispatch replaces must be held by its own context and not yet released. An instruction must not commit before its map commit event, which may come in the same cycle. A MAC or ALU write must land on a register that the writer's context holds for an arithmetic result of an instruction that was not discarded, and each group is written at most once for each holder.
 
 The monitors also count the cycles in which a gather commits in its context's flush cycle, which the ``commit_and_flush_same_cycle`` test waits for, and the registers whose mapping a commit replaced, noted at every reorder-buffer entry. Since the early release a register can come free before the commit that replaced its mapping, so the register-room tests instead count the registers that enter rename's free list, through a module bound to ``elk_preg_free_list`` that reads ``free_o`` (not in a netlist simulation).
 
-A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``. In a run of ``r22_committed_write_pending`` the sharing monitor was made to see one dispatch of context 1 take the register of a context 0 ALU result that had not yet written it. It reported that dispatch, the next rename of the register by context 0 and the writes that followed.
+A byte flipped in the model's result of a ``VADD``, and in that of a gather, was reported by the commit and drain monitors respectively in a one-phase run of ``rand1``. In a run of ``r22_committed_write_pending`` the sharing monitor was made to see one dispatch of context 1 take the register of a context 0 ALU result that had not yet written it. It reported that dispatch, the next rename of the register by context 0 and the writes that followed. In runs of ``r27_bus_error_restart`` the monitor was made to free the registers of mapped instructions at a bus error, and then reported each restarted instruction that replaced one of them. Made to keep the registers of unmapped instructions held instead, it reported those registers being given to other contexts. With ``+release_at_commit=1`` the present design fails ``r22_committed_write_pending``, as expected, because registers are given away before the commit events of the instructions that replaced them.
 
-Early release may free a register before the commit event of the instruction that replaced its mapping, because that event stays at completion. The sharing monitor accepts this order, provided the commit follows before the end of the test, and a squashed holder that commits after all must still hold its register. With ``+release_at_commit=1`` it frees a register only at that commit, as a design without early release does.
+A flush discards every uncommitted instruction of its context, and the registers of those whose mapping was not committed are free at once. After a bus error some of the discarded instructions may already have their mappings committed. Their registers stay held by the committed map with undefined contents, as Traps and restart in the specification describes, and a dispatch may take them only once a later committed mapping replaces them. A precise trap stops the map commits at the trapping instruction, so it leaves no such register.
+
+With ``+release_at_commit=1`` the monitor ignores map commit events and moves the committed map at each commit event, as a design without early release does.
 
 Row monitor
 -----------
@@ -187,7 +189,7 @@ The file lists dv/tb/tb_large.f and dv/tb/tb_small.f include the build's RTL lis
    * - ``+rounds=N``
      - rounds of the release tests, 4 by default (``r22_committed_write_pending`` runs twice as many)
    * - ``+release_at_commit=1``
-     - has the sharing monitor free a register only at the commit that replaced its mapping
+     - has the sharing monitor move the committed map at commit events instead of map commit events
    * - ``+model_verbose=1``
      - prints every instruction the model runs
 
@@ -396,10 +398,10 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - On seeds 1 to 5 of both builds each of the 40 requests, 0 to 31 cycles after the load's last beat, was denied at the third edge and 8 instructions committed after it. The idle request was accepted at the eighth edge, and the lane-clock monitor counted no violation
    * - ``r27_bus_error_restart``
      - pass
-     - On seeds 1 to 5 of both builds the record named the reader of the gathered register (word 5 of 19) in every round, and the registers it leaves defined held their committed values
+     - On seeds 1 to 3 of both builds the record named the reader of the gathered register (word 5 of 19) in every round, and the registers it leaves defined held their committed values. The sharing monitor saw 16 registers of discarded instructions stay in the committed map on each run, and no register shared or given away wrongly (``make top-large-r27_bus_error_restart SEED=N``, ``make top-small-r27_bus_error_restart SEED=N``)
    * - ``rand_release``
      - pass
-     - On seeds 1 to 5 each run took 3 to 8 tails with a bus error and renamed 2,362 to 5,937 registers, all checked by the sharing monitor
+     - On seeds 1 to 3 each run took 6 to 8 tails with a bus error and renamed 3,099 to 5,937 registers, all checked by the sharing monitor, which saw 37 to 69 registers of discarded instructions stay in the committed map (``make top-large-rand_release SEED=N``, ``make top-small-rand_release SEED=N``)
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
 
@@ -478,4 +480,4 @@ Where the specification leaves a choice, the model takes the reading below.
 - An APB read whose setup phase falls before the second edge after reset waits for ``PREADY`` and then completes normally.
 - The AXI slave writes the data of a write it answers with ``SLVERR``, so memory comparisons stay meaningful.
 - Of a read error on a committed gather followed by ``FENCE``, the record may name either instruction, depending on whether the gather had committed when the beat arrived.
-- After an imprecise record, ``r27_bus_error_restart`` and ``rand_release`` check only the registers that no instruction at or after the recorded number names, and load or recompute the others. The present design restores those registers as for a precise trap, while with early release they are undefined, so the tests hold under both.
+- After an imprecise record, ``r27_bus_error_restart`` and ``rand_release`` check only the registers that no instruction at or after the recorded number names, and load or recompute the others. With the early release those registers are undefined, because the mappings of discarded instructions may already be committed.
