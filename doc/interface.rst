@@ -887,7 +887,7 @@ Register release
 
 An instruction's mapping is committed ahead of the instruction itself. From then on the committed map names the instruction's destinations, and the registers they replace wait only for their last readers and writer. A physical register comes free when all of these hold:
 
-- the mapping that replaced it has been committed, or the instruction that took it was discarded,
+- the mapping that replaced it has been committed, or the instruction that took it was discarded before its own mapping was committed,
 - every instruction that names it as a source has completed or been discarded,
 - the instruction that took it has committed or been discarded,
 - no burst targets it (see Memory ordering).
