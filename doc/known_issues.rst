@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design meets the clock by the layout estimate (+2.6 ps) but misses by 359 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,901 of the 2,000 worst endpoints are in the MAC array. The ALU followed at -284 ps (its beat register into a lane's multiplier). No other unit has a path among the 2,000 worst (see the microarchitecture's Timing section, Whole block). The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints. The whole block has not been synthesized since. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input. The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit of the large build were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. A third pass split the accumulate add into three stages, with the forwarding extended, and took the accumulate stage off the MAC array's failing paths (the array alone went from -515.3 ps to -353.7 ps under the ideal clock on the large build, its worst path then the token chain, with the ``synth-units-large`` rule run for ``elk_mac``). A ``PV`` of one context returns to the same accumulator every two cycles in the large build, so the three-stage loop needs the pick to hold such a step for a cycle, and that cut the read-beat busy fraction to 0.879 without the early release and 0.821 with it (``make top-large-attn_perf``). The third pass is therefore not in the design, except its tree for the largest exponent across the lanes, which gives the same value as the chain it replaced. Full rate with the clock needs an accumulate loop of two cycles, which missed the clock by 335 ps in the large build, or a reduction order that interleaves two tokens, which the specification would have to allow.
+- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design (2,946,873 cells) meets the clock by the layout estimate (+0.4 ps) but misses by 357.7 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,865 of the 2,000 worst endpoints are in the MAC array. The scheduler's pick (``stale_q`` to ``pick_burst_q``, -329.6 ps, 39 endpoints) and the front end's configuration state (a command queue's read pointer to ``u_cfg_state`` ``spec_q``, -296.5 ps, 96 endpoints) follow. Neither was among the 2,000 worst in the run before the early release and the ALU timing pass, when the ALU followed the MAC array at -284 ps (its beat register into a lane's multiplier), and unit runs of each have moved by 250 ps between settings. The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints, nor is any ALU path among those of the whole block. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input. The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit of the large build were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. A third pass split the accumulate add into three stages, with the forwarding extended, and took the accumulate stage off the MAC array's failing paths (the array alone went from -515.3 ps to -353.7 ps under the ideal clock on the large build, its worst path then the token chain, with the ``synth-units-large`` rule run for ``elk_mac``). A ``PV`` of one context returns to the same accumulator every two cycles in the large build, so the three-stage loop needs the pick to hold such a step for a cycle, and that cut the read-beat busy fraction to 0.879 without the early release and 0.821 with it (``make top-large-attn_perf``). The third pass is therefore not in the design, except its tree for the largest exponent across the lanes, which gives the same value as the chain it replaced. Full rate with the clock needs an accumulate loop of two cycles, which missed the clock by 335 ps in the large build, or a reduction order that interleaves two tokens, which the specification would have to allow.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - ``top-large-rows_pv`` fails on seed 1 since the early register release, because no ``PV`` revisit of one context has all three other contexts stepping in between, a point the test requires (``make top-large-rows_pv``). Every result matches the model, and seeds 2 and 3 reach the point and pass (``make top-large-rows_pv SEED=2``). The release changed when the contexts' words are decoded, and the test's stimulus does not force the case.
 - One cover point of the RTL is missed in ``make coverage`` (seed 1, 99.2% of lines and 97.8% of branches, 118 points hit): ``c_all_banks_written`` of the register file, which cannot be hit because the register file has three write ports and each writes one bank a cycle. The test plan's point is three banks written in one cycle, which the register-file unit test reaches and checks (``cover_three_bank_writes``). The directed tests ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block, and the commit unit test fills all 64 reorder-buffer entries (``c_full``).

@@ -1923,7 +1923,7 @@ The paths below still fail in the unit runs above. Each is a case for the unit's
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. On the present design it gives 2,896,501 cells, 533,061 of them registers, 88 macros and 440,545 um2 of cell area, of which the sixteen MAC lanes take 1,893,120 cells and 329,568 registers and the sixteen ALU lanes 122,576 cells. The worst setup slack at the slow corner is -359 ps under an ideal clock, and the layout estimate is +2.6 ps (inside a head's reduction tree of the MAC array). The run took 9 minutes on three threads. Every one of the 2,000 worst endpoints fails under the ideal clock, so the figures below rank paths and do not count them.
+``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. On the present design it gives 2,946,873 cells, 541,911 of them registers, 88 macros and 447,916 um2 of cell area, of which the sixteen MAC lanes take 1,891,824 cells and 329,568 registers and the sixteen ALU lanes 126,176 cells. The worst setup slack at the slow corner is -357.7 ps under an ideal clock, and the layout estimate is +0.4 ps (from the MAC array's slot register into a lane's multiplier slot). The run took about 12 minutes on four threads. Every one of the 2,000 worst endpoints fails under the ideal clock, so the figures below rank paths and do not count them.
 
 .. list-table::
    :header-rows: 1
@@ -1933,15 +1933,21 @@ Whole block
      - Worst slack (ps)
      - Worst path
    * - ``u_mac``
-     - 1,901
-     - -359
+     - 1,865
+     - -357.7
      - a lane's ``mid_q`` to ``result_q``, the accumulate stage
-   * - ``u_valu``
-     - 99
-     - -284
-     - the beat stage's operand register ``s0_opnd_o`` into a lane's multiplier (``s1_part_q``)
+   * - ``u_frontend``
+     - 96
+     - -296.5
+     - a command queue's read pointer into the configuration state (``u_cfg_state``, ``spec_q``)
+   * - ``u_qos``
+     - 39
+     - -329.6
+     - ``stale_q`` into the pick's ``pick_burst_q``
 
-No other unit has a path among the 2,000 worst. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 81 ps beyond the 278 ps we allow under the ideal clock, and the ALU path 6 ps. The ALU row is of the design before the ALU timing pass (see Vector ALU timing pass), which took that path off the list of the ALU alone. The whole block has not been synthesized since.
+No other unit has a path among the 2,000 worst, and the ALU, which followed the MAC array at -284 ps before its timing pass (see Vector ALU timing pass), no longer has one. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 80 ps beyond the 278 ps we allow under the ideal clock. The front end and the scheduler paths were not among the 2,000 worst in the run before the early release and the ALU timing pass, and the scheduler's is 52 ps beyond the limit.
+
+The synthesis of ``make pnr`` of the whole small build on the design before the early register release and the ALU timing pass misses by 343.8 ps under an ideal clock.
 
 The whole small build of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming (the synthesis of ``make pnr``) misses by 169.5 ps under an ideal clock, from a MAC lane's ``mid_q`` into its ``acc_q``, and its layout estimate is +85.9 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
 

@@ -85,6 +85,6 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 | Mutants | every one caught, at most two waived | 35 rows: 33 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
-| Clock, large build | 360 MHz at the slow corner | +2.6 ps as the layout estimate, but -359 ps under an ideal clock (the MAC array's accumulate stage), past the 278 ps that repair may close; 2.90 million cells | `make synth` |
+| Clock, large build | 360 MHz at the slow corner | +0.4 ps as the layout estimate, but -357.7 ps under an ideal clock (the MAC array's accumulate stage), past the 278 ps that repair may close; the scheduler's pick (-329.6 ps) and the front end's configuration state (-296.5 ps) also pass that limit; 2.95 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | every net routed, no router DRC violation, setup met at both corners (+230.0 ps at the slow one), hold met at the slow corner; missed by 163 hold endpoints at the fast corner (-31.7 ps, 160 of them outputs); on the design before the early register release and the ALU timing pass, 1,118,330 cells | `make pnr`, `make pnr-report` |
 | Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming; equivalence not shown (no answer on the whole routed netlist in 34 minutes) | `make signoff` (signoff-smoke, signoff-reset, signoff-equiv) |
