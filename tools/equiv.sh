@@ -1,13 +1,15 @@
 #!/usr/bin/env bash
-# usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP]
-# EQUIV_RSS_GB and EQUIV_THREADS bound the memory and threads of the check.
-# Proves NETLIST equal to the RTL of FILE_LIST with eqcheck. Only its exit 0 passes.
+# usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP [BOX_MODULE..]]
+# EQUIV_RSS_GB, EQUIV_THREADS and EQUIV_WALL_S bound the check, and EQUIV_GUARD is a command
+# that the check runs under. Proves module TOP of NETLIST equal to the RTL of FILE_LIST with
+# eqcheck, the box modules compared at their ports. Only its exit 0 passes.
 set -euo pipefail
 file_list=$1
 netlist=$2
 stages=$3
 out_dir=$4
 top=${5:-elk_vpu}
+boxes=("${@:6}")
 platform=$FLOW_HOME/platforms/asap7
 
 for input in "$file_list" "$netlist" "$stages"; do
@@ -23,7 +25,6 @@ done
 rm -rf "$out_dir"
 mkdir -p "$out_dir/in/lib"
 out_dir=$(realpath "$out_dir")
-cp "$netlist" "$out_dir/in/net.v"
 cp -r "$stages" "$out_dir/in/stages"
 for lib in "$platform"/lib/NLDM/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz; do
   gunzip -c "$lib" > "$out_dir/in/lib/$(basename "$lib" .gz)"
@@ -33,14 +34,56 @@ for macro in fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x256; do
   cp "$platform/lib/NLDM/$macro.lib" "$out_dir/in/lib/"
 done
 
+# NETLIST
+# The netlist copy holds TOP and the modules below it, but not the box modules, whose ports
+# come from the reference's list of boxes.
+mkdir -p "$out_dir/in/modules"
+awk -v dir="$out_dir/in/modules" '
+  /^module / { name = $2; sub(/\(.*/, "", name); file = dir "/" name ".v" }
+  file != "" { print > file }
+  /^endmodule/ { close(file); file = "" }
+' "$netlist"
+if [ ! -f "$out_dir/in/modules/$top.v" ]; then
+  echo "FAIL: $(basename "$netlist") has no module $top" >&2
+  exit 1
+fi
+for box in "${boxes[@]}"; do
+  rm -f "$out_dir/in/modules/$box.v"
+done
+pending=("$top")
+kept=()
+while [ ${#pending[@]} -gt 0 ]; do
+  module=${pending[0]}
+  pending=("${pending[@]:1}")
+  if [[ " ${kept[*]} " == *" $module "* ]]; then
+    continue
+  fi
+  kept+=("$module")
+  for child in $(awk 'NF >= 2 && $3 == "(" { print $1 }' "$out_dir/in/modules/$module.v" | sort -u); do
+    if [ -f "$out_dir/in/modules/$child.v" ]; then
+      pending+=("$child")
+    fi
+  done
+done
+for module in "${kept[@]}"; do
+  cat "$out_dir/in/modules/$module.v"
+done > "$out_dir/in/net.v"
+rm -rf "$out_dir/in/modules"
+echo "netlist modules: ${kept[*]}"
+
 # REFERENCE
-# The RTL is read as synthesis reads it, with the macros and the clock gate cell as boxes.
+# The RTL is read as synthesis reads it, with the macros, the clock gate cell and the box modules
+# as boxes.
 lib_options=()
 for lib in "$out_dir"/in/lib/*.lib; do
   lib_options+=(--lib "$lib")
 done
+box_options=()
+if [ ${#boxes[@]} -gt 0 ]; then
+  box_options=(--blackbox "${boxes[@]}")
+fi
 gatesyn ref --top "$top" -o "$out_dir/in/ref.v" --findings "$out_dir/findings.txt" \
-  "${lib_options[@]}" -D ELK_ASAP7_MACROS -D ELK_ASAP7_CELLS -f "$file_list"
+  "${lib_options[@]}" "${box_options[@]}" -D ELK_ASAP7_MACROS -D ELK_ASAP7_CELLS -f "$file_list"
 
 # UNKNOWN VALUES
 # A read past the end of an array whose size is not a power of two is x in the reference (gatesyn's
@@ -67,18 +110,20 @@ golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
-budget_wall_s: 5400
+budget_wall_s: ${EQUIV_WALL_S:-5400}
 budget_rss_gb: ${EQUIV_RSS_GB:-12}
 threads: ${EQUIV_THREADS:-4}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
 
+# CHECK
+# The wall time and peak resident memory of the check go to usage.txt.
 cd "$out_dir"
 status=0
-eqcheck --config job.yaml || status=$?
+${EQUIV_GUARD:-} /usr/bin/time -o usage.txt -f 'wall_s %e peak_kb %M' eqcheck --config job.yaml || status=$?
 if [ "$status" -ne 0 ]; then
   echo "FAIL: eqcheck exit $status (0 equal, 1 not equal, 2 no answer, 3 to 5 refused or not run)" >&2
   exit 1
 fi
-echo "PASS: $(basename "$netlist") is equal to its RTL"
+echo "PASS: $top of $(basename "$netlist") is equal to its RTL"

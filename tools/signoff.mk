@@ -10,6 +10,20 @@ MACRO_MODELS  = $(sort $(wildcard syn/gatesim/fake*.sv))
 # usage: $(EQUIV_RUN) FILE_LIST NETLIST STAGES_DIR OUT_DIR
 EQUIV_RUN = tools/equiv.sh
 
+# UNIT BY UNIT
+# Each entry is MODULE:WALL_S[:BOX,..]. The lane modules are proved alone, the two arrays with
+# their lanes as boxes and the top with every unit as a box, so that every cell of the netlist
+# falls in one proof.
+# usage: $(EQUIV_UNITS_RUN) FILE_LIST NETLIST STAGES_DIR OUT_DIR $(EQUIV_UNITS)
+EQUIV_UNITS_RUN = tools/equiv_units.sh
+
+EQUIV_UNITS = $(foreach unit,$(filter-out elk_mac elk_valu,$(UNITS)),$(unit):600) \
+  elk_valu_lane:600 elk_valu:600:elk_valu_lane \
+  elk_mac_lane:1200 elk_mac:1200:elk_mac_lane \
+  elk_vpu:600:$(subst $(space),$(comma),$(strip $(UNITS)))
+space := $(subst ,, )
+comma := ,
+
 # usage: $(GATESIM_RUN) NAME NETLIST SIMULATOR_ARGS..
 GATESIM_RUN = tools/gatesim.sh $(SIGNOFF_DIR)
 GATESIM_FLAGS = -nospecify $(CELL_MODELS) $(MACRO_MODELS)

@@ -1,0 +1,62 @@
+#!/usr/bin/env bash
+# usage: tools/equiv_units.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR MODULE:WALL_S[:BOX,BOX..]..
+# EQUIV_FREE_GB holds each check until the machine has that much memory available.
+# EQUIV_RSS_GB (5) and EQUIV_THREADS (2) pass to equiv.sh.
+# Proves each module of NETLIST equal to its RTL with equiv.sh, one after another, and prints one
+# line per module. Fails if any module is not proved.
+set -uo pipefail
+file_list=$1
+netlist=$2
+stages=$3
+out_dir=$4
+shift 4
+export EQUIV_RSS_GB=${EQUIV_RSS_GB:-5}
+export EQUIV_THREADS=${EQUIV_THREADS:-2}
+
+if [ ! -e "$netlist" ]; then
+  echo "FAIL: $netlist is missing" >&2
+  exit 1
+fi
+mkdir -p "$out_dir"
+summary=$out_dir/summary.txt
+: > "$summary"
+
+wait_for_memory() {
+  local need_kb=$(( ${EQUIV_FREE_GB:-0} * 1024 * 1024 ))
+  while [ "$(awk '/MemAvailable/ { print $2 }' /proc/meminfo)" -lt "$need_kb" ]; do
+    sleep 30
+  done
+}
+
+# CHECKS
+failed=0
+for spec in "$@"; do
+  IFS=: read -r module wall box_list <<< "$spec"
+  IFS=, read -r -a boxes <<< "$box_list"
+  wait_for_memory
+
+  start=$(date +%s)
+  if EQUIV_WALL_S=$wall "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" "$out_dir/$module" "$module" "${boxes[@]}" \
+      > "$out_dir/$module.log" 2>&1; then
+    result=PASS
+  else
+    result=FAIL
+    failed=$((failed + 1))
+  fi
+  seconds=$(( $(date +%s) - start ))
+
+  # Peak memory as eqcheck reports it, else as the process accounting saw it
+  peak_mb=$(grep -o '"peak_rss_mb": *[0-9]*' "$out_dir/$module/report.json" 2>/dev/null | grep -o '[0-9]*$')
+  if [ -z "$peak_mb" ] && [ -f "$out_dir/$module/usage.txt" ]; then
+    peak_mb=$(awk '/peak_kb/ { printf "%d", $4 / 1024 }' "$out_dir/$module/usage.txt")
+  fi
+  verdict=$(grep -o '"verdict": *"[A-Z_ ]*"' "$out_dir/$module/report.json" 2>/dev/null | cut -d'"' -f4)
+  line=$(printf '%-14s %-4s %6d s %7s MB  %s' "$module" "$result" "$seconds" "${peak_mb:--}" \
+    "${verdict:-$(tail -n 1 "$out_dir/$module.log")}")
+  echo "$line" | tee -a "$summary"
+done
+
+# SUMMARY
+total=$#
+echo "$((total - failed)) passed, $failed failed" | tee -a "$summary"
+[ "$failed" -eq 0 ]
