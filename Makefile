@@ -40,7 +40,7 @@ ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
 
 .PHONY: lint test elab formal mutants coverage model synth pnr pnr-report clean \
   signoff signoff-equiv signoff-smoke signoff-reset signoff-equiv-synth signoff-smoke-synth \
-  signoff-reset-synth
+  signoff-reset-synth signoff-equiv-units signoff-equiv-units-synth
 
 # LINT
 lint: $(addprefix lint-,$(BUILDS))
@@ -168,6 +168,16 @@ signoff-reset:
 
 signoff-equiv-synth: $(SYNTH_NETLIST)
 	$(EQUIV_RUN) rtl/elk_vpu_small.f $(SYNTH_NETLIST) $(PNR_DIR)/synth/stages $(SIGNOFF_DIR)/equiv-synth
+
+# The same proof split by module: each unit and lane module alone, with the modules below it as
+# boxes, then the top with the units as boxes. One line for each module.
+signoff-equiv-units:
+	$(EQUIV_UNITS_RUN) rtl/elk_vpu_small.f $(ROUTED_NETLIST) $(PNR_DIR)/synth/stages $(SIGNOFF_DIR)/equiv-units \
+	  $(EQUIV_UNITS)
+
+signoff-equiv-units-synth: $(SYNTH_NETLIST)
+	$(EQUIV_UNITS_RUN) rtl/elk_vpu_small.f $(SYNTH_NETLIST) $(PNR_DIR)/synth/stages $(SIGNOFF_DIR)/equiv-units-synth \
+	  $(EQUIV_UNITS)
 
 signoff-smoke-synth: $(SYNTH_NETLIST)
 	@mkdir -p $(SIGNOFF_DIR)/smoke-synth
