@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
-# usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP [BOX_MODULE..]]
+# usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP[=NETLIST_MODULE] [BOX_MODULE..]]
 # EQUIV_RSS_GB, EQUIV_THREADS and EQUIV_WALL_S bound the check, and EQUIV_GUARD is a command
-# that the check runs under. Proves module TOP of NETLIST equal to the RTL of FILE_LIST with
-# eqcheck, the box modules compared at their ports. Only its exit 0 passes.
+# that the check runs under. Proves module TOP of NETLIST (or NETLIST_MODULE, a copy of it) equal
+# to the RTL of FILE_LIST with eqcheck, the box modules compared at their ports. Only its exit 0
+# passes.
 set -euo pipefail
 file_list=$1
 netlist=$2
@@ -10,6 +11,8 @@ stages=$3
 out_dir=$4
 top=${5:-elk_vpu}
 boxes=("${@:6}")
+net_top=${top#*=}
+top=${top%%=*}
 platform=$FLOW_HOME/platforms/asap7
 
 for input in "$file_list" "$netlist" "$stages"; do
@@ -36,21 +39,24 @@ done
 
 # NETLIST
 # The netlist copy holds TOP and the modules below it, but not the box modules, whose ports
-# come from the reference's list of boxes.
+# come from the reference's list of boxes. The layout gives each further copy of a module a
+# suffix (_1, _2 ..), so such copies of a box module are named as the box again.
 mkdir -p "$out_dir/in/modules"
 awk -v dir="$out_dir/in/modules" '
   /^module / { name = $2; sub(/\(.*/, "", name); file = dir "/" name ".v" }
   file != "" { print > file }
   /^endmodule/ { close(file); file = "" }
 ' "$netlist"
-if [ ! -f "$out_dir/in/modules/$top.v" ]; then
-  echo "FAIL: $(basename "$netlist") has no module $top" >&2
+if [ ! -f "$out_dir/in/modules/$net_top.v" ]; then
+  echo "FAIL: $(basename "$netlist") has no module $net_top" >&2
   exit 1
 fi
+box_copies=()
 for box in "${boxes[@]}"; do
-  rm -f "$out_dir/in/modules/$box.v"
+  rm -f "$out_dir/in/modules/$box.v" "$out_dir/in/modules/$box"_[0-9]*.v
+  box_copies+=(-e "s/^\\([[:space:]]*\\)${box}_[0-9][0-9]* /\\1$box /")
 done
-pending=("$top")
+pending=("$net_top")
 kept=()
 while [ ${#pending[@]} -gt 0 ]; do
   module=${pending[0]}
@@ -59,7 +65,7 @@ while [ ${#pending[@]} -gt 0 ]; do
     continue
   fi
   kept+=("$module")
-  for child in $(awk 'NF >= 2 && $3 == "(" { print $1 }' "$out_dir/in/modules/$module.v" | sort -u); do
+  for child in $(awk 'NF >= 2 { print $1 }' "$out_dir/in/modules/$module.v" | sort -u); do
     if [ -f "$out_dir/in/modules/$child.v" ]; then
       pending+=("$child")
     fi
@@ -67,7 +73,7 @@ while [ ${#pending[@]} -gt 0 ]; do
 done
 for module in "${kept[@]}"; do
   cat "$out_dir/in/modules/$module.v"
-done > "$out_dir/in/net.v"
+done | sed -e "s/^module $net_top\\([ (]\\)/module $top\\1/" "${box_copies[@]}" > "$out_dir/in/net.v"
 rm -rf "$out_dir/in/modules"
 echo "netlist modules: ${kept[*]}"
 
@@ -126,4 +132,4 @@ if [ "$status" -ne 0 ]; then
   echo "FAIL: eqcheck exit $status (0 equal, 1 not equal, 2 no answer, 3 to 5 refused or not run)" >&2
   exit 1
 fi
-echo "PASS: $top of $(basename "$netlist") is equal to its RTL"
+echo "PASS: $net_top of $(basename "$netlist") is equal to the RTL of $top"

@@ -3,7 +3,7 @@
 # EQUIV_FREE_GB holds each check until the machine has that much memory available.
 # EQUIV_RSS_GB (5) and EQUIV_THREADS (2) pass to equiv.sh.
 # Proves each module of NETLIST equal to its RTL with equiv.sh, one after another, and prints one
-# line per module. Fails if any module is not proved.
+# line per module. Fails if any module is missing or not proved.
 set -uo pipefail
 file_list=$1
 netlist=$2
@@ -28,35 +28,49 @@ wait_for_memory() {
   done
 }
 
+# MODULES OF THE NETLIST
+# Every copy of a module that the layout made (module_1, module_2 ..) is proved on its own.
+mkdir -p "$out_dir/modules"
+grep -o '^module [A-Za-z0-9_]*' "$netlist" | cut -d' ' -f2 > "$out_dir/modules/all.txt"
+
 # CHECKS
 failed=0
+total=0
 for spec in "$@"; do
   IFS=: read -r module wall box_list <<< "$spec"
   IFS=, read -r -a boxes <<< "$box_list"
-  wait_for_memory
-
-  start=$(date +%s)
-  if EQUIV_WALL_S=$wall "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" "$out_dir/$module" "$module" "${boxes[@]}" \
-      > "$out_dir/$module.log" 2>&1; then
-    result=PASS
-  else
-    result=FAIL
+  copies=$(grep -E "^${module}(_[0-9]+)?\$" "$out_dir/modules/all.txt" || true)
+  if [ -z "$copies" ]; then
+    printf '%-16s FAIL      - s       - MB  not in the netlist\n' "$module" | tee -a "$summary"
     failed=$((failed + 1))
+    total=$((total + 1))
+    continue
   fi
-  seconds=$(( $(date +%s) - start ))
 
-  # Peak memory as eqcheck reports it, else as the process accounting saw it
-  peak_mb=$(grep -o '"peak_rss_mb": *[0-9]*' "$out_dir/$module/report.json" 2>/dev/null | grep -o '[0-9]*$')
-  if [ -z "$peak_mb" ] && [ -f "$out_dir/$module/usage.txt" ]; then
-    peak_mb=$(awk '/peak_kb/ { printf "%d", $4 / 1024 }' "$out_dir/$module/usage.txt")
-  fi
-  verdict=$(grep -o '"verdict": *"[A-Z_ ]*"' "$out_dir/$module/report.json" 2>/dev/null | cut -d'"' -f4)
-  line=$(printf '%-14s %-4s %6d s %7s MB  %s' "$module" "$result" "$seconds" "${peak_mb:--}" \
-    "${verdict:-$(tail -n 1 "$out_dir/$module.log")}")
-  echo "$line" | tee -a "$summary"
+  for copy in $copies; do
+    total=$((total + 1))
+    wait_for_memory
+    start=$(date +%s)
+    if EQUIV_WALL_S=$wall "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" "$out_dir/$copy" \
+        "$module=$copy" "${boxes[@]}" > "$out_dir/$copy.log" 2>&1; then
+      result=PASS
+    else
+      result=FAIL
+      failed=$((failed + 1))
+    fi
+    seconds=$(( $(date +%s) - start ))
+
+    # Peak memory as eqcheck reports it, else as the process accounting saw it
+    peak_mb=$(grep -o '"peak_rss_mb": *[0-9]*' "$out_dir/$copy/report.json" 2>/dev/null | grep -o '[0-9]*$')
+    if [ -z "$peak_mb" ] && [ -f "$out_dir/$copy/usage.txt" ]; then
+      peak_mb=$(awk '/peak_kb/ { printf "%d", $4 / 1024 }' "$out_dir/$copy/usage.txt")
+    fi
+    verdict=$(grep -o '"verdict": *"[A-Z_ ]*"' "$out_dir/$copy/report.json" 2>/dev/null | cut -d'"' -f4)
+    printf '%-16s %-4s %6d s %7s MB  %s\n' "$copy" "$result" "$seconds" "${peak_mb:--}" \
+      "${verdict:-$(tail -n 1 "$out_dir/$copy.log")}" | tee -a "$summary"
+  done
 done
 
 # SUMMARY
-total=$#
 echo "$((total - failed)) passed, $failed failed" | tee -a "$summary"
 [ "$failed" -eq 0 ]
