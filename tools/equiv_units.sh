@@ -60,12 +60,16 @@ for spec in "$@"; do
     fi
     seconds=$(( $(date +%s) - start ))
 
-    # Peak memory as eqcheck reports it, else as the process accounting saw it
-    peak_mb=$(grep -o '"peak_rss_mb": *[0-9]*' "$out_dir/$copy/report.json" 2>/dev/null | grep -o '[0-9]*$')
-    if [ -z "$peak_mb" ] && [ -f "$out_dir/$copy/usage.txt" ]; then
+    # Peak memory as eqcheck reports it, else as the process accounting saw it. A check that was
+    # ended from outside leaves a report with zero.
+    peak_mb=$(grep -o '"peak_rss_mb": *[1-9][0-9]*' "$out_dir/$copy/report.json" 2>/dev/null | grep -o '[0-9]*$')
+    if [ -z "$peak_mb" ] && [ -s "$out_dir/$copy/usage.txt" ]; then
       peak_mb=$(awk '/peak_kb/ { printf "%d", $4 / 1024 }' "$out_dir/$copy/usage.txt")
     fi
     verdict=$(grep -o '"verdict": *"[A-Z_ ]*"' "$out_dir/$copy/report.json" 2>/dev/null | cut -d'"' -f4)
+    if [ "$result" = FAIL ] && grep -q 'eqcheck exit' "$out_dir/$copy.log"; then
+      verdict="$verdict ($(grep -o 'eqcheck exit [0-9]*' "$out_dir/$copy.log"))"
+    fi
     printf '%-16s %-4s %6d s %7s MB  %s\n' "$copy" "$result" "$seconds" "${peak_mb:--}" \
       "${verdict:-$(tail -n 1 "$out_dir/$copy.log")}" | tee -a "$summary"
   done
