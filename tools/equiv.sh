@@ -85,9 +85,9 @@ for lib in "$out_dir"/in/lib/*.lib; do
   lib_options+=(--lib "$lib")
 done
 box_options=()
-if [ ${#boxes[@]} -gt 0 ]; then
-  box_options=(--blackbox "${boxes[@]}")
-fi
+for box in "${boxes[@]}"; do
+  box_options+=(--blackbox "$box")
+done
 gatesyn ref --top "$top" -o "$out_dir/in/ref.v" --findings "$out_dir/findings.txt" \
   "${lib_options[@]}" "${box_options[@]}" -D ELK_ASAP7_MACROS -D ELK_ASAP7_CELLS -f "$file_list"
 
