@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP[=NETLIST_MODULE] [BOX_MODULE..]]
 # EQUIV_RSS_GB, EQUIV_THREADS and EQUIV_WALL_S bound the check, and EQUIV_GUARD is a command
-# that the check runs under. Proves module TOP of NETLIST (or NETLIST_MODULE, a copy of it) equal
+# that the check runs under. EQUIV_RESET names an active-low reset input that both designs
+# start under, and EQUIV_CONTROL_RULE=off lets off eqcheck's rule on pulses at clocks and clears. Proves module TOP of NETLIST (or NETLIST_MODULE, a copy of it) equal
 # to the RTL of FILE_LIST with eqcheck, the box modules compared at their ports. Only its exit 0
 # passes.
 set -euo pipefail
@@ -122,6 +123,12 @@ threads: ${EQUIV_THREADS:-4}
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 JOB
+if [ -n "${EQUIV_RESET:-}" ]; then
+  printf 'reset: {%s: 0}\nreset_cycles: 2\n' "$EQUIV_RESET" >> "$out_dir/job.yaml"
+fi
+if [ "${EQUIV_CONTROL_RULE:-on}" = off ]; then
+  echo 'control_rule: off' >> "$out_dir/job.yaml"
+fi
 
 # CHECK
 # The wall time and peak resident memory of the check go to usage.txt.

@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# usage: tools/equiv_units.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR MODULE:WALL_S[:BOX,BOX..]..
+# usage: tools/equiv_units.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR MODULE:WALL_S[:BOX,..[:VAR=VALUE,..]]..
 # EQUIV_FREE_GB holds each check until the machine has that much memory available.
-# EQUIV_RSS_GB (5) and EQUIV_THREADS (2) pass to equiv.sh.
+# EQUIV_RSS_GB (5) and EQUIV_THREADS (2) pass to equiv.sh, as do the settings of an entry.
 # Proves each module of NETLIST equal to its RTL with equiv.sh, one after another, and prints one
 # line per module. Fails if any module is missing or not proved.
 set -uo pipefail
@@ -37,8 +37,9 @@ grep -o '^module [A-Za-z0-9_]*' "$netlist" | cut -d' ' -f2 > "$out_dir/modules/a
 failed=0
 total=0
 for spec in "$@"; do
-  IFS=: read -r module wall box_list <<< "$spec"
+  IFS=: read -r module wall box_list setting_list <<< "$spec"
   IFS=, read -r -a boxes <<< "$box_list"
+  IFS=, read -r -a settings <<< "$setting_list"
   copies=$(grep -E "^${module}(_[0-9]+)?\$" "$out_dir/modules/all.txt" || true)
   if [ -z "$copies" ]; then
     printf '%-16s FAIL      - s       - MB  not in the netlist\n' "$module" | tee -a "$summary"
@@ -51,7 +52,7 @@ for spec in "$@"; do
     total=$((total + 1))
     wait_for_memory
     start=$(date +%s)
-    if EQUIV_WALL_S=$wall "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" "$out_dir/$copy" \
+    if env EQUIV_WALL_S="$wall" "${settings[@]}" "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" "$out_dir/$copy" \
         "$module=$copy" "${boxes[@]}" > "$out_dir/$copy.log" 2>&1; then
       result=PASS
     else
