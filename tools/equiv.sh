@@ -40,43 +40,67 @@ done
 
 # NETLIST
 # The netlist copy holds TOP and the modules below it, but not the box modules, whose ports
-# come from the reference's list of boxes. The layout gives each further copy of a module a
-# suffix (_1, _2 ..), so such copies of a box module are named as the box again.
-mkdir -p "$out_dir/in/modules"
-awk -v dir="$out_dir/in/modules" '
-  /^module / { name = $2; sub(/\(.*/, "", name); file = dir "/" name ".v" }
-  file != "" { print > file }
-  /^endmodule/ { close(file); file = "" }
-' "$netlist"
-if [ ! -f "$out_dir/in/modules/$net_top.v" ]; then
+# come from the reference's list of boxes. The layout names each further copy of a module after
+# the module and its instance (elk_mac_lane_u_lane, or \elk_mac_lane_g_lane[1].u_lane escaped),
+# so an instance of such a copy of a box is named as the box again.
+NET_TOP=$net_top TOP=$top BOX_LIST="${boxes[*]}" awk '
+  function box_of(type,   i, name) {
+    sub(/^\\/, "", type)
+    for (i = 1; i <= box_count; i++) {
+      name = box[i]
+      if (type == name || index(type, name "_") == 1) {
+        return name
+      }
+    }
+    return ""
+  }
+  BEGIN {
+    net_top = ENVIRON["NET_TOP"]
+    top = ENVIRON["TOP"]
+    box_count = split(ENVIRON["BOX_LIST"], box, " ")
+  }
+  FNR == 1 && NR > 1 && !listed {
+    listed = 1
+    queue[1] = net_top
+    queued = 1
+    kept[net_top] = 1
+    for (head = 1; head <= queued; head++) {
+      parent = queue[head]
+      for (pair in uses) {
+        split(pair, part, SUBSEP)
+        if (part[1] == parent && (part[2] in defined) && !(part[2] in kept) && box_of(part[2]) == "") {
+          kept[part[2]] = 1
+          queue[++queued] = part[2]
+        }
+      }
+    }
+  }
+  /^module / { name = $2; sub(/\(.*/, "", name); current = name }
+  !listed {
+    if (current != "") {
+      defined[current] = 1
+      if (NF >= 3 && $3 ~ /^\(/ && $1 != "module") {
+        uses[current, $1] = 1
+      }
+    }
+  }
+  listed && (current in kept) {
+    line = $0
+    if ($1 == "module" && current == net_top) {
+      line = "module " top substr(line, length("module " net_top) + 1)
+    } else if (NF >= 3 && $3 ~ /^\(/ && (box_name = box_of($1)) != "") {
+      position = index(line, $1)
+      line = substr(line, 1, position - 1) box_name substr(line, position + length($1))
+    }
+    print line
+  }
+  /^endmodule/ { current = "" }
+' "$netlist" "$netlist" > "$out_dir/in/net.v"
+if ! grep -q "^module $top[ (]" "$out_dir/in/net.v"; then
   echo "FAIL: $(basename "$netlist") has no module $net_top" >&2
   exit 1
 fi
-box_copies=()
-for box in "${boxes[@]}"; do
-  rm -f "$out_dir/in/modules/$box.v" "$out_dir/in/modules/$box"_[0-9]*.v
-  box_copies+=(-e "s/^\\([[:space:]]*\\)${box}_[0-9][0-9]* /\\1$box /")
-done
-pending=("$net_top")
-kept=()
-while [ ${#pending[@]} -gt 0 ]; do
-  module=${pending[0]}
-  pending=("${pending[@]:1}")
-  if [[ " ${kept[*]} " == *" $module "* ]]; then
-    continue
-  fi
-  kept+=("$module")
-  for child in $(awk 'NF >= 2 { print $1 }' "$out_dir/in/modules/$module.v" | sort -u); do
-    if [ -f "$out_dir/in/modules/$child.v" ]; then
-      pending+=("$child")
-    fi
-  done
-done
-for module in "${kept[@]}"; do
-  cat "$out_dir/in/modules/$module.v"
-done | sed -e "s/^module $net_top\\([ (]\\)/module $top\\1/" "${box_copies[@]}" > "$out_dir/in/net.v"
-rm -rf "$out_dir/in/modules"
-echo "netlist modules: ${kept[*]}"
+echo "netlist modules: $(grep -c '^module ' "$out_dir/in/net.v")"
 
 # REFERENCE
 # The RTL is read as synthesis reads it, with the macros, the clock gate cell and the box modules

@@ -29,9 +29,29 @@ wait_for_memory() {
 }
 
 # MODULES OF THE NETLIST
-# Every copy of a module that the layout made (module_1, module_2 ..) is proved on its own.
-mkdir -p "$out_dir/modules"
-grep -o '^module [A-Za-z0-9_]*' "$netlist" | cut -d' ' -f2 > "$out_dir/modules/all.txt"
+# The layout names each further copy of a module after the module and its instance, as
+# elk_mac_lane_u_lane or \elk_mac_lane_g_lane[1].u_lane. Each module of the netlist goes to the
+# longest entry whose name it starts with, and every copy is proved on its own.
+names=()
+for spec in "$@"; do
+  names+=("${spec%%:*}")
+done
+grep -o '^module [^ (]*' "$netlist" | cut -d' ' -f2 | NAMES="${names[*]}" awk '
+  BEGIN { count = split(ENVIRON["NAMES"], name, " ") }
+  {
+    plain = $0
+    sub(/^\\/, "", plain)
+    best = ""
+    for (i = 1; i <= count; i++) {
+      if ((plain == name[i] || index(plain, name[i] "_") == 1) && length(name[i]) > length(best)) {
+        best = name[i]
+      }
+    }
+    if (best != "") {
+      print best "\t" $0
+    }
+  }
+' > "$out_dir/copies.txt"
 
 # CHECKS
 failed=0
@@ -40,20 +60,22 @@ for spec in "$@"; do
   IFS=: read -r module wall box_list setting_list <<< "$spec"
   IFS=, read -r -a boxes <<< "$box_list"
   IFS=, read -r -a settings <<< "$setting_list"
-  copies=$(grep -E "^${module}(_[0-9]+)?\$" "$out_dir/modules/all.txt" || true)
-  if [ -z "$copies" ]; then
-    printf '%-16s FAIL      - s       - MB  not in the netlist\n' "$module" | tee -a "$summary"
+  mapfile -t copies < <(awk -F'\t' -v name="$module" '$1 == name { print $2 }' "$out_dir/copies.txt")
+  if [ ${#copies[@]} -eq 0 ]; then
+    printf '%-34s FAIL      - s       - MB  not in the netlist\n' "$module" | tee -a "$summary"
     failed=$((failed + 1))
     total=$((total + 1))
     continue
   fi
 
-  for copy in $copies; do
+  for copy in "${copies[@]}"; do
     total=$((total + 1))
+    folder=$(printf '%s' "$copy" | tr -c 'A-Za-z0-9_' '_')
+    folder=${folder#_}
     wait_for_memory
     start=$(date +%s)
-    if env EQUIV_WALL_S="$wall" "${settings[@]}" "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" "$out_dir/$copy" \
-        "$module=$copy" "${boxes[@]}" > "$out_dir/$copy.log" 2>&1; then
+    if env EQUIV_WALL_S="$wall" "${settings[@]}" "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" \
+        "$out_dir/$folder" "$module=$copy" "${boxes[@]}" > "$out_dir/$folder.log" 2>&1; then
       result=PASS
     else
       result=FAIL
@@ -63,16 +85,16 @@ for spec in "$@"; do
 
     # Peak memory as eqcheck reports it, else as the process accounting saw it. A check that was
     # ended from outside leaves a report with zero.
-    peak_mb=$(grep -o '"peak_rss_mb": *[1-9][0-9]*' "$out_dir/$copy/report.json" 2>/dev/null | grep -o '[0-9]*$')
-    if [ -z "$peak_mb" ] && [ -s "$out_dir/$copy/usage.txt" ]; then
-      peak_mb=$(awk '/peak_kb/ { printf "%d", $4 / 1024 }' "$out_dir/$copy/usage.txt")
+    peak_mb=$(grep -o '"peak_rss_mb": *[1-9][0-9]*' "$out_dir/$folder/report.json" 2>/dev/null | grep -o '[0-9]*$')
+    if [ -z "$peak_mb" ] && [ -s "$out_dir/$folder/usage.txt" ]; then
+      peak_mb=$(awk '/peak_kb/ { printf "%d", $4 / 1024 }' "$out_dir/$folder/usage.txt")
     fi
-    verdict=$(grep -o '"verdict": *"[A-Z_ ]*"' "$out_dir/$copy/report.json" 2>/dev/null | cut -d'"' -f4)
-    if [ "$result" = FAIL ] && grep -q 'eqcheck exit' "$out_dir/$copy.log"; then
-      verdict="$verdict ($(grep -o 'eqcheck exit [0-9]*' "$out_dir/$copy.log"))"
+    verdict=$(grep -o '"verdict": *"[A-Z_ ]*"' "$out_dir/$folder/report.json" 2>/dev/null | cut -d'"' -f4)
+    if [ "$result" = FAIL ] && grep -q 'eqcheck exit' "$out_dir/$folder.log"; then
+      verdict="$verdict ($(grep -o 'eqcheck exit [0-9]*' "$out_dir/$folder.log"))"
     fi
-    printf '%-16s %-4s %6d s %7s MB  %s\n' "$copy" "$result" "$seconds" "${peak_mb:--}" \
-      "${verdict:-$(tail -n 1 "$out_dir/$copy.log")}" | tee -a "$summary"
+    printf '%-34s %-4s %6d s %7s MB  %s\n' "$copy" "$result" "$seconds" "${peak_mb:--}" \
+      "${verdict:-$(tail -n 1 "$out_dir/$folder.log")}" | tee -a "$summary"
   done
 done
 
