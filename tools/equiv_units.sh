@@ -72,16 +72,26 @@ for spec in "$@"; do
     total=$((total + 1))
     folder=$(printf '%s' "$copy" | tr -c 'A-Za-z0-9_' '_')
     folder=${folder#_}
-    wait_for_memory
-    start=$(date +%s)
-    if env EQUIV_WALL_S="$wall" "${settings[@]}" "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" \
-        "$out_dir/$folder" "$module=$copy" "${boxes[@]}" > "$out_dir/$folder.log" 2>&1; then
-      result=PASS
-    else
-      result=FAIL
+    # A check that was killed (exit 137, by the guard or the kernel) is no answer, so it runs
+    # again once the memory is back, up to three times.
+    for attempt in 1 2 3; do
+      wait_for_memory
+      start=$(date +%s)
+      if env EQUIV_WALL_S="$wall" "${settings[@]}" "$(dirname "$0")/equiv.sh" "$file_list" "$netlist" "$stages" \
+          "$out_dir/$folder" "$module=$copy" "${boxes[@]}" > "$out_dir/$folder.log" 2>&1; then
+        result=PASS
+      else
+        result=FAIL
+      fi
+      seconds=$(( $(date +%s) - start ))
+      if [ "$result" = PASS ] || ! grep -q 'eqcheck exit 137' "$out_dir/$folder.log"; then
+        break
+      fi
+      echo "$copy: killed after $seconds s, try $attempt of 3" | tee -a "$summary"
+    done
+    if [ "$result" = FAIL ]; then
       failed=$((failed + 1))
     fi
-    seconds=$(( $(date +%s) - start ))
 
     # Peak memory as eqcheck reports it, else as the process accounting saw it. A check that was
     # ended from outside leaves a report with zero.
