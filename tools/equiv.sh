@@ -116,6 +116,58 @@ done
 gatesyn ref --top "$top" -o "$out_dir/in/ref.v" --findings "$out_dir/findings.txt" \
   "${lib_options[@]}" "${box_options[@]}" -D ELK_ASAP7_MACROS -D ELK_ASAP7_CELLS -f "$file_list"
 
+# OUTPUTS THAT THE ROUTER LEFT UNDRIVEN
+# The router removes the logic of output bits that the parent leaves open, and eqcheck refuses
+# an undriven output that it compares. Both designs are then wrapped, and the wrapper ties those
+# bits to 0 in both, so that every other bit is still compared. The top proof, with the units as
+# boxes, shows that the parent reads none of them.
+awk -f "$(dirname "$0")/undriven_outputs.awk" "$out_dir/in/net.v" > "$out_dir/undriven.txt"
+if [ -s "$out_dir/undriven.txt" ]; then
+  echo "outputs without a driver in the netlist, tied to 0 in both designs:"
+  awk '{ print $1 }' "$out_dir/undriven.txt" | uniq -c
+  awk -v top="$top" -v zero="1'b0" '
+    NR == FNR { if ($2 == "-") { scalar[$1] = 1 } else { open_bit[$1, $2] = 1 }; wrapped[$1] = 1; next }
+    /^ *(input|output) / {
+      line = $0
+      sub(/;.*/, "", line)
+      count = split(line, word, " ")
+      name = word[count]
+      ports[++port_count] = name
+      declaration[name] = line ";"
+      if (word[1] == "output" && (name in wrapped)) {
+        range[name] = (count == 3) ? word[2] : ""
+      }
+    }
+    END {
+      printf "module %s(", top
+      for (i = 1; i <= port_count; i++) printf "%s%s", ports[i], (i < port_count ? ", " : "")
+      print ");"
+      for (i = 1; i <= port_count; i++) print "  " declaration[ports[i]]
+      for (name in range) print "  wire " range[name] " " name "__core;"
+      printf "  %s__core core (", top
+      for (i = 1; i <= port_count; i++) {
+        name = ports[i]
+        printf ".%s(%s%s)%s", name, name, ((name in range) ? "__core" : ""), (i < port_count ? ", " : "")
+      }
+      print ");"
+      for (name in range) {
+        if (name in scalar) { print "  assign " name " = " zero ";"; continue }
+        split(substr(range[name], 2, length(range[name]) - 2), bound, ":")
+        low = bound[2] + 0; high = bound[1] + 0
+        if (low > high) { swap = low; low = high; high = swap }
+        for (bit = low; bit <= high; bit++) {
+          if ((name, bit) in open_bit) print "  assign " name "[" bit "] = " zero ";"
+          else print "  assign " name "[" bit "] = " name "__core[" bit "];"
+        }
+      }
+      print "endmodule"
+    }
+  ' "$out_dir/undriven.txt" "$out_dir/in/ref.v" > "$out_dir/in/wrapper.v"
+  sed -i "s/^module $top\([ (]\)/module ${top}__core\1/" "$out_dir/in/ref.v" "$out_dir/in/net.v"
+  cat "$out_dir/in/wrapper.v" >> "$out_dir/in/ref.v"
+  cat "$out_dir/in/wrapper.v" >> "$out_dir/in/net.v"
+fi
+
 # UNKNOWN VALUES
 # A read past the end of an array whose size is not a power of two is x in the reference (gatesyn's
 # SV-276), and the netlist may give any value there. Such an x is taken as a don't-care, and the
