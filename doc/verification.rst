@@ -393,6 +393,12 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
    * - Equivalence before layout
      - ``make signoff-equiv-synth``
      - the same for the synthesized netlist, for a layout that did not finish routing
+   * - Equivalence by unit
+     - ``make signoff-equiv-units``
+     - every unit and lane module of the routed netlist, and each copy that the router made of one, is proved equal to the RTL of that module with the modules below it as boxes, and the top is proved with the units as boxes
+   * - Equivalence by unit before layout
+     - ``make signoff-equiv-units-synth``
+     - the same for the synthesized netlist
    * - Smoke test
      - ``make signoff-smoke``
      - the ``smoke`` test of ``tb_elk`` passes on seed 1 with the netlist in place of the RTL
@@ -403,6 +409,65 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
 Reads past the end of an array whose size is not a power of two (the register file's written bits, the ALU's operand and output queues, the counter select of the APB block) are unknown in the reference. The check takes them as don't-cares, and its log lists them.
 
 On main's RTL the smoke test and the reset check pass on the synthesized netlist. The routed netlist does not exist, because detailed routing did not finish (see the known issues), so ``make signoff-equiv`` fails. The synthesized netlist, 1.17 million cells flat, gave no answer within a memory budget of 9 GB (exit 2, which fails), so the whole small build is not proved equal. Each unit's own netlist from ``make synth-units-small`` was also proved equal to its RTL with the same script, and eleven of the twelve units passed. The MAC array's check (892,000 cells) gave no answer in the 21 minutes it was given, so it has not passed. Unit proofs are weaker than a proof of the flat netlist, because the units were built apart and the layout netlist was not. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
+
+The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units and the two lane modules. The router keeps them too, with a module of its own for each copy of a lane (``\elk_mac_lane_g_lane[1].u_lane``), and each copy is proved alone. The router also removes the logic behind output bits that the parent leaves open and behind lane or unit inputs that the module below does not read. The proof ties such open outputs to 0 in both designs and compares every other bit. A module whose parent leaves an input of a box undriven is still refused by the checker, which is the case of the MAC array (some ``acc_slot_i`` bits of its lanes) and of the top (some ``rid_i`` bits of the gather unit and the translator). The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
+
+The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 38 38
+
+   * - Module
+     - Routed netlist (``make signoff-equiv-units``)
+     - Synthesized netlist (``make signoff-equiv-units-synth``)
+   * - ``elk_frontend``
+     - equal, 32 s, 721 MB
+     - equal, 22 s, 691 MB
+   * - ``elk_rename``
+     - equal, 16 s, 336 MB
+     - equal, 12 s, 369 MB
+   * - ``elk_commit``
+     - equal, 67 s, 724 MB
+     - equal, 47 s, 738 MB
+   * - ``elk_issue``
+     - equal, 32 s, 725 MB
+     - equal, 27 s, 699 MB
+   * - ``elk_gather``
+     - equal, 46 s, 703 MB
+     - equal, 325 s, 709 MB
+   * - ``elk_qos``
+     - equal, 113 s, 1,192 MB
+     - equal, 220 s, 1,292 MB
+   * - ``elk_scatter``
+     - equal, 47 s, 784 MB
+     - equal, 50 s, 778 MB
+   * - ``elk_vrf``
+     - equal, 10 s, 224 MB
+     - equal, 10 s, 222 MB
+   * - ``elk_power``
+     - equal, 11 s, 135 MB
+     - equal, 10 s, 135 MB
+   * - ``elk_valu_lane``, four copies
+     - equal, 24 to 26 s, 321 to 379 MB
+     - equal, 28 s, 371 MB
+   * - ``elk_mac_lane``, four copies
+     - equal, 245 to 406 s, 1,943 to 2,059 MB
+     - ended after 68 s when the machine ran short of memory (no answer); equal in 723 s, 2,053 MB, on the netlist before the last constraint change
+   * - ``elk_mac``, lanes as boxes
+     - refused (exit 3), undriven ``acc_slot_i`` bits at the lanes
+     - ended after 47 s when the machine ran short of memory (no answer); equal in 315 s, 1,367 MB, on the netlist before the last constraint change
+   * - ``elk_xlate``
+     - no answer when we stopped the run after 17 minutes of its 20
+     - stopped after 5 minutes to free the machine for the routed netlist (no answer); no answer in 600 s, 962 MB, on the netlist before the last constraint change
+   * - ``elk_valu``, lanes as boxes
+     - not run
+     - no answer in 600 s, 1,133 MB, on the netlist before the last constraint change
+   * - ``elk_vpu``, units as boxes
+     - refused (exit 3), undriven ``rid_i`` bits at the gather unit and the translator
+     - equal with the control rule off, 9 s, 153 MB
+
+The vector ALU's check found no relation between the registers of the two designs. The checker names 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. The synthesized netlist before the last constraint change has the same RTL, and only its timing constraints differ.
 
 Readings of the specification
 -----------------------------
