@@ -119,8 +119,8 @@ gatesyn ref --top "$top" -o "$out_dir/in/ref.v" --findings "$out_dir/findings.tx
 # OUTPUTS THAT THE ROUTER LEFT UNDRIVEN
 # The router removes the logic of output bits that the parent leaves open, and eqcheck refuses
 # an undriven output that it compares. Both designs are then wrapped, and the wrapper ties those
-# bits to 0 in both, so that every other bit is still compared. The top proof, with the units as
-# boxes, shows that the parent reads none of them.
+# bits to 0 in both, so that every other bit is still compared. Whether the parent reads them is
+# left to the proof of the parent, with this module as a box.
 awk -f "$(dirname "$0")/undriven_outputs.awk" "$out_dir/in/net.v" > "$out_dir/undriven.txt"
 if [ -s "$out_dir/undriven.txt" ]; then
   echo "outputs without a driver in the netlist, tied to 0 in both designs:"
