@@ -87,4 +87,4 @@ make signoff-equiv-units   # equivalence of the routed netlist one unit at a tim
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner | +2.6 ps as the layout estimate, but -359 ps under an ideal clock (the MAC array's accumulate stage), past the 278 ps that repair may close; 2.90 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | every net routed, no router DRC violation; missed by one setup endpoint at the slow corner (-12.7 ps) and two hold endpoints at the fast corner (-2.1 ps) after extraction; on the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming, 1,193,645 cells | `make pnr` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming; equivalence not shown in full. On the routed netlist of the present design, proved unit by unit, 17 module proofs pass (nine units and the eight lanes), the MAC array and the top are refused for undriven nets at inputs of their lanes and units, and the translator and the vector ALU have no answer. The whole routed netlist of the earlier design gave no answer in 34 minutes | `make signoff` (signoff-smoke, signoff-reset, signoff-equiv), `make signoff-equiv-units` |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming; equivalence not shown in full. On the routed netlist of the present design, proved unit by unit, 18 module proofs pass (ten units and the eight lanes), the MAC array and the top are refused for undriven nets at inputs of their lanes and units, and the vector ALU has no answer. The whole routed netlist of the earlier design gave no answer in 34 minutes | `make signoff` (signoff-smoke, signoff-reset, signoff-equiv), `make signoff-equiv-units` |
