@@ -31,10 +31,11 @@ wait_for_memory() {
 # MODULES OF THE NETLIST
 # The layout names each further copy of a module after the module and its instance, as
 # elk_mac_lane_u_lane or \elk_mac_lane_g_lane[1].u_lane. Each module of the netlist goes to the
-# longest entry whose name it starts with, and every copy is proved on its own.
+# longest entry or box whose name it starts with, and every copy of an entry is proved on its own.
 names=()
 for spec in "$@"; do
-  names+=("${spec%%:*}")
+  IFS=: read -r module wall box_list setting_list <<< "$spec"
+  names+=("$module" ${box_list//,/ })
 done
 grep -o '^module [^ (]*' "$netlist" | cut -d' ' -f2 | NAMES="${names[*]}" awk '
   BEGIN { count = split(ENVIRON["NAMES"], name, " ") }
