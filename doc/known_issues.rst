@@ -11,7 +11,7 @@ Failing tests and missed targets
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - One cover point of the RTL is missed in ``make coverage`` (seed 1, 99.2% of lines and 97.8% of branches, 118 points hit): ``c_all_banks_written`` of the register file, which cannot be hit because the register file has three write ports and each writes one bank a cycle. The test plan's point is three banks written in one cycle, which the register-file unit test reaches and checks (``cover_three_bank_writes``). The directed tests ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block, and the commit unit test fills all 64 reorder-buffer entries (``c_full``).
 - ``make pnr`` misses timing on the small build of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming (1,193,645 cells) by two paths after extraction. Every one of the 1,340,318 nets is routed with no router DRC violation, and the SPEF and GDS exist. ``psel_i`` to ``u_power.ret_q`` misses setup by 12.7 ps at the slow corner, because about 1,000 ps of the path are hold buffers. Inputs are timed from the clock edge at the port with a minimum delay of 139 ps, while the registers see the clock 360 ps or more later at the fast corner, so hold repair pads the paths from inputs. Hold repair added 24,279 buffers in all. Two accumulator registers of MAC lane 1 (``acc_q``) miss hold by 2.1 ps and 0.1 ps at the fast corner, on short paths with 51 ps of clock skew, where repair with global-route wires had left +4 ps. The fixes to try are a clock latency on the port delays in the constraints, which needs the SoC clock tree as its reason, and a hold margin for the repairs before detailed routing. The run took 56 minutes on 5 cores with the register-file macros placed by hand (see the microarchitecture, Layout of the small build), and a second layout did not fit in the time. The automatic macro placer had left 1,199 router violations at those macros, on the design before the execution streams.
-- The routed netlist of the small build is not proved equal to its RTL in full. The layout now keeps the units and lanes as modules, and ``make signoff-equiv-units`` proves them one module at a time (see the verification document, Netlist sign-off). On the routed netlist of the present design the front end, rename, commit, issue, translator, gather, QoS, scatter, register file and power units, the four vector ALU lanes and the four MAC lanes are proved equal, each in at most 408 s and 2.1 GB. The MAC array and the top are refused by the checker (exit 3, which fails), because the router removed the drivers of lane and unit inputs that the modules below do not read and left those nets undriven (``acc_slot_i`` of the MAC lanes, ``rid_i`` of the gather unit and the translator). The proof would have to tie such box inputs to 0 in both designs, as it already does for open outputs. The translator needed 408 s on the routed netlist and gave no answer in 600 s on the synthesized netlist before the last constraint change, so it has 1,200 s. The vector ALU with its lanes as boxes gave no answer in 600 s on the synthesized netlist (``make signoff-equiv-units-synth``), where 713 registers of the reference have no partner in the netlist. It was not run on the routed netlist. On the synthesized netlist of the present design the MAC lane and the MAC array were ended when the machine ran short of memory, and they proved equal on the synthesized netlist before the last constraint change, of the same RTL (723 s and 315 s). The top is proved there only with the checker's control rule off. The whole flat routed netlist of the earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``). That routed netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
+- The routed netlist of the small build is not proved equal to its RTL in full. The layout now keeps the units and lanes as modules, and ``make signoff-equiv-units`` proves them one module at a time (see the verification document, Netlist sign-off). On the routed netlist of the present design the front end, rename, commit, issue, translator, gather, QoS, scatter, register file and power units, the four vector ALU lanes and the four MAC lanes are proved equal, each in at most 408 s and 2.1 GB. The MAC array and the top are refused by the checker (exit 3, which fails), because the router removed the drivers of lane and unit inputs that the modules below do not read and left those nets undriven (``acc_slot_i`` of the MAC lanes, ``rid_i`` of the gather unit and the translator). The proof would have to tie such box inputs to 0 in both designs, as it already does for open outputs. The translator needed 408 s on the routed netlist and gave no answer in 600 s on the synthesized netlist before the last constraint change, so it has 1,200 s. The vector ALU with its lanes as boxes gave no answer in 600 s on the synthesized netlist (``make signoff-equiv-units-synth``), where 713 registers of the reference have no partner in the netlist. It gave no answer in 600 s on the routed netlist either (``make signoff-equiv-units``). On the synthesized netlist of the present design the MAC lane and the MAC array were ended when the machine ran short of memory, and they proved equal on the synthesized netlist before the last constraint change, of the same RTL (723 s and 315 s). The top is proved there only with the checker's control rule off. The whole flat routed netlist of the earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``). That routed netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
 
 Weaknesses and open points
 --------------------------

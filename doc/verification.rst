@@ -461,7 +461,7 @@ The table gives each module's result, with the seconds of its step and the peak 
      - equal, 408 s, 1,161 MB
      - stopped after 5 minutes to free the machine for the routed netlist (no answer); no answer in 600 s, 962 MB, on the netlist before the last constraint change
    * - ``elk_valu``, lanes as boxes
-     - not run
+     - no answer in 600 s, 1,107 MB
      - no answer in 600 s, 1,133 MB, on the netlist before the last constraint change
    * - ``elk_vpu``, units as boxes
      - refused (exit 3), undriven ``rid_i`` bits at the gather unit and the translator
