@@ -67,6 +67,7 @@ make model      # Murphi models of the read-tag and store-ordering rules (outsid
 make synth      # synthesis of the large build at the slow corner (outside CI)
 make pnr        # layout of the small build (outside CI)
 make signoff    # equivalence, a test and a reset check on the small build's netlist (outside CI)
+make signoff-equiv-units   # equivalence of the routed netlist one unit at a time (outside CI)
 ```
 
 `make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage.
@@ -87,4 +88,4 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner | +0.4 ps as the layout estimate, but -357.7 ps under an ideal clock (the MAC array's accumulate stage), past the 278 ps that repair may close; the scheduler's pick (-329.6 ps) and the front end's configuration state (-296.5 ps) also pass that limit; 2.95 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | every net routed, no router DRC violation, setup met at both corners (+230.0 ps at the slow one), hold met at the slow corner; missed by 163 hold endpoints at the fast corner (-31.7 ps, 160 of them outputs); on the design before the early register release and the ALU timing pass, 1,118,330 cells | `make pnr`, `make pnr-report` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming; equivalence not shown (no answer on the whole routed netlist in 34 minutes) | `make signoff` (signoff-smoke, signoff-reset, signoff-equiv) |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the last layout (the design before the early register release and the ALU timing pass); equivalence not shown in full: proved unit by unit, 18 module proofs pass (ten units and the eight lanes), the MAC array and the top are refused for undriven nets at inputs of their lanes and units, and the vector ALU gets no answer | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
