@@ -473,7 +473,7 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
 
 Reads past the end of an array whose size is not a power of two (the register file's written bits, the ALU's operand and output queues, the counter select of the APB block) are unknown in the reference. The check takes them as don't-cares, and its log lists them.
 
-The smoke test and the reset check pass on the routed netlist of the last layout, which is of the design before the early register release and the ALU timing pass (``make signoff-smoke``, ``make signoff-reset``). The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time.
+The smoke test and the reset check pass on the routed netlist of the last layout, which is of the design before the early register release and the ALU timing pass (``make signoff-smoke``, ``make signoff-reset``). The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
 The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units and the two lane modules. The router keeps them too, with a module of its own for each copy of a lane (``\elk_mac_lane_g_lane[1].u_lane``), and each copy is proved alone. The router also removes the logic behind output bits that the parent leaves open and behind lane or unit inputs that the module below does not read. The proof ties such open outputs to 0 in both designs and compares every other bit. A module whose parent leaves an input of a box undriven is still refused by the checker, which is the case of the MAC array (some ``acc_slot_i`` bits of its lanes) and of the top (some ``rid_i`` bits of the gather unit and the translator). The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
