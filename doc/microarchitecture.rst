@@ -1324,7 +1324,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,173,140 cells, 198,559 of them registers, in 166,468 um2 of cell area (the flat netlist of ``make pnr``), and the large build is 2,752,236 cells with 414,315 registers (``make synth``). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit and the register file are from the present design, that of the ALU from the present design after its timing pass (see Timing, Vector ALU timing pass), that of the MAC array from its lane-state redesign before the second timing pass, and those of rename and the power controller from the design before the execution streams. The large-build rows of rename and commit are from the early release, and their small-build rows from before it (see Timing, Rename and commit after the early release). The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
+The small build is 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of cell area (the netlist of ``make pnr``, on the design before the early register release and the ALU timing pass), and the large build is 2,946,873 cells with 541,911 registers (``make synth``, on the present design). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit and the register file are from the present design, that of the ALU from the present design after its timing pass (see Timing, Vector ALU timing pass), that of the MAC array from its lane-state redesign before the second timing pass, and those of rename and the power controller from the design before the execution streams. The large-build rows of rename and commit are from the early release, and their small-build rows from before it (see Timing, Rename and commit after the early release). The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
 
 .. list-table::
    :header-rows: 1
