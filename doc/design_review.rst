@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, and a review of the register, lane-state and translator revision rows R22 to R27. Each row is a case the plan got wrong, and the architecture carries its fix. Tests marked "not yet written" are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, and a review of the register, lane-state and translator revision rows R22 to R27. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +32,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - medium
      - Only committed bytes enter the combining lines.
      - * message model, switch ``FIX_COMMITTED_COMBINE``
-       * ``review_order`` (R4 case) and the scatter unit test; ``scatter_during_walk`` not yet written
+       * ``review_order`` (R4 case), ``scatter_during_walk`` and the scatter unit test
    * - R5
      - Younger ready scatters took every store-data entry, the oldest scatter found no space, and nothing could commit.
      - high
@@ -50,7 +50,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - Each physical register counts the bursts queued or in flight that target it, and is freed only when the count is zero.
      - * message model, switch ``FIX_PENDING_COUNT``
        * tag pipeline model, switch ``FIX_QUEUED_ZERO``
-       * ``review_flush`` (R7 case); ``flush_frees_registers`` not yet written
+       * ``review_flush`` (R7 case) and ``flush_frees_registers``
        * formal property that no drain targets a register whose pending bit is clear (``make formal``)
    * - R8
      - A gather committed with its burst queued, a fence completed, a scatter to the same line committed and was written, and the burst then read the new data.
@@ -94,7 +94,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - Every queued burst and tag has a committed bit, set when its gather commits (also in the cycle it is granted). A flush touches only bursts and tags with the bit clear.
      - * message model, switch ``FIX_COMMITTED_BIT``
        * tag pipeline model, switches ``FIX_GRANT_CMT_BYPASS`` and ``FIX_FLUSH_SEES_CMT``
-       * ``review_flush`` (R15 case); ``commit_and_flush_same_cycle`` does not yet reach its case, and ``cmt_grant_same_cycle`` is not yet written
+       * ``review_flush`` (R15 case); ``commit_and_flush_same_cycle`` cannot reach its case at the top level (known issues), and the gather unit test sets it and ``cmt_grant_same_cycle`` itself
    * - R16
      - Store S1 left line L partial, a younger gather G1 had to wait for L and committed, and a store S2 younger than G1 combined into L. L then waited for G1's read and G1 for L, forever.
      - high
