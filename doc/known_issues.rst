@@ -9,14 +9,13 @@ Failing tests and missed targets
 - Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design (2,946,873 cells) meets the clock by the layout estimate (+0.4 ps) but misses by 357.7 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,865 of the 2,000 worst endpoints are in the MAC array. The scheduler's pick (``stale_q`` to ``pick_burst_q``, -329.6 ps, 39 endpoints) and the front end's configuration state (a command queue's read pointer to ``u_cfg_state`` ``spec_q``, -296.5 ps, 96 endpoints) follow. Neither was among the 2,000 worst in the run before the early release and the ALU timing pass, when the ALU followed the MAC array at -284 ps (its beat register into a lane's multiplier), and unit runs of each have moved by 250 ps between settings. The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints, nor is any ALU path among those of the whole block. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input. The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit of the large build were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. A third pass split the accumulate add into three stages, with the forwarding extended, and took the accumulate stage off the MAC array's failing paths (the array alone went from -515.3 ps to -353.7 ps under the ideal clock on the large build, its worst path then the token chain, with the ``synth-units-large`` rule run for ``elk_mac``). A ``PV`` of one context returns to the same accumulator every two cycles in the large build, so the three-stage loop needs the pick to hold such a step for a cycle, and that cut the read-beat busy fraction to 0.879 without the early release and 0.821 with it (``make top-large-attn_perf``). The third pass is therefore not in the design, except its tree for the largest exponent across the lanes, which gives the same value as the chain it replaced. Full rate with the clock needs an accumulate loop of two cycles, which missed the clock by 335 ps in the large build, or a reduction order that interleaves two tokens, which the specification would have to allow.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - ``top-large-rows_pv`` fails on seed 1 since the early register release, because no ``PV`` revisit of one context has all three other contexts stepping in between, a point the test requires (``make top-large-rows_pv``). Every result matches the model, and seeds 2 and 3 reach the point and pass (``make top-large-rows_pv SEED=2``). The release changed when the contexts' words are decoded, and the test's stimulus does not force the case.
-- One cover point of the RTL is missed in ``make coverage`` (seed 1, 99.2% of lines and 97.8% of branches, 118 points hit): ``c_all_banks_written`` of the register file, which cannot be hit because the register file has three write ports and each writes one bank a cycle. The test plan's point is three banks written in one cycle, which the register-file unit test reaches and checks (``cover_three_bank_writes``). The directed tests ``store_strict``, ``flush_every_tag`` and ``fault_mid_gather`` reach the scatter's strict store, a flush with every read tag outstanding and a fault after a gather's first block, and the commit unit test fills all 64 reorder-buffer entries (``c_full``).
 - ``make pnr`` misses hold at the fast corner on the small build, at 163 of its endpoints, by up to 31.7 ps (``make pnr-report``). The layout ran on the design before the early register release and the ALU timing pass (1,118,330 cells). Every one of the 1,244,485 nets is routed with no router DRC violation, the SPEF and GDS exist, setup is met at both corners (+230.0 ps at the slow one) and hold at the slow corner (+24.2 ps). This was the second layout of the present floorplan, with the ports timed against a port clock 450 ps late and a hold margin of 10 ps (see the microarchitecture, Layout of the small build), and it removed both failures of the first, -12.7 ps of setup at ``psel_i`` and -2.1 ps of hold at MAC lane registers. 160 of the failing endpoints are outputs (mostly ``m_axi_wdata_o``, ``m_axi_araddr_o``, ``prdata_o`` and ``m_axi_wstrb_o``), whose registers see the clock at 414 to 450 ps at the fast corner, no later than the port clock, while the receiver's hold requirement and the uncertainty add 76 ps. Hold repair did not pad them. The three others are data and enable pins of a register-file macro, at -4.3, -1.5 and -0.8 ps after extraction. The fixes to try are a port latency for the outputs below that of the inputs, which the constraints allow with a second port clock, a hold margin of 20 ps, and a look at why repair leaves the output ports alone. The routed netlist passes the smoke test (``make signoff-smoke``) and the reset check from unknown state (``make signoff-reset``).
 - The routed netlist of the small build is not proved equal to its RTL in full. The layout now keeps the units and lanes as modules, and ``make signoff-equiv-units`` proves them one module at a time (see the verification document, Netlist sign-off). On the routed netlist of the last layout (the design before the early register release and the ALU timing pass) the front end, rename, commit, issue, translator, gather, QoS, scatter, register file and power units, the four vector ALU lanes and the four MAC lanes are proved equal, each in at most 408 s and 2.1 GB. The MAC array and the top are refused by the checker (exit 3, which fails), because the router removed the drivers of lane and unit inputs that the modules below do not read and left those nets undriven (``acc_slot_i`` of the MAC lanes, ``rid_i`` of the gather unit and the translator). The proof would have to tie such box inputs to 0 in both designs, as it already does for open outputs. The translator needed 408 s on the routed netlist and gave no answer in 600 s on the synthesized netlist before the last constraint change, so it has 1,200 s. The vector ALU with its lanes as boxes gave no answer in 600 s on the synthesized netlist (``make signoff-equiv-units-synth``), where 713 registers of the reference have no partner in the netlist. It gave no answer in 600 s on the routed netlist either (``make signoff-equiv-units``). On its synthesized netlist the MAC lane and the MAC array were ended when the machine ran short of memory, and they proved equal on the synthesized netlist before the last constraint change, of the same RTL (723 s and 315 s). The top is proved there only with the checker's control rule off. The whole flat routed netlist of the earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``). That routed netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
 
 Weaknesses and open points
 --------------------------
 
-- ``.ci/run`` takes 47 minutes on a clean clone, past the thirty minutes we aim at. The coverage builds take about 22 of them (the MAC array's unit testbench and the top level compile on one thread each), the proofs about 14 and the tests about 10.
+- ``.ci/run`` takes 39 minutes on a clean clone on eight cores, past the thirty minutes we aim at. The steps run one after another: lint and ``make test`` take about 7 minutes, the proofs about 7, the mutants about 10 and the coverage builds and runs about 20, where the top level's and the MAC array's coverage models compile on one thread each. A version that runs the steps side by side and compiles the coverage models under one job server was tried, but it was never timed to its end on this shared machine and is not in use.
 - At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. In the run at 100 to 250 cycles (0.920, ``make top-large-attn_perf``) decode still waits for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
