@@ -350,7 +350,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - Each run checks 600 to 1,300 committed instructions and 450 to 1,000 gathers through the monitors, with six to ten planned traps taken and resumed. Every seed on both builds passed from its random start state
    * - ``rand_pressure``
      - pass
-     - The reorder-buffer, strict-store, shared-port and mid-gather-fault cases match the model. In the coverage run of its first form none of them reached its cover point, as the known issues list
+     - The reorder-buffer, strict-store, shared-port and mid-gather-fault cases match the model. In the coverage run of its first form none of them reached its cover point, and every one is reached now (``make coverage``)
    * - ``scatter_during_walk``
      - pass
      - Every round walked after the invalidate, the first gather returned the old token and the second the stored one
