@@ -205,6 +205,18 @@ module elk_commit
     end
   end
 
+  // ROUND ROBIN
+  // The first requesting context after the last one served, or the last one if none requests
+  function automatic logic [CTX_W-1:0] rr_next(input logic [NUM_CTX-1:0] req,
+                                               input logic [CTX_W-1:0] last);
+    rr_next = last;
+    for (int i = NUM_CTX; i >= 1; i--) begin
+      if (req[CTX_W'(last+CTX_W'(i))]) begin
+        rr_next = CTX_W'(last + CTX_W'(i));
+      end
+    end
+  endfunction
+
   // MAP COMMIT SELECTION
   // Mappings commit in program order per context, once the entry and every older one of its
   // context can no longer trap. A context whose head is not mapped yet goes first, because
@@ -216,21 +228,8 @@ module elk_commit
     end
   end
 
-  always_comb begin
-    map_go  = 1'b0;
-    map_ctx = map_rr_q;
-    for (int i = NUM_CTX; i >= 1; i--) begin
-      if (map_ok[CTX_W'(map_rr_q+CTX_W'(i))]) begin
-        map_go  = 1'b1;
-        map_ctx = CTX_W'(map_rr_q + CTX_W'(i));
-      end
-    end
-    for (int i = NUM_CTX; i >= 1; i--) begin
-      if (map_first[CTX_W'(map_rr_q+CTX_W'(i))]) begin
-        map_ctx = CTX_W'(map_rr_q + CTX_W'(i));
-      end
-    end
-  end
+  assign map_go  = |map_ok;
+  assign map_ctx = (map_first != '0) ? rr_next(map_first, map_rr_q) : rr_next(map_ok, map_rr_q);
 
   assign map_entry = map_ptr_q[map_ctx];
 
@@ -274,16 +273,8 @@ module elk_commit
   end
 
   // Round robin from the context after the last one that committed.
-  always_comb begin
-    cmt_go  = 1'b0;
-    cmt_ctx = commit_rr_q;
-    for (int i = NUM_CTX; i >= 1; i--) begin
-      if (head_ok[CTX_W'(commit_rr_q+CTX_W'(i))]) begin
-        cmt_go  = 1'b1;
-        cmt_ctx = CTX_W'(commit_rr_q + CTX_W'(i));
-      end
-    end
-  end
+  assign cmt_go  = |head_ok;
+  assign cmt_ctx = rr_next(head_ok, commit_rr_q);
 
   assign cmt_entry = head_q[cmt_ctx];
 
@@ -324,15 +315,8 @@ module elk_commit
     end
   end
 
-  always_comb begin
-    flush_valid_o = |flush_cand;
-    flush_ctx_o   = flush_rr_q;
-    for (int i = NUM_CTX; i >= 1; i--) begin
-      if (flush_cand[CTX_W'(flush_rr_q+CTX_W'(i))]) begin
-        flush_ctx_o = CTX_W'(flush_rr_q + CTX_W'(i));
-      end
-    end
-  end
+  assign flush_valid_o = |flush_cand;
+  assign flush_ctx_o   = rr_next(flush_cand, flush_rr_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
