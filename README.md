@@ -82,7 +82,7 @@ make signoff-equiv-units   # equivalence of the routed netlist one unit at a tim
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
 | Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) |
-| Line and branch coverage | 90% | 99.3% lines, 97.8% branches; 123 cover points hit, none missed | `make coverage` |
+| Line and branch coverage | 90% | 99.2% lines, 97.8% branches; 123 cover points hit, none missed | `make coverage` |
 | Mutants | every one caught, at most two waived | 35 rows: 33 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
