@@ -17,7 +17,8 @@ SYNTH_UNIT_TABLE = tclsh tools/synth_summary.tcl -units
 # LAYOUT
 # The stock OpenROAD flow, with the router's binary in place of openroad. The flow takes our netlist
 # as it stands (SYNTH_NETLIST_FILES) and skips its own synthesis. A hook at the start of the floorplan
-# (PRE_FLOORPLAN_TCL) sets what the flow has no variable for.
+# (PRE_FLOORPLAN_TCL) sets what the flow has no variable for, and every step reads its wire values
+# from pnr_parasitics.tcl (LAYER_PARASITICS_FILE).
 ROUTER_EXE := $(shell command -v $(ROUTER))
 PNR_DIR     = $(BUILD_DIR)/pnr
 PNR_WORK    = $(CURDIR)/$(PNR_DIR)/flow
@@ -29,7 +30,8 @@ PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(ROUTER_EXE) \
   SYNTH_NETLIST_FILES=$(CURDIR)/$(PNR_DIR)/synth/elk_vpu.v \
   NUM_CORES=$(PNR_CORES) \
-  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_setup.tcl
+  PRE_FLOORPLAN_TCL=$(CURDIR)/tools/pnr_setup.tcl \
+  LAYER_PARASITICS_FILE=$(CURDIR)/tools/pnr_parasitics.tcl
 
 # Later calls leave the copied netlist alone, else every stage runs again.
 PNR_KEEP_SYNTH = -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
