@@ -1977,6 +1977,8 @@ Global placement runs without its timing and routability modes (``GPL_TIMING_DRI
 
 The ports are timed against ``port_clk``, a clock of the same period whose source latency of 450 ps stands for the SoC's tree to the registers beside the block (see Ports in the specification). The layout's tree reaches the block's registers after about 450 ps at the fast corner and about 620 ps at the slow one. Before this, the port delays were counted from the clock at ``clk_i``, and hold repair padded every input path by the whole insertion delay, which cost the slow corner its setup on ``psel_i``. Hold repair also aims 10 ps past the requirement (``HOLD_SLACK_MARGIN``), because extraction took up to 6 ps from paths it had left just met.
 
+The estimates of placement, clock tree synthesis and global routing now use the extraction rules of the final step, where they used the platform's layer values alone (see Tools, Layout). With the layer values the estimate put the fast-corner clock tree later than extraction did. A path between two registers loses only the change in skew, but an output is timed against the fixed latency of ``port_clk`` and loses the whole shift. Hold repair of the last layout therefore found every endpoint met by its margin after global routing (+10.0 ps in the table below), left the outputs alone, and extraction found them short. A macro pin fed by a long wire lost a few picoseconds in the same way. The requirement, the uncertainty and the port delays are unchanged. The present settings have not yet been run on the small build.
+
 Timing of that run is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
 
 .. list-table::
@@ -2007,5 +2009,5 @@ At the slow corner hold has +24.2 ps, and at the fast corner setup has +368.7 ps
 
 Hold at the fast corner fails at 163 endpoints.
 
-- 160 outputs miss by up to 31.7 ps (72 bits of ``m_axi_wdata_o``, 32 of ``m_axi_araddr_o``, 16 of ``prdata_o``, 16 of ``m_axi_wstrb_o`` and others). The registers behind them see the clock at 414 to 450 ps at the fast corner, no later than ``port_clk``, and the receiver's hold requirement (2% of the period) and the clock uncertainty add 76 ps, more than the clock-to-output delay of the short paths. Hold repair did not pad these output paths. One latency for both corners cannot follow the tree at each, and the value was chosen for the inputs.
-- Three data and enable pins of one register-file macro (``u_vrf.g_bank[0]``) miss by 4.3, 1.5 and 0.8 ps, on paths that repair with global-route wires left above its 10 ps margin.
+- 160 outputs miss by up to 31.7 ps (72 bits of ``m_axi_wdata_o``, 32 of ``m_axi_araddr_o``, 16 of ``prdata_o``, 16 of ``m_axi_wstrb_o`` and others). The registers behind them see the clock at 414 to 450 ps at the fast corner, no later than ``port_clk``, and the receiver's hold requirement (2% of the period) and the clock uncertainty add 76 ps, more than the clock-to-output delay of the short paths. Hold repair did not pad these output paths, because by its estimate they met the margin (see above).
+- Three data and enable pins of one register-file macro (``u_vrf.g_bank[0]``) miss by 4.3, 1.5 and 0.8 ps, on paths that repair with global-route wires left above its 10 ps margin, for the same reason.

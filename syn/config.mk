@@ -69,7 +69,10 @@ export OPENROAD_HIERARCHICAL = 1
 
 # HOLD
 # Hold repair before detailed routing aims 10 ps past the requirement, because routed wires and
-# extraction took up to 6 ps from paths that it had left just met.
+# extraction took up to 6 ps from paths that it had left just met. The margin holds only while
+# the estimates follow the extraction rules (tools/pnr.mk). On the layer values alone the
+# fast-corner tree came out late by more than the margin, and outputs, timed against the fixed
+# latency of port_clk, failed after extraction.
 export HOLD_SLACK_MARGIN = 10
 
 # Timing of the reset recovery starts at clock tree synthesis, once the reset net is buffered.
