@@ -1024,6 +1024,23 @@ The gather unit can look up one block every cycle. The translator registers the 
      - the entry is not cached
      - walk number
 
+Besides the context, sequence id, table base and block, every lookup carries two fields for the pins (see Replacement):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``gather``
+     - 4
+     - Gather number. The gather unit gives a gather its number when it takes the gather in, and the gather keeps it through parking and every retry until it leaves the unit. Two gathers in the unit never hold the same number.
+   * - ``first``
+     - 1
+     - Set on the first lookup of a pass of the gather, the first pass and every retry alike.
+
+The lookups of one pass go in block order from the gather's first block. They may be any number of cycles apart, with lookups of other gathers between them.
+
 A gather that misses is parked and looks up the same blocks again after ``walk_done`` names its walk. The walk named by a miss is chosen in this order:
 
 1. a walk of the same table line that is in flight, not cancelled by an invalidate and not finishing in this cycle, which the lookup joins,
@@ -1048,13 +1065,17 @@ Replacement
 
 An entry that is not valid is taken first, the lowest-numbered first. Otherwise the install takes a victim among the entries that are not pinned, were not hit in this or the previous cycle, and were not installed by the same walk. Entries that have been hit since their install go before entries that have not, and within each group the entry with the largest age goes first, then the lowest-numbered. Every entry has an age from 0 to 7. It is set to 0 by a hit and by an install, and every 16th lookup after reset adds one to every other entry's age, up to 7.
 
-A miss pins entries for its gather:
+A pin keeps an entry for a gather that waits on a walk. Every gather number has one pin record, and a miss of the gather writes it. The record pins:
 
-- the entry it misses on, once the walk that the miss joined or started has installed it,
-- the entry hit by the previous lookup, if that lookup was taken in the previous cycle with the same context and sequence and the block before,
-- the entry hit by the next lookup, if that lookup is taken in the next cycle with the same context and sequence and the block after.
+- the entry the miss is on, once the walk that the miss joined or started has installed it,
+- the entry hit by the previous lookup of the same pass of the gather (the block before), unless that entry has since been invalidated or taken by an install,
+- the entry hit by the next lookup of the same pass of the gather (the block after).
 
-The pins of a miss are released by the first lookup of the last pinned block with the same context and sequence that is taken in the cycle of ``walk_done`` of the named walk or later, by an invalidate of the sequence and by a flush of the context. Note that this lookup may come from another gather of the same context. A miss that follows a miss of the previous cycle on the block before, with the same context and sequence, pins nothing, because its gather stopped at the earlier block. A pinned entry is never replaced. The translator holds the pins of 16 misses, two entries each, so at most 32 entries are pinned and an install always finds a victim. The gather unit sends the blocks of one gather in consecutive cycles and parks at most five gathers of at most two blocks, so it never needs more than ten.
+A miss whose previous lookup in the same pass of its gather did not hit pins nothing, because the gather stopped at the earlier block. A miss that writes the record drops whatever the record still pinned for an earlier pass of the gather.
+
+The pins of a gather are released by a lookup with its gather number and the last pinned block that is taken in the cycle of ``walk_done`` of the named walk or later, by the gather's next miss that writes the record, by an invalidate of the sequence and by a flush of the context. The gather unit retries only after that done, so the pins are released by the retry of the gather they protect. Lookups of other gathers never release them, whether those gathers belong to the same context or to another, and no parked gather loses a pinned entry before its retry. A pinned entry is never replaced.
+
+The translator holds 16 records of two entries each, so at most 32 entries are pinned and an install always finds a victim. The gather unit gives out at most eight gather numbers at once, one for each of its four translation slots and four parking slots, so at most eight gathers hold pins, parked or waiting in a translation slot for their walk.
 
 Invalidate
 ^^^^^^^^^^

@@ -37,6 +37,8 @@ package elk_pkg;
   localparam int unsigned NUM_WALKS = 4;
   localparam int unsigned WALK_W = 2;
   localparam int unsigned XLATE_ENTRIES = 64;
+  localparam int unsigned XL_GATHERS = 16;  // gather numbers, one pin record each
+  localparam int unsigned XL_GATHER_W = $clog2(XL_GATHERS);
   localparam int unsigned BT_LINE_BYTES = 64;
   localparam int unsigned WALK_BEATS = BT_LINE_BYTES / GROUP_BYTES;
 
@@ -292,10 +294,12 @@ package elk_pkg;
   } elk_xl_status_e;
 
   typedef struct packed {
-    logic [CTX_W-1:0]    ctx;
-    logic [SEQ_ID_W-1:0] seq_id;
-    logic [ADDR_W-7:0]   bt_base;
-    logic [BLOCK_W-1:0]  block;
+    logic [CTX_W-1:0]       ctx;
+    logic [SEQ_ID_W-1:0]    seq_id;
+    logic [ADDR_W-7:0]      bt_base;
+    logic [BLOCK_W-1:0]     block;
+    logic [XL_GATHER_W-1:0] gather;  // kept from the gather's intake to its last retry
+    logic                   first;   // first lookup of a pass of the gather
   } elk_xl_req_t;
 
   typedef struct packed {

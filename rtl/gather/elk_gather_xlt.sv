@@ -105,14 +105,15 @@ module elk_gather_xlt
   end
 
   // PARKING BUFFER
-  logic      [        PARK_SLOTS-1:0]             park_valid_q;
-  logic      [        PARK_SLOTS-1:0]             park_ready_q;
-  logic      [        PARK_SLOTS-1:0][WALK_W-1:0] park_walk_q;
-  elk_gjob_t [        PARK_SLOTS-1:0]             park_job_q;
-  logic                                           park_pick_valid;
-  logic      [$clog2(PARK_SLOTS)-1:0]             park_pick;
-  logic                                           park_free_valid;
-  logic      [$clog2(PARK_SLOTS)-1:0]             park_free;
+  logic      [        PARK_SLOTS-1:0]                  park_valid_q;
+  logic      [        PARK_SLOTS-1:0]                  park_ready_q;
+  logic      [        PARK_SLOTS-1:0][     WALK_W-1:0] park_walk_q;
+  elk_gjob_t [        PARK_SLOTS-1:0]                  park_job_q;
+  logic      [        PARK_SLOTS-1:0][XL_GATHER_W-1:0] park_gnum_q;
+  logic                                                park_pick_valid;
+  logic      [$clog2(PARK_SLOTS)-1:0]                  park_pick;
+  logic                                                park_free_valid;
+  logic      [$clog2(PARK_SLOTS)-1:0]                  park_free;
 
   always_comb begin
     park_pick_valid = 1'b0;
@@ -159,31 +160,32 @@ module elk_gather_xlt
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
 
-  logic         [ SLOTS-1:0]              slot_valid_q;
-  elk_gjob_t    [ SLOTS-1:0]              job_q;
-  elk_gblocks_t [ SLOTS-1:0]              blocks_q;
-  logic         [ SLOTS-1:0][  BLK_W-1:0] req_cnt_q;
-  logic         [ SLOTS-1:0][  BLK_W-1:0] rsp_cnt_q;
-  logic         [ SLOTS-1:0]              sent_q;  // no more lookups to send
-  logic         [ SLOTS-1:0]              stop_q;
-  logic         [ SLOTS-1:0]              miss_q;
-  logic         [ SLOTS-1:0]              fault_q;
-  logic         [ SLOTS-1:0][BLOCK_W-1:0] fault_blk_q;
-  logic         [ SLOTS-1:0][ WALK_W-1:0] walk_q;
-  logic         [ SLOTS-1:0]              walk_seen_q;
-  logic         [ SLOTS-1:0]              drop_q;
-  logic         [SLOT_W-1:0]              head_q;
-  logic         [SLOT_W-1:0]              tail_q;
-  logic         [  SLOT_W:0]              count_q;
-  logic                                   req_hold_q;  // lookup offered and not yet taken
+  logic         [ SLOTS-1:0]                  slot_valid_q;
+  elk_gjob_t    [ SLOTS-1:0]                  job_q;
+  elk_gblocks_t [ SLOTS-1:0]                  blocks_q;
+  logic         [ SLOTS-1:0][      BLK_W-1:0] req_cnt_q;
+  logic         [ SLOTS-1:0][      BLK_W-1:0] rsp_cnt_q;
+  logic         [ SLOTS-1:0]                  sent_q;  // no more lookups to send
+  logic         [ SLOTS-1:0]                  stop_q;
+  logic         [ SLOTS-1:0]                  miss_q;
+  logic         [ SLOTS-1:0]                  fault_q;
+  logic         [ SLOTS-1:0][    BLOCK_W-1:0] fault_blk_q;
+  logic         [ SLOTS-1:0][     WALK_W-1:0] walk_q;
+  logic         [ SLOTS-1:0]                  walk_seen_q;
+  logic         [ SLOTS-1:0]                  drop_q;
+  logic         [ SLOTS-1:0][XL_GATHER_W-1:0] gnum_q;  // gather number
+  logic         [SLOT_W-1:0]                  head_q;
+  logic         [SLOT_W-1:0]                  tail_q;
+  logic         [  SLOT_W:0]                  count_q;
+  logic                                       req_hold_q;  // lookup offered and not yet taken
 
   // Slot order
-  logic         [ SLOTS-1:0]              needs_xl;
-  logic         [ SLOTS-1:0]              outstanding;
-  logic                                   req_found;
-  logic         [SLOT_W-1:0]              req_slot;
-  logic                                   rsp_found;
-  logic         [SLOT_W-1:0]              rsp_slot;
+  logic         [ SLOTS-1:0]                  needs_xl;
+  logic         [ SLOTS-1:0]                  outstanding;
+  logic                                       req_found;
+  logic         [SLOT_W-1:0]                  req_slot;
+  logic                                       rsp_found;
+  logic         [SLOT_W-1:0]                  rsp_slot;
 
   always_comb begin
     req_found = 1'b0;
@@ -227,7 +229,9 @@ module elk_gather_xlt
           ctx: req_job.ctx,
           seq_id: req_job.seq_id,
           bt_base: req_job.bt_base,
-          block: req_first_blk + BLOCK_W'(req_cnt_q[req_slot])
+          block: req_first_blk + BLOCK_W'(req_cnt_q[req_slot]),
+          gather: gnum_q[req_slot],
+          first: (req_cnt_q[req_slot] == '0)
       };
   assign xl_req_last_block_o = req_job.last_block;
   assign req_take = xl_req_valid_o && xl_req_ready_i;
@@ -278,15 +282,52 @@ module elk_gather_xlt
                          !flush_head && park_free_valid;
   assign release_now = to_bg || to_park || restart || (resolved && (drop_q[head_q] || flush_head));
 
+  // GATHER NUMBERS
+  // A gather takes a number at intake and keeps it through parking and retries, so the translator
+  // can tell which gather a lookup belongs to. Numbers in use never exceed the slots and parking
+  // slots together, so one is always free when intake has room.
+  localparam int unsigned GNUMS = SLOTS + PARK_SLOTS;
+
+  logic [XL_GATHERS-1:0] gnum_busy_q;
+  logic [XL_GATHERS-1:0] gnum_free;
+  logic [XL_GATHER_W-1:0] gnum_new;
+  logic gnum_found;
+
+  always_comb begin
+    gnum_found = 1'b0;
+    gnum_new   = '0;
+    for (int g = GNUMS - 1; g >= 0; g--) begin
+      if (!gnum_busy_q[g]) begin
+        gnum_found = 1'b1;
+        gnum_new   = XL_GATHER_W'(g);
+      end
+    end
+  end
+
+  always_comb begin
+    gnum_free = '0;
+    if (release_now && !restart && !to_park) begin
+      gnum_free[gnum_q[head_q]] = 1'b1;
+    end
+    if (flush_valid_i) begin
+      for (int i = 0; i < PARK_SLOTS; i++) begin
+        if (park_valid_q[i] && (park_job_q[i].ctx == flush_ctx_i)) begin
+          gnum_free[park_gnum_q[i]] = 1'b1;
+        end
+      end
+    end
+  end
+
   // INTAKE
   // A gather whose walk has finished goes back to the tail and looks up all its blocks again. The
   // intake ready leaves the flush out to meet timing.
-  logic      slot_room;
-  logic      load_restart;
-  logic      load_park;
-  logic      load_gi;
-  logic      load_valid;
-  elk_gjob_t load_job;
+  logic                        slot_room;
+  logic                        load_restart;
+  logic                        load_park;
+  logic                        load_gi;
+  logic                        load_valid;
+  elk_gjob_t                   load_job;
+  logic      [XL_GATHER_W-1:0] load_gnum;
 
   assign slot_room    = (count_q != (SLOT_W + 1)'(SLOTS)) && !restart_ready;
   assign load_restart = restart;
@@ -297,11 +338,14 @@ module elk_gather_xlt
   always_comb begin
     load_valid = 1'b0;
     load_job   = in_job;
+    load_gnum  = gnum_new;
     if (load_restart) begin
       load_job   = head_job;
+      load_gnum  = gnum_q[head_q];
       load_valid = 1'b1;
     end else if (load_park) begin
       load_job   = park_job_q[park_pick];
+      load_gnum  = park_gnum_q[park_pick];
       load_valid = !(flush_valid_i && flush_ctx_i == load_job.ctx);
     end else if (load_gi) begin
       load_valid = 1'b1;
@@ -323,6 +367,8 @@ module elk_gather_xlt
       walk_q       <= '0;
       walk_seen_q  <= '0;
       drop_q       <= '0;
+      gnum_q       <= '0;
+      gnum_busy_q  <= '0;
       head_q       <= '0;
       tail_q       <= '0;
       count_q      <= '0;
@@ -381,8 +427,11 @@ module elk_gather_xlt
         fault_q[tail_q]      <= 1'b0;
         walk_seen_q[tail_q]  <= 1'b0;
         drop_q[tail_q]       <= 1'b0;
+        gnum_q[tail_q]       <= load_gnum;
         tail_q               <= tail_q + SLOT_W'(1);
       end
+
+      gnum_busy_q <= (gnum_busy_q & ~gnum_free) | (load_gi ? XL_GATHERS'(1) << gnum_new : '0);
 
       count_q <= count_q + (SLOT_W + 1)'(load_valid) - (SLOT_W + 1)'(release_now);
     end
@@ -405,6 +454,7 @@ module elk_gather_xlt
       park_ready_q <= '0;
       park_walk_q  <= '0;
       park_job_q   <= '0;
+      park_gnum_q  <= '0;
     end else begin
       for (int i = 0; i < PARK_SLOTS; i++) begin
         if (park_valid_q[i] && done_now[park_walk_q[i]]) begin
@@ -426,6 +476,7 @@ module elk_gather_xlt
         park_ready_q[park_free] <= done_now[walk_q[head_q]];
         park_walk_q[park_free]  <= walk_q[head_q];
         park_job_q[park_free]   <= head_job;
+        park_gnum_q[park_free]  <= gnum_q[head_q];
       end
     end
   end
@@ -455,6 +506,10 @@ module elk_gather_xlt
   `ELK_ASSERT(SlotsCounted, count_q == (SLOT_W + 1)'($countones(slot_valid_q)))
   `ELK_ASSERT(HoldKeepsSlot, req_hold_q |-> req_found && !sent_q[req_slot])
   `ELK_ASSERT(ParkNotWhenFull, to_park |-> park_free_valid)
+  `ELK_ASSERT(GatherNumberFree, load_gi |-> gnum_found)
+  `ELK_ASSERT(GatherNumbersCounted, $countones(gnum_busy_q) == $countones(slot_valid_q)
+              + $countones(park_valid_q))
+  `ELK_ASSERT_INIT(GatherNumbersFit, GNUMS <= XL_GATHERS)
   `ELK_ASSERT_KNOWN(GiReadyKnown, gi_ready_o)
   `ELK_ASSERT_KNOWN(XlReqValidKnown, xl_req_valid_o)
   `ELK_COVER(CoverPark, to_park)

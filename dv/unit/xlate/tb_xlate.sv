@@ -650,6 +650,8 @@ module tb_xlate;
       r.seq_id = seqs[gathers[g].seq].id;
       r.bt_base = seqs[gathers[g].seq].base;
       r.block = BLOCK_W'(gathers[g].block + gathers[g].sent);
+      r.gather = XL_GATHER_W'(g);
+      r.first = (gathers[g].sent == 0);
       vif.req_valid <= 1'b1;
       vif.req <= r;
       vif.last_block <= (last_block_override >= 0) ? BLOCK_W'(last_block_override) :
