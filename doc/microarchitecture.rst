@@ -643,6 +643,7 @@ Intake and translation
 - The oldest slot that has lookups left sends one ``xl_req`` a cycle for each logical block from ``t0 >> 4`` to ``(t0 + nt - 1) >> 4``, so the next gather starts its lookups while the one before waits for its responses. Responses are matched to requests in order, since the translator answers a fixed time after each request, and a response belongs to the oldest slot with a lookup outstanding. A request once offered is held until it is taken.
 - The first response that is not a hit stops the requests. A fault then completes the gather with ``TRAP_BT_FAULT`` and the number of that block, which is the lowest faulting block because every lower block hit.
 - A miss parks the whole gather in a parking buffer of four entries, with the walk number. A parked gather becomes ready when ``walk_done`` names its walk, or when that walk finished in the two cycles before the miss response arrived (a miss that joined a walk about to end). A ready parked gather takes a slot ahead of new uops and translates all its blocks again. A gather at the head whose walk has already finished goes straight back to the tail. If the parking buffer is full, the gather waits for its walk at the head, and the gathers behind it wait too.
+- Every uop taken on ``gi`` gets a gather number, the lowest free one of eight, and keeps it in its slot, in the parking buffer and through every retry until it leaves the unit. Each lookup carries the number and flags the first lookup of a pass, so the translator keeps one pin record per gather. Eight numbers cover four slots and four parking entries, so a free number exists whenever a slot is free.
 - ``LOAD`` is not translated. Its address is bits 33:0 of the word times 64.
 - ``cnt_xl_stall_o`` is high in a cycle in which some gather waits for a walk, parked and not ready or waiting at the head.
 
@@ -715,8 +716,10 @@ The translator (``elk_xlate``) caches block-table entries for the gather unit an
      - valid, fresh (not hit since install), age (3 bits), sequence id, logical block, fault flag, frame number, K scale and V scale
    * - walk slot, 4 of them
      - state (``WALK_FREE``, ``WALK_ISSUE``, ``WALK_DATA``, ``WALK_INSTALL``, ``WALK_FINISH``), sequence id, line index, address, last entry of the sequence in the line, cancelled and error flags, asked-for and taken masks of 8 bits, beat count, a 64-byte line buffer, and an age row against the other slots
-   * - pin record, 16 of them
+   * - pin record, one for each of the 16 gather numbers
      - context, sequence id, release block, named walk, done seen, the missed entry (none, waiting for the install, or its entry number) and one more entry number
+   * - last lookup, one for each gather number
+     - whether it hit, its entry number and whether an install has taken that entry since, and whether it wrote the record
    * - lookup register
      - the request, the last block of its sequence, and whether its context was flushed as it was taken
    * - AR order
@@ -742,7 +745,9 @@ The architecture leaves the policy open. A tree pseudo-LRU over 64 entries lost 
 Pins
 ~~~~
 
-A pin record is written by a miss and extended by a hit of the next block in the next cycle. The record of a miss that joined or started a walk waits for that walk to install the entry and then holds its entry number. The pinned mask of 64 bits is the OR of the decoded entry numbers of every record. A lookup matches the records by context, sequence and block, and releases the lowest that matches once the named walk has pulsed its done. A flush of the context or an invalidate of the sequence drops a record. The translator takes ``flush_valid_i`` and ``flush_ctx_i`` for this, which are the commit unit's flush at the top, and a record is not written for a lookup whose context was flushed in the cycle it was taken or compared, since the gather unit drops that gather.
+The record of a gather is indexed by the gather number of the lookup, so writing, extending and releasing it need no search of the records. A miss writes it, and the next lookup of the same gather extends it if that lookup hits and is not the first of a pass. The record of a miss that joined or started a walk waits for that walk to install the entry and then holds its entry number. The pinned mask of 64 bits is the OR of the decoded entry numbers of every record. A lookup releases the record of its own gather if the block matches and the named walk has pulsed its done, which costs one block compare after a 16-way select by gather number.
+
+The hit entry of a gather's last lookup is pinned only when the gather misses, possibly many cycles later. An install into that entry in the meantime, including in the cycle of the miss, clears its kept bit, and the miss then pins nothing for it. The retry looks that block up again and pins it if it misses there. A flush of the context or an invalidate of the sequence drops a record. The translator takes ``flush_valid_i`` and ``flush_ctx_i`` for this, which are the commit unit's flush at the top, and a record is not written for a lookup whose context was flushed in the cycle it was taken or compared, since the gather unit drops that gather.
 
 The architecture lets the next-line fetch take any free walk. We start it only when at least two walks are free, so that it never takes the last free walk from a demand miss. ``req_ready_o`` and ``rready_o`` rise one cycle after reset.
 

@@ -39,8 +39,6 @@ module elk_xlate
   localparam int unsigned LINE_BITS = BT_LINE_BYTES * 8;
   localparam int unsigned BEAT_CNT_W = (WALK_BEATS > 1) ? $clog2(WALK_BEATS) : 1;
   localparam int unsigned BASE_W = ADDR_W - 6;
-  localparam int unsigned NUM_PINS = 16;
-  localparam int unsigned PIN_IDX_W = $clog2(NUM_PINS);
   localparam logic [1:0] RESP_OKAY = 2'b00;
 
   typedef enum logic [2:0] {
@@ -407,80 +405,61 @@ module elk_xlate
   end
 
   // PINS
-  // A miss pins the entry it waits for and the entries hit next to it in the same run of
-  // lookups, until its context looks the last of them up again after the walk's done.
-  // Replacement never takes a pinned entry, so a parked gather keeps its entries until it
-  // retries.
-  logic [NUM_PINS-1:0] pin_valid_q;
-  logic [NUM_PINS-1:0][CTX_W-1:0] pin_ctx_q;
-  logic [NUM_PINS-1:0][SEQ_ID_W-1:0] pin_seq_q;
-  logic [NUM_PINS-1:0][BLOCK_W-1:0] pin_block_q;  // released by a lookup of this block
-  logic [NUM_PINS-1:0][WALK_W-1:0] pin_walk_q;
-  logic [NUM_PINS-1:0] pin_ended_q;  // walk_done seen
-  pin_state_e [NUM_PINS-1:0] pin_miss_q;
-  logic [NUM_PINS-1:0][OFFSET_W-1:0] pin_offset_q;
-  logic [NUM_PINS-1:0][ENTRY_IDX_W-1:0] pin_miss_idx_q;
-  logic [NUM_PINS-1:0] pin_other_q;
-  logic [NUM_PINS-1:0][ENTRY_IDX_W-1:0] pin_other_idx_q;
+  // Each gather number owns one pin record. A miss writes the record of its gather, and the
+  // gather's own retry releases it, so a parked gather keeps its entries whatever other gathers
+  // look up meanwhile. Replacement never takes a pinned entry.
+  logic [XL_GATHERS-1:0] pin_valid_q;
+  logic [XL_GATHERS-1:0][CTX_W-1:0] pin_ctx_q;
+  logic [XL_GATHERS-1:0][SEQ_ID_W-1:0] pin_seq_q;
+  logic [XL_GATHERS-1:0][BLOCK_W-1:0] pin_block_q;  // released by a lookup of this block
+  logic [XL_GATHERS-1:0][WALK_W-1:0] pin_walk_q;
+  logic [XL_GATHERS-1:0] pin_ended_q;  // walk_done seen
+  pin_state_e [XL_GATHERS-1:0] pin_miss_q;
+  logic [XL_GATHERS-1:0][OFFSET_W-1:0] pin_offset_q;
+  logic [XL_GATHERS-1:0][ENTRY_IDX_W-1:0] pin_miss_idx_q;
+  logic [XL_GATHERS-1:0] pin_other_q;
+  logic [XL_GATHERS-1:0][ENTRY_IDX_W-1:0] pin_other_idx_q;
 
-  // previous lookup, for runs of consecutive blocks
-  logic prev_valid_q;
-  logic [CTX_W-1:0] prev_ctx_q;
-  logic [SEQ_ID_W-1:0] prev_seq_q;
-  logic [BLOCK_W-1:0] prev_block_q;
-  logic prev_hit_q;
-  logic [ENTRY_IDX_W-1:0] prev_hit_idx_q;
+  // last lookup of each gather
+  logic [XL_GATHERS-1:0] last_hit_q;
+  logic [XL_GATHERS-1:0] last_kept_q;  // its hit entry not replaced since
+  logic [XL_GATHERS-1:0][ENTRY_IDX_W-1:0] last_hit_idx_q;
+  logic [XL_GATHERS-1:0] last_pin_q;  // it wrote the record
   logic [XLATE_ENTRIES-1:0] prev_hit_vec_q;
-  logic prev_pin_q;
-  logic [PIN_IDX_W-1:0] prev_pin_id_q;
+  logic prev_valid_q;
+  logic [XL_GATHER_W-1:0] prev_gather_q;
 
+  logic [XL_GATHER_W-1:0] lk_gather;
   logic run_next;
   logic lk_dropped;
+  logic [XL_GATHERS-1:0] last_replaced;
+  logic other_kept;
   logic pin_new;
-  logic pin_full;
-  logic [PIN_IDX_W-1:0] pin_free_id;
   logic pin_extend;
-  logic [NUM_PINS-1:0] pin_release_vec;
   logic pin_release;
-  logic [PIN_IDX_W-1:0] pin_release_id;
   logic [XLATE_ENTRIES-1:0] pinned;
 
-  assign run_next = prev_valid_q && (prev_ctx_q == lk_req_q.ctx) &&
-                    (prev_seq_q == lk_req_q.seq_id) &&
-                    (prev_block_q + BLOCK_W'(1) == lk_req_q.block);
+  assign lk_gather = lk_req_q.gather;
+  assign run_next = lk_valid_q && !lk_req_q.first;
   assign lk_dropped = lk_flushed_q || (flush_valid_i && (flush_ctx_i == lk_req_q.ctx)) ||
                       (inv_valid_i && (inv_seq_i == lk_req_q.seq_id));
-  // A miss after a non-hit of the same run needs no pin, because the gather stopped at the
+
+  // A miss after a non-hit of the same pass needs no pin, because the gather stopped at the
   // earlier block and retries from its first one.
-  assign pin_new = lk_valid_q && !hit && !lk_dropped && !(run_next && !prev_hit_q) && !pin_full;
-  assign pin_extend = hit && run_next && prev_pin_q && pin_valid_q[prev_pin_id_q] &&
-                      !pin_other_q[prev_pin_id_q];
+  assign pin_new = lk_valid_q && !hit && !lk_dropped && !(run_next && !last_hit_q[lk_gather]);
+  assign pin_extend = hit && run_next && last_pin_q[lk_gather] && pin_valid_q[lk_gather] &&
+                      !pin_other_q[lk_gather];
+  assign pin_release = lk_valid_q && pin_valid_q[lk_gather] && pin_ended_q[lk_gather] &&
+                       (pin_block_q[lk_gather] == lk_req_q.block);
 
   always_comb begin
-    pin_full = &pin_valid_q;
-    pin_free_id = '0;
-    pin_release_id = '0;
-    for (int unsigned p = 0; p < NUM_PINS; p++) begin
-      pin_release_vec[p] = lk_valid_q && pin_valid_q[p] && pin_ended_q[p] &&
-                           (pin_ctx_q[p] == lk_req_q.ctx) && (pin_seq_q[p] == lk_req_q.seq_id) &&
-                           (pin_block_q[p] == lk_req_q.block);
-    end
-    for (int p = NUM_PINS - 1; p >= 0; p--) begin
-      if (!pin_valid_q[p]) begin
-        pin_free_id = PIN_IDX_W'(p);
-      end
-      if (pin_release_vec[p]) begin
-        pin_release_id = PIN_IDX_W'(p);
-      end
-    end
-    pin_release = |pin_release_vec;
     pinned = '0;
-    for (int unsigned p = 0; p < NUM_PINS; p++) begin
-      if (pin_valid_q[p] && pin_miss_q[p] == PIN_HELD) begin
-        pinned[pin_miss_idx_q[p]] = 1'b1;
+    for (int unsigned g = 0; g < XL_GATHERS; g++) begin
+      if (pin_valid_q[g] && pin_miss_q[g] == PIN_HELD) begin
+        pinned[pin_miss_idx_q[g]] = 1'b1;
       end
-      if (pin_valid_q[p] && pin_other_q[p]) begin
-        pinned[pin_other_idx_q[p]] = 1'b1;
+      if (pin_valid_q[g] && pin_other_q[g]) begin
+        pinned[pin_other_idx_q[g]] = 1'b1;
       end
     end
   end
@@ -620,6 +599,17 @@ module elk_xlate
   end
 
   // PIN UPDATE
+  // An install into the entry that a gather hit last clears its kept bit, so a later miss of the
+  // gather does not pin an entry that now holds another tag.
+  always_comb begin
+    for (int unsigned g = 0; g < XL_GATHERS; g++) begin
+      last_replaced[g] = ins_write && !ins_match && (ins_target_idx == last_hit_idx_q[g]);
+    end
+  end
+
+  assign other_kept = last_kept_q[lk_gather] && !last_replaced[lk_gather] &&
+                      ent_valid_q[last_hit_idx_q[lk_gather]];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pin_valid_q     <= '0;
@@ -628,69 +618,68 @@ module elk_xlate
       pin_block_q     <= '0;
       pin_walk_q      <= '0;
       pin_ended_q     <= '0;
-      pin_miss_q      <= {NUM_PINS{PIN_NONE}};
+      pin_miss_q      <= {XL_GATHERS{PIN_NONE}};
       pin_offset_q    <= '0;
       pin_miss_idx_q  <= '0;
       pin_other_q     <= '0;
       pin_other_idx_q <= '0;
-      prev_valid_q    <= 1'b0;
-      prev_ctx_q      <= '0;
-      prev_seq_q      <= '0;
-      prev_block_q    <= '0;
-      prev_hit_q      <= 1'b0;
-      prev_hit_idx_q  <= '0;
+      last_hit_q      <= '0;
+      last_kept_q     <= '0;
+      last_hit_idx_q  <= '0;
+      last_pin_q      <= '0;
       prev_hit_vec_q  <= '0;
-      prev_pin_q      <= 1'b0;
-      prev_pin_id_q   <= '0;
+      prev_valid_q    <= 1'b0;
+      prev_gather_q   <= '0;
     end else begin
-      for (int unsigned p = 0; p < NUM_PINS; p++) begin
-        if (walk_done_valid_o && (walk_done_o == pin_walk_q[p])) begin
-          pin_ended_q[p] <= 1'b1;
+      for (int unsigned g = 0; g < XL_GATHERS; g++) begin
+        if (walk_done_valid_o && (walk_done_o == pin_walk_q[g])) begin
+          pin_ended_q[g] <= 1'b1;
         end
-        if (ins_write && (pin_miss_q[p] == PIN_PENDING) && (pin_walk_q[p] == ins_walk_q) &&
-            (pin_offset_q[p] == ins_offset_q)) begin
-          pin_miss_q[p]     <= PIN_HELD;
-          pin_miss_idx_q[p] <= ins_target_idx;
+        if (ins_write && (pin_miss_q[g] == PIN_PENDING) && (pin_walk_q[g] == ins_walk_q) &&
+            (pin_offset_q[g] == ins_offset_q)) begin
+          pin_miss_q[g]     <= PIN_HELD;
+          pin_miss_idx_q[g] <= ins_target_idx;
+        end
+        if (last_replaced[g]) begin
+          last_kept_q[g] <= 1'b0;
         end
       end
       if (pin_release) begin
-        pin_valid_q[pin_release_id] <= 1'b0;
+        pin_valid_q[lk_gather] <= 1'b0;
       end
       if (pin_extend) begin
-        pin_other_q[prev_pin_id_q]     <= 1'b1;
-        pin_other_idx_q[prev_pin_id_q] <= hit_idx;
-        pin_block_q[prev_pin_id_q]     <= lk_req_q.block;
+        pin_other_q[lk_gather]     <= 1'b1;
+        pin_other_idx_q[lk_gather] <= hit_idx;
+        pin_block_q[lk_gather]     <= lk_req_q.block;
       end
       if (pin_new) begin
-        pin_valid_q[pin_free_id]     <= 1'b1;
-        pin_ctx_q[pin_free_id]       <= lk_req_q.ctx;
-        pin_seq_q[pin_free_id]       <= lk_req_q.seq_id;
-        pin_block_q[pin_free_id]     <= lk_req_q.block;
-        pin_walk_q[pin_free_id]      <= rsp_o.walk;
-        pin_ended_q[pin_free_id]     <= 1'b0;
-        pin_miss_q[pin_free_id]      <= (join_walk || any_free) ? PIN_PENDING : PIN_NONE;
-        pin_offset_q[pin_free_id]    <= lk_offset;
-        pin_other_q[pin_free_id]     <= run_next && prev_hit_q && ent_valid_q[prev_hit_idx_q];
-        pin_other_idx_q[pin_free_id] <= prev_hit_idx_q;
+        pin_valid_q[lk_gather]     <= 1'b1;
+        pin_ctx_q[lk_gather]       <= lk_req_q.ctx;
+        pin_seq_q[lk_gather]       <= lk_req_q.seq_id;
+        pin_block_q[lk_gather]     <= lk_req_q.block;
+        pin_walk_q[lk_gather]      <= rsp_o.walk;
+        pin_ended_q[lk_gather]     <= 1'b0;
+        pin_miss_q[lk_gather]      <= (join_walk || any_free) ? PIN_PENDING : PIN_NONE;
+        pin_offset_q[lk_gather]    <= lk_offset;
+        pin_other_q[lk_gather]     <= run_next && last_hit_q[lk_gather] && other_kept;
+        pin_other_idx_q[lk_gather] <= last_hit_idx_q[lk_gather];
       end
-      // A record taken in this cycle holds the fields of an old one until the edge.
-      for (int unsigned p = 0; p < NUM_PINS; p++) begin
-        if (pin_valid_q[p] && ((inv_valid_i && (pin_seq_q[p] == inv_seq_i)) ||
-                               (flush_valid_i && (pin_ctx_q[p] == flush_ctx_i)))) begin
-          pin_valid_q[p] <= 1'b0;
+      // A record written in this cycle holds the fields of an old one until the edge.
+      for (int unsigned g = 0; g < XL_GATHERS; g++) begin
+        if (pin_valid_q[g] && ((inv_valid_i && (pin_seq_q[g] == inv_seq_i)) ||
+                               (flush_valid_i && (pin_ctx_q[g] == flush_ctx_i)))) begin
+          pin_valid_q[g] <= 1'b0;
         end
       end
-      prev_valid_q <= lk_valid_q;
       if (lk_valid_q) begin
-        prev_ctx_q     <= lk_req_q.ctx;
-        prev_seq_q     <= lk_req_q.seq_id;
-        prev_block_q   <= lk_req_q.block;
-        prev_hit_q     <= hit;
-        prev_hit_idx_q <= hit_idx;
+        last_hit_q[lk_gather]     <= hit;
+        last_kept_q[lk_gather]    <= hit;
+        last_hit_idx_q[lk_gather] <= hit_idx;
+        last_pin_q[lk_gather]     <= pin_new;
       end
       prev_hit_vec_q <= hit_vec;
-      prev_pin_q     <= pin_new;
-      prev_pin_id_q  <= pin_free_id;
+      prev_valid_q   <= lk_valid_q;
+      prev_gather_q  <= lk_gather;
     end
   end
 
@@ -800,19 +789,23 @@ module elk_xlate
   end
 
   // ASSERTIONS
-  logic                 dup_entry;
-  logic                 dup_walk;
-  logic                 finish_multi;
-  logic [ENTRY_IDX_W:0] pinned_count;
-  logic [ NUM_PINS-1:0] pin_ended_and_pending;
+  logic                  dup_entry;
+  logic                  dup_walk;
+  logic                  finish_multi;
+  logic [ ENTRY_IDX_W:0] pinned_count;
+  logic [XL_GATHERS-1:0] pin_ended_and_pending;
+  logic [XL_GATHERS-1:0] pin_kept_vec;
 
   always_comb begin
     dup_entry = 1'b0;
     dup_walk = 1'b0;
     finish_multi = 1'b0;
     pinned_count = '0;
-    for (int unsigned p = 0; p < NUM_PINS; p++) begin
-      pin_ended_and_pending[p] = pin_ended_q[p] && (pin_miss_q[p] == PIN_PENDING);
+    for (int unsigned g = 0; g < XL_GATHERS; g++) begin
+      pin_ended_and_pending[g] = pin_ended_q[g] && (pin_miss_q[g] == PIN_PENDING);
+      pin_kept_vec[g] = lk_valid_q && (XL_GATHER_W'(g) != lk_gather) && pin_valid_q[g] &&
+                        pin_ended_q[g] && (pin_ctx_q[g] == lk_req_q.ctx) &&
+                        (pin_seq_q[g] == lk_req_q.seq_id) && (pin_block_q[g] == lk_req_q.block);
     end
     for (int unsigned i = 0; i < XLATE_ENTRIES; i++) begin
       pinned_count += (ENTRY_IDX_W + 1)'(pinned[i]);
@@ -837,8 +830,6 @@ module elk_xlate
   `ELK_ASSERT(pinned_entries_valid, (pinned & ~ent_valid_q) == '0)
   `ELK_ASSERT(pinned_at_most_half, pinned_count <= (ENTRY_IDX_W + 1)'(XLATE_ENTRIES / 2))
   `ELK_ASSERT(install_has_victim, ins_write && !ins_match |-> victim_found)
-  `ELK_ASSERT(pin_record_free,
-              lk_valid_q && !hit && !lk_dropped && !(run_next && !prev_hit_q) |-> !pin_full)
   `ELK_ASSERT(pin_installed_before_done, (pin_ended_and_pending & pin_valid_q) == '0)
   `ELK_ASSERT(
       r_for_active_walk,
@@ -864,6 +855,8 @@ module elk_xlate
   `ELK_COVER(cover_unused_victim, ins_write && !ins_match && victim_free == '0 && victim_used == '0)
   `ELK_COVER(cover_pin_extend, pin_extend)
   `ELK_COVER(cover_pin_release, pin_release)
+  `ELK_COVER(cover_pin_extend_apart, pin_extend && !(prev_valid_q && prev_gather_q == lk_gather))
+  `ELK_COVER(cover_pin_kept_for_other, |pin_kept_vec)
   `ELK_COVER(cover_rewrite_in_place, ins_write && ins_match)
 
 endmodule
