@@ -264,7 +264,6 @@ module tb_xlate;
     lookup_t open_lookups[$];
     longint unsigned inv_count[NUM_SEQS];
     longint unsigned last_inv[NUM_SEQS];
-    longint unsigned last_answer[longint unsigned];  // by context, sequence and block
     longint unsigned walk_line[NUM_WALKS];
     bit walk_issued[NUM_WALKS];
     int unsigned miss_open[NUM_WALKS];
@@ -510,7 +509,6 @@ module tb_xlate;
       lookup_t l;
       int g;
       bit checked;
-      longint unsigned key;
       if (open_lookups.size() == 0) begin
         fail("response with no lookup");
         return;
@@ -545,20 +543,11 @@ module tb_xlate;
                ));
         end
       end
-      if (l.dropped || !gathers[g].active) begin
-        last_answer[answer_key(g, l.index)] = cycle;
-        return;
-      end
+      if (l.dropped || !gathers[g].active) return;
       gathers[g].answered++;
-      // A lookup of a block of the gather by its context after the done, from another gather,
-      // releases the pin as well.
       checked = gathers[g].retry && l.index < 2 && gathers[g].must_hit[l.index % 2] &&
           inv_count[gathers[g].seq] == gathers[g].inv_epoch &&
           (last_inv[gathers[g].seq] == 0 || last_inv[gathers[g].seq] + 1000 < gathers[g].started);
-      for (int i = 0; i < int'(gathers[g].nblocks); i++) begin
-        key = answer_key(g, i);
-        if (last_answer.exists(key) && last_answer[key] >= gathers[g].done_at) checked = 0;
-      end
       if (checked) begin
         retries_checked++;
         if (vif.rsp.status == XL_MISS) begin
@@ -584,13 +573,7 @@ module tb_xlate;
           if (traffic_on) fault_flush = int'(gathers[g].ctx);
         end
       end
-      last_answer[answer_key(g, l.index)] = cycle;
       if (gathers[g].answered == gathers[g].nblocks) finish_gather(g);
-    endfunction
-
-    function longint unsigned answer_key(int g, int index);
-      return (longint'(gathers[g].ctx) << 40) | (longint'(gathers[g].seq) << 20) |
-             longint'(gathers[g].block + index);
     endfunction
 
     // Which blocks the retry must find, by the pin rule: every block up to the one that missed,
@@ -1045,6 +1028,294 @@ module tb_xlate;
     $display("test partial line %s", (errors == errors_before) ? "passed" : "failed");
   endtask
 
+  // PIN STEPS
+  // The pin tests send one lookup at a time. A second replacement model leaves out the pin that
+  // each case is about and must lose that entry to the fill lines, so that a translator without
+  // the pin fails the retry.
+  localparam int K_GATHER = 2;
+  localparam int V_GATHER = 3;
+  localparam int SPLIT_GATHER = 4;
+  localparam int CHECK_GATHER = 6;
+  localparam int OTHER_GATHER = 7;
+  localparam int FILL_GATHER = 8;
+  localparam int FILL_FIRST_SEQ = 2;
+  localparam int unsigned FILL_LINES_MAX = 40;
+  localparam int unsigned RELEASE_LINES_MAX = 16;
+
+  cache_model  bare = new();
+  int unsigned fill_next;  // next line of the fill tables
+
+  function automatic void pin_gather(int g, int unsigned s, int unsigned block,
+                                     int unsigned nblocks, int unsigned ctx);
+    env.gathers[g].seq = s;
+    env.gathers[g].block = block;
+    env.gathers[g].nblocks = nblocks;
+    env.gathers[g].ctx = ctx;
+    env.gathers[g].sent = 0;
+    env.gathers[g].answered = 0;
+    env.gathers[g].stopped = 0;
+    env.gathers[g].waiting = 0;
+    env.gathers[g].retry = 0;
+    env.gathers[g].must_hit[0] = 0;
+    env.gathers[g].must_hit[1] = 0;
+    env.gathers[g].first_hit[0] = 0;
+    env.gathers[g].first_hit[1] = 0;
+    env.gathers[g].since = cycle;
+    env.gathers[g].started = cycle;
+    env.gathers[g].active = 1;
+  endfunction
+
+  // Sends the next block of the gather alone on the port and returns its status. The last block
+  // given is the end of the line, so that no hit starts a next-line fetch.
+  task automatic pin_lookup(int g, output elk_xl_status_e status);
+    int unsigned s = env.gathers[g].seq;
+    int unsigned block = env.gathers[g].block + env.gathers[g].sent;
+    env.last_block_override = (block / LINE_ENTRIES) * LINE_ENTRIES + LINE_ENTRIES - 1;
+    env.run_owner = g;
+    env.run_cycles(1);
+    env.run_owner = -1;
+    env.run_cycles(1);
+    if (xif.rsp_valid !== 1'b1) fail("no response in the cycle after a lookup");
+    status = xif.rsp.status;
+    void'(env.model.lookup(s, block));
+    void'(bare.lookup(s, block));
+    env.run_cycles(1);
+    env.last_block_override = -1;
+  endtask
+
+  task automatic pin_wait_done(int g);
+    int unsigned waited = 0;
+    while (env.gathers[g].active && !env.gathers[g].retry && waited < STUCK_CYCLES) begin
+      env.run_cycles(1);
+      waited++;
+    end
+    if (!env.gathers[g].retry) fail($sformatf("gather %0d saw no walk_done", g));
+  endtask
+
+  function automatic void pin_install(int unsigned s, int unsigned block);
+    bit mask[LINE_ENTRIES];
+    int unsigned line = block / LINE_ENTRIES;
+    longint unsigned base = (longint'(env.seqs[s].base) << 6) + 64 * line;
+    for (int k = 0; k < LINE_ENTRIES; k++) begin
+      elk_bt_entry_t raw = env.mem.read_entry(base + 8 * k);
+      mask[k] = (raw.valid && line * LINE_ENTRIES + k < env.seqs[s].blocks) ||
+          (k == int'(block % LINE_ENTRIES));
+    end
+    env.model.install(s, line, mask);
+    bare.install(s, line, mask);
+  endfunction
+
+  function automatic void pin_set(cache_model m, int unsigned s, int unsigned block, bit value);
+    int e = m.find(s, block);
+    if (e >= 0) m.pin[e] = value;
+  endfunction
+
+  // One gather of a fill table misses, waits for its walk and hits on its retry.
+  task automatic pin_fill(int unsigned ctx);
+    elk_xl_status_e status;
+    int unsigned s = FILL_FIRST_SEQ + fill_next / LINE_ENTRIES;
+    int unsigned block = (fill_next % LINE_ENTRIES) * LINE_ENTRIES;
+    longint unsigned walks = env.walks_issued;
+    if (s >= NUM_SEQS) begin
+      fail("the fill tables are used up");
+      return;
+    end
+    fill_next++;
+    pin_gather(FILL_GATHER, s, block, 1, ctx);
+    pin_lookup(FILL_GATHER, status);
+    if (status != XL_MISS) fail($sformatf("fill line %0d did not miss", fill_next - 1));
+    pin_wait_done(FILL_GATHER);
+    pin_install(s, block);
+    pin_set(env.model, s, block, 1);
+    pin_set(bare, s, block, 1);
+    pin_lookup(FILL_GATHER, status);
+    pin_set(env.model, s, block, 0);
+    pin_set(bare, s, block, 0);
+    if (status != XL_HIT) fail($sformatf("fill line %0d missed on its retry", fill_next - 1));
+    if (env.walks_issued != walks + 1) fail("a fill line took more than one walk");
+  endtask
+
+  function automatic bit pin_filled_since(int unsigned start, int e);
+    int unsigned s = env.model.seq[e];
+    return env.model.valid[e] && s >= FILL_FIRST_SEQ &&
+        (s - FILL_FIRST_SEQ) * LINE_ENTRIES + env.model.block[e] / LINE_ENTRIES >= start;
+  endfunction
+
+  // At least 64 installs, and more until the model holds lines of this phase in every entry that
+  // is not pinned.
+  task automatic pin_fill_all(int unsigned ctx, output int unsigned lines);
+    int unsigned start = fill_next;
+    for (lines = 1; lines <= FILL_LINES_MAX; lines++) begin
+      bit old_left = 0;
+      pin_fill(ctx);
+      if (lines < XLATE_ENTRIES / LINE_ENTRIES) continue;
+      foreach (env.model.valid[e]) begin
+        if (!env.model.pin[e] && !pin_filled_since(start, e)) old_left = 1;
+      end
+      if (!old_left) return;
+    end
+    fail("the fill lines left older entries that are not pinned");
+  endtask
+
+  // Hits of context 1 on fill entries that the model holds.
+  task automatic pin_other_context(int unsigned count);
+    elk_xl_status_e status;
+    int unsigned done = 0;
+    foreach (env.model.valid[e]) begin
+      if (done == count) break;
+      if (env.model.valid[e] && env.model.seq[e] >= FILL_FIRST_SEQ) begin
+        pin_gather(OTHER_GATHER, env.model.seq[e], env.model.block[e], 1, 1);
+        pin_lookup(OTHER_GATHER, status);
+        if (status != XL_HIT) fail("lookup of another context missed a cached entry");
+        done++;
+      end
+    end
+  endtask
+
+  // After the pins are gone, more fill lines take the entry as the model does, and a lookup of
+  // context 0 misses on it.
+  task automatic pin_released(int unsigned s, int unsigned block, output int unsigned lines);
+    elk_xl_status_e status;
+    for (lines = 0; lines < RELEASE_LINES_MAX && env.model.find(s, block) >= 0; lines++)
+      pin_fill(1);
+    if (env.model.find(s, block) >= 0) fail("the model keeps a released entry");
+    pin_gather(CHECK_GATHER, s, block, 1, 0);
+    pin_lookup(CHECK_GATHER, status);
+    if (status != XL_MISS) begin
+      fail($sformatf(
+           "seq %0d block %0d still cached after its pin was released", env.seqs[s].id, block));
+    end
+    while (env.gathers[CHECK_GATHER].active) begin
+      pin_wait_done(CHECK_GATHER);
+      if (!env.gathers[CHECK_GATHER].retry) break;
+      pin_install(s, block);
+      pin_lookup(CHECK_GATHER, status);
+    end
+  endtask
+
+  task automatic pin_setup();
+    env.reset_dut(3);
+    env.make_table(0, 8, 100, 0);
+    env.make_table(1, 16, 100, 0);
+    for (int i = FILL_FIRST_SEQ; i < NUM_SEQS; i++) env.make_table(i, 64, 100, 0);
+    bare.reset();
+    fill_next = 0;
+  endtask
+
+  // TEST: A PARKED GATHER KEEPS ITS PIN WHEN ANOTHER GATHER OF ITS CONTEXT HITS
+  // The K gather of context 0 misses and stays parked after its walk. The V gather of the same
+  // context hits the same block before enough installs to replace every entry that is not pinned.
+  task automatic test_pin_other_gather();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    longint unsigned walks;
+    int unsigned prefill;
+    int unsigned fill;
+    int unsigned after;
+    pin_setup();
+    pin_fill_all(1, prefill);
+
+    pin_gather(K_GATHER, 0, 2, 1, 0);
+    pin_lookup(K_GATHER, status);
+    if (status != XL_MISS) fail("K gather did not miss");
+    pin_wait_done(K_GATHER);
+    pin_install(0, 2);
+    pin_set(env.model, 0, 2, 1);
+
+    pin_gather(V_GATHER, 0, 2, 1, 0);
+    pin_lookup(V_GATHER, status);
+    if (status != XL_HIT) fail("V gather did not hit the entry of the parked K gather");
+
+    pin_fill_all(1, fill);
+    if (bare.find(0, 2) >= 0) fail("the fill lines would keep the entry without its pin");
+
+    walks = env.walks_issued;
+    pin_lookup(K_GATHER, status);
+    if (status != XL_HIT) begin
+      fail($sformatf(
+           "K gather missed on its retry, %0d cycles after its walk_done",
+           cycle - env.gathers[K_GATHER].done_at
+           ));
+    end
+    env.run_cycles(20);
+    if (env.walks_issued != walks) fail("K gather's retry started a walk");
+    if (env.gathers[K_GATHER].active) fail("K gather did not finish on its retry");
+
+    // A missed retry has walked the line again, so the model no longer holds the design's contents.
+    pin_set(env.model, 0, 2, 0);
+    if (errors == errors_before) pin_released(0, 2, after);
+    env.settle();
+    $display("test pin other gather: %0d, %0d and %0d fill lines", prefill, fill, after);
+    $display("test pin other gather %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
+  // TEST: THE TWO BLOCKS OF A GATHER APART
+  // Block 7 of a two-block gather hits, lookups of context 1 follow, and block 8 then misses on
+  // the next table line. Both entries must survive the fill lines until the retry, whose two
+  // blocks have a whole round of fill lines between them.
+  task automatic test_pin_split_gather();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    longint unsigned walks;
+    int unsigned prefill;
+    int unsigned fill;
+    int unsigned refill;
+    int unsigned release_first;
+    int unsigned release_second;
+    pin_setup();
+    pin_fill_all(1, prefill);
+
+    // block 7 hit once, so that the gather's hit starts no next-line fetch
+    pin_gather(CHECK_GATHER, 1, 7, 1, 0);
+    pin_lookup(CHECK_GATHER, status);
+    pin_wait_done(CHECK_GATHER);
+    pin_install(1, 7);
+    pin_lookup(CHECK_GATHER, status);
+    if (status != XL_HIT) fail("block 7 missed on its retry");
+
+    pin_gather(SPLIT_GATHER, 1, 7, 2, 0);
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_HIT) fail("first block of the split gather did not hit");
+    pin_set(env.model, 1, 7, 1);
+    pin_other_context(3);
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_MISS) fail("second block of the split gather did not miss");
+    pin_wait_done(SPLIT_GATHER);
+    pin_install(1, 8);
+    pin_set(env.model, 1, 8, 1);
+    pin_set(bare, 1, 8, 1);
+
+    pin_fill_all(1, fill);
+    if (bare.find(1, 7) >= 0) fail("the fill lines would keep block 7 without its pin");
+
+    walks = env.walks_issued;
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_HIT) fail("split gather missed block 7 on its retry");
+
+    // block 8 of the retry after another round of fill lines
+    pin_set(bare, 1, 8, 0);
+    pin_other_context(2);
+    pin_fill_all(1, refill);
+    if (bare.find(1, 8) >= 0) fail("the fill lines would keep block 8 without its pin");
+    walks += refill;
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_HIT) fail("split gather missed block 8 on its retry");
+    env.run_cycles(20);
+    if (env.walks_issued != walks) fail("split gather's retry started a walk");
+    if (env.gathers[SPLIT_GATHER].active) fail("split gather did not finish on its retry");
+
+    pin_set(env.model, 1, 7, 0);
+    pin_set(env.model, 1, 8, 0);
+    if (errors == errors_before) begin
+      pin_released(1, 7, release_first);
+      pin_released(1, 8, release_second);
+    end
+    env.settle();
+    $display("test pin split gather: %0d, %0d, %0d and %0d fill lines", prefill, fill, refill,
+             release_first + release_second);
+    $display("test pin split gather %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
   // TEST: RANDOM GATHERS
   task automatic test_random(longint unsigned cycles, string name);
     int errors_before = errors;
@@ -1083,6 +1354,8 @@ module tb_xlate;
     test_parked();
     test_inv_at_return();
     test_partial_line();
+    test_pin_other_gather();
+    test_pin_split_gather();
 
     for (int i = 0; i < NUM_RANDOM_SEQS; i++) begin
       env.make_table(i, (i == 0) ? 1 : $urandom_range(2, 120), 92, 6);
