@@ -1316,6 +1316,31 @@ module tb_xlate;
     $display("test pin split gather %s", (errors == errors_before) ? "passed" : "failed");
   endtask
 
+  // TEST: A FLUSH RELEASES THE PIN OF A PARKED GATHER
+  task automatic test_pin_flush();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    int unsigned prefill;
+    int unsigned after;
+    pin_setup();
+    pin_fill_all(1, prefill);
+
+    pin_gather(K_GATHER, 0, 2, 1, 0);
+    pin_lookup(K_GATHER, status);
+    if (status != XL_MISS) fail("K gather did not miss");
+    pin_wait_done(K_GATHER);
+    pin_install(0, 2);
+
+    env.pending_flush = 0;
+    while (env.pending_flush >= 0) env.run_cycles(1);
+    env.run_cycles(2);
+    if (env.gathers[K_GATHER].active) fail("flush left the K gather active");
+    pin_released(0, 2, after);
+    env.settle();
+    $display("test pin flush: %0d and %0d fill lines", prefill, after);
+    $display("test pin flush %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
   // TEST: RANDOM GATHERS
   task automatic test_random(longint unsigned cycles, string name);
     int errors_before = errors;
@@ -1356,6 +1381,7 @@ module tb_xlate;
     test_partial_line();
     test_pin_other_gather();
     test_pin_split_gather();
+    test_pin_flush();
 
     for (int i = 0; i < NUM_RANDOM_SEQS; i++) begin
       env.make_table(i, (i == 0) ? 1 : $urandom_range(2, 120), 92, 6);
