@@ -1069,7 +1069,7 @@ A pin keeps an entry for a gather that waits on a walk. Every gather number has 
 
 - the entry the miss is on, once the walk that the miss joined or started has installed it,
 - the entry hit by the previous lookup of the same pass of the gather (the block before), unless that entry has since been invalidated or taken by an install,
-- the entry hit by the next lookup of the same pass of the gather (the block after).
+- the entry hit by the next lookup of the same pass of the gather (the block after), if the record holds no entry of the block before.
 
 A miss whose previous lookup in the same pass of its gather did not hit pins nothing, because the gather stopped at the earlier block. A miss that writes the record drops whatever the record still pinned for an earlier pass of the gather.
 
