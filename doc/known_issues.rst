@@ -29,8 +29,7 @@ Weaknesses and open points
 - The translator's next-line fetch stops at the last entry of the sequence, which the gather unit now sends with each request. The translator's unit test and the top-level AXI slave check every walk address against the end of its table.
 - The formal proof of the scheduler's credit-aware WFQ mode covers three of the eight classes with weights that are powers of two from 1 to 128 (k-induction), and two classes with every weight (k-induction). Its table mode is proved to a depth of 14 cycles only. The read-tag proof covers the tag table and pending counts at four tags and eight registers. The scheduler's proofs take most of the time of ``make formal``.
 - The tag pipeline model does not hold the R beat in a register before the tag lookup, as the read-tag unit now does (see the protocol models document, What the models leave out).
-- The translator's pins are released by the first lookup of the pinned block by the same context after the walk's done, and that lookup may come from another gather of the context than the parked one, for example the ``V`` gather of a block whose ``K`` gather is parked. The parked gather then loses its protection until it retries. The entry was hit in that lookup, so it is among the last to be replaced, but the rule that no parked gather loses an entry before its retry holds only for gathers of different contexts. The translator cannot tell the gathers of one context apart at its ports.
-- The translator's pins of a two-block gather rely on the gather unit sending both blocks in consecutive cycles and leaving a cycle between gathers. A gather unit that sends them further apart gets only the pin of the block that missed.
+- A gather that leaves the gather unit while its pin record still holds an entry keeps that entry pinned until the next gather with the same number misses or looks the block up, or its context is flushed. This needs a fault before the gather's last pinned block. A gather of more than two blocks still has at most two entries pinned (the specification, Block-table translator).
 - The row monitor of the ``rows_*`` tests cannot tell which context took a step of the MAC array that reads no KV group when two contexts have such a step next. It leaves the step open and drops the row times involved, so some distances near a ``RESCALE``, ``ACCCLR`` or ``ACCRD`` of two contexts at once go uncounted. Seeds 1 to 5 left 288 to 1,227 open steps a run on the large build and up to 761 on the small one (``make top-large-rows_pv``, ``make top-large-rows_lane`` and the same on the small build), and the points the tests require were still reached on every seed.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
