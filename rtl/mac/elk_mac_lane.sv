@@ -189,7 +189,7 @@ module elk_mac_lane
   acc_row_t                               result;
   acc_row_t                               result_q;
   logic                                   acc_write;
-  logic                                   fwd_align_q;
+  logic      [QHEADS-1:0]                 fwd_align_q;  // one copy a head, to keep its fan-out low
   logic                                   fwd_acc_q;
   acc_row_t                               operand;
   acc_row_t                               operand_q;
@@ -197,14 +197,14 @@ module elk_mac_lane
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fwd_align_q <= 1'b0;
+      fwd_align_q <= '0;
       fwd_acc_q   <= 1'b0;
     end else begin
-      fwd_align_q <= acc_write && acc_slot_i.ctx == prod_slot_i.ctx && row_of(
+      fwd_align_q <= {QHEADS{acc_write && acc_slot_i.ctx == prod_slot_i.ctx && row_of(
           acc_slot_i.grp
       ) == row_of(
           prod_slot_i.grp
-      );
+      )}};
       fwd_acc_q <= acc_write && acc_slot_i.ctx == align_slot_i.ctx && row_of(
           acc_slot_i.grp
       ) == row_of(
@@ -213,7 +213,11 @@ module elk_mac_lane
     end
   end
 
-  assign operand = fwd_align_q ? result_q : row_rd_q;
+  always_comb begin
+    for (int h = 0; h < QHEADS; h++) begin
+      operand[h] = fwd_align_q[h] ? result_q[h] : row_rd_q[h];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     operand_q <= operand;
