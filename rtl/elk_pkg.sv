@@ -219,6 +219,144 @@ package elk_pkg;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  pold;  // previous mappings, released at map commit
   } elk_uop_t;
 
+  // RENAMED AND DISPATCHED INSTRUCTIONS
+  // After rename the register numbers of the source groups are no longer needed, and word bits
+  // above 37 have been decoded into other fields.
+  localparam int unsigned WORD_KEPT_W = 38;
+
+  typedef struct packed {
+    logic       valid;
+    logic [2:0] n;
+  } elk_grp_size_t;
+
+  // Rename output. Commit keeps the trap, the destinations and the sources in its entries and
+  // passes the rest to issue.
+  typedef struct packed {
+    logic [CTX_W-1:0]                      ctx;
+    logic [INUM_W-1:0]                     inum;
+    logic [WORD_KEPT_W-1:0]                word;
+    elk_op_e                               op;
+    elk_queue_e                            queue;
+    logic                                  is_mac;
+    elk_trap_e                             trap;
+    elk_grp_size_t                         src_a;
+    elk_grp_size_t                         src_b;
+    elk_grp_size_t                         src_c;
+    elk_areg_grp_t                         dst;
+    elk_cfg_snap_t                         cfg;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_a;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_b;
+    logic [PREG_W-1:0]                     psrc_c;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pdst;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pold;
+  } elk_ren_t;
+
+  // Dispatch register of the reorder buffer, with the fields that the issue queues read
+  typedef struct packed {
+    logic [CTX_W-1:0]                      ctx;
+    logic [INUM_W-1:0]                     inum;
+    logic [WORD_KEPT_W-1:0]                word;
+    elk_op_e                               op;
+    elk_queue_e                            queue;
+    logic                                  is_mac;
+    elk_grp_size_t                         src_a;
+    elk_grp_size_t                         src_b;
+    elk_grp_size_t                         src_c;
+    elk_grp_size_t                         dst;
+    elk_cfg_snap_t                         cfg;
+    logic [ROB_W-1:0]                      rob;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_a;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_b;
+    logic [PREG_W-1:0]                     psrc_c;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pdst;
+  } elk_dsp_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic elk_grp_size_t grp_size(input elk_areg_grp_t grp);
+    elk_grp_size_t size;
+    size.valid = grp.valid;
+    size.n     = grp.n;
+    return size;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic elk_areg_grp_t grp_unsize(input elk_grp_size_t size);
+    elk_areg_grp_t grp;
+    grp       = '0;
+    grp.valid = size.valid;
+    grp.n     = size.n;
+    return grp;
+  endfunction
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic elk_ren_t ren_pack(input elk_uop_t uop);
+    elk_ren_t ren;
+    ren.ctx    = uop.dec.ctx;
+    ren.inum   = uop.dec.inum;
+    ren.word   = uop.dec.word[WORD_KEPT_W-1:0];
+    ren.op     = uop.dec.op;
+    ren.queue  = uop.dec.queue;
+    ren.is_mac = uop.dec.is_mac;
+    ren.trap   = uop.dec.trap;
+    ren.src_a  = grp_size(uop.dec.src_a);
+    ren.src_b  = grp_size(uop.dec.src_b);
+    ren.src_c  = grp_size(uop.dec.src_c);
+    ren.dst    = uop.dec.dst;
+    ren.cfg    = uop.dec.cfg;
+    ren.psrc_a = uop.psrc_a;
+    ren.psrc_b = uop.psrc_b;
+    ren.psrc_c = uop.psrc_c;
+    ren.pdst   = uop.pdst;
+    ren.pold   = uop.pold;
+    return ren;
+  endfunction
+
+  // The trap is left out, because only instructions without one are dispatched.
+  function automatic elk_dsp_t dsp_pack(input elk_ren_t ren, input logic [ROB_W-1:0] rob);
+    elk_dsp_t dsp;
+    dsp.ctx    = ren.ctx;
+    dsp.inum   = ren.inum;
+    dsp.word   = ren.word;
+    dsp.op     = ren.op;
+    dsp.queue  = ren.queue;
+    dsp.is_mac = ren.is_mac;
+    dsp.src_a  = ren.src_a;
+    dsp.src_b  = ren.src_b;
+    dsp.src_c  = ren.src_c;
+    dsp.dst    = grp_size(ren.dst);
+    dsp.cfg    = ren.cfg;
+    dsp.rob    = rob;
+    dsp.psrc_a = ren.psrc_a;
+    dsp.psrc_b = ren.psrc_b;
+    dsp.psrc_c = ren.psrc_c;
+    dsp.pdst   = ren.pdst;
+    return dsp;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic elk_uop_t dsp_unpack(input elk_dsp_t dsp);
+    elk_uop_t uop;
+    uop                           = '0;
+    uop.dec.ctx                   = dsp.ctx;
+    uop.dec.inum                  = dsp.inum;
+    uop.dec.word[WORD_KEPT_W-1:0] = dsp.word;
+    uop.dec.op                    = dsp.op;
+    uop.dec.queue                 = dsp.queue;
+    uop.dec.is_mac                = dsp.is_mac;
+    uop.dec.trap                  = TRAP_NONE;
+    uop.dec.src_a                 = grp_unsize(dsp.src_a);
+    uop.dec.src_b                 = grp_unsize(dsp.src_b);
+    uop.dec.src_c                 = grp_unsize(dsp.src_c);
+    uop.dec.dst                   = grp_unsize(dsp.dst);
+    uop.dec.cfg                   = dsp.cfg;
+    uop.rob                       = dsp.rob;
+    uop.psrc_a                    = dsp.psrc_a;
+    uop.psrc_b                    = dsp.psrc_b;
+    uop.psrc_c                    = dsp.psrc_c;
+    uop.pdst                      = dsp.pdst;
+    return uop;
+  endfunction
+
   // COMPLETION, COMMIT AND TRAP
   typedef struct packed {
     logic [CTX_W-1:0]  ctx;
@@ -246,20 +384,22 @@ package elk_pkg;
   } elk_srcs_t;
 
   // Instructions that complete at allocation read no register and are not counted.
-  function automatic elk_srcs_t uop_srcs(input elk_uop_t uop);
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic elk_srcs_t ren_srcs(input elk_ren_t ren);
     elk_srcs_t srcs;
     logic      counted;
-    counted = (uop.dec.queue != Q_NONE);
+    counted = (ren.queue != Q_NONE);
     for (int i = 0; i < MAX_GROUP_REGS; i++) begin
-      srcs.valid[i] = counted && uop.dec.src_a.valid && (3'(i) < uop.dec.src_a.n);
-      srcs.preg[i]  = uop.psrc_a[i];
-      srcs.valid[MAX_GROUP_REGS+i] = counted && uop.dec.src_b.valid && (3'(i) < uop.dec.src_b.n);
-      srcs.preg[MAX_GROUP_REGS+i]  = uop.psrc_b[i];
+      srcs.valid[i] = counted && ren.src_a.valid && (3'(i) < ren.src_a.n);
+      srcs.preg[i]  = ren.psrc_a[i];
+      srcs.valid[MAX_GROUP_REGS+i] = counted && ren.src_b.valid && (3'(i) < ren.src_b.n);
+      srcs.preg[MAX_GROUP_REGS+i]  = ren.psrc_b[i];
     end
-    srcs.valid[MAX_SRCS-1] = counted && uop.dec.src_c.valid;
-    srcs.preg[MAX_SRCS-1]  = uop.psrc_c;
+    srcs.valid[MAX_SRCS-1] = counted && ren.src_c.valid;
+    srcs.preg[MAX_SRCS-1]  = ren.psrc_c;
     return srcs;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   typedef struct packed {
     elk_trap_e         cause;

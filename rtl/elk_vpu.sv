@@ -88,10 +88,11 @@ module elk_vpu
 
   // RENAME TO COMMIT, COMMIT TO ISSUE
   logic                          ren_valid;
-  elk_uop_t                      ren;
+  elk_ren_t                      ren;
   logic                          ren_ready;
   logic                          dsp_valid;
-  elk_uop_t                      dsp;
+  elk_dsp_t                      dsp;
+  elk_uop_t                      dsp_uop;
   logic                          dsp_ready;
 
   // ISSUE PORTS
@@ -448,11 +449,13 @@ module elk_vpu
   );
 
   // ISSUE
+  assign dsp_uop = dsp_unpack(dsp);
+
   elk_issue u_issue (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .dsp_valid_i    (dsp_valid),
-    .dsp_i          (dsp),
+    .dsp_i          (dsp_uop),
     .dsp_ready_o    (dsp_ready),
     .gi_valid_o     (gi_valid),
     .gi_o           (gi),

@@ -41,7 +41,7 @@ module elk_tb_commit_tap
     input logic                      clk_i,
     input logic                      rst_ni,
     input logic                      dsp_valid_o,
-    input elk_uop_t                  dsp_o,
+    input elk_dsp_t                  dsp_o,
     input logic                      dsp_ready_i,
     input logic                      cmt_valid_o,
     input elk_cmt_t                  cmt_o,
@@ -51,18 +51,30 @@ module elk_tb_commit_tap
     input logic          [CTX_W-1:0] flush_ctx_o,
     input logic                      trap_valid_o,
     input logic          [CTX_W-1:0] trap_ctx_o,
-    input elk_trap_rec_t             trap_rec_o
+    input elk_trap_rec_t             trap_rec_o,
+    input elk_areg_grp_t [NUM_ROB-1:0] entry_dst_q,
+    input logic [NUM_ROB-1:0][MAX_GROUP_REGS-1:0][PREG_W-1:0] entry_pold_q
 );
   import elk_tb_pkg::elk_reg_monitor;
   import elk_tb_pkg::elk_row_monitor;
 
+  // The dispatch register leaves out the destination number and the previous mappings, which
+  // the register monitor checks, so they are taken from the entry.
+  elk_uop_t dsp_uop;
+
+  always_comb begin
+    dsp_uop = dsp_unpack(dsp_o);
+    dsp_uop.dec.dst = entry_dst_q[dsp_o.rob];
+    dsp_uop.pold = entry_pold_q[dsp_o.rob];
+  end
+
   always @(posedge clk_i) begin
     if (elk_row_monitor::current != null && rst_ni) begin
-      if (dsp_valid_o && dsp_ready_i) elk_row_monitor::current.tap_dispatch(dsp_o);
+      if (dsp_valid_o && dsp_ready_i) elk_row_monitor::current.tap_dispatch(dsp_uop);
       if (flush_valid_o) elk_row_monitor::current.tap_flush(flush_ctx_o);
     end
     if (elk_reg_monitor::current != null && rst_ni) begin
-      if (dsp_valid_o && dsp_ready_i) elk_reg_monitor::current.tap_entry(dsp_o);
+      if (dsp_valid_o && dsp_ready_i) elk_reg_monitor::current.tap_entry(dsp_uop);
       if (map_valid_o) elk_reg_monitor::current.tap_map(map_o);
       if (cmt_valid_o) elk_reg_monitor::current.tap_commit(cmt_o);
       if (flush_valid_o) elk_reg_monitor::current.tap_flush(flush_ctx_o);
@@ -78,19 +90,19 @@ module elk_tb_commit_tap
   logic [RING_SIZE_W+VL_W+2:0] scatter_end;
   logic [TOKEN_W:0] gather_end;
 
-  assign scatter_end = (RING_SIZE_W + VL_W + 3)'(dsp_o.dec.cfg.ring.wptr) +
-      ((RING_SIZE_W + VL_W + 3)'(dsp_o.dec.cfg.vl) << dsp_o.dec.word[33:32]);
-  assign gather_end = (TOKEN_W + 1)'(dsp_o.dec.word[15:0]) + (TOKEN_W + 1)'(dsp_o.dec.word[23:16]);
+  assign scatter_end = (RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.ring.wptr) +
+      ((RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.vl) << dsp_o.word[33:32]);
+  assign gather_end = (TOKEN_W + 1)'(dsp_o.word[15:0]) + (TOKEN_W + 1)'(dsp_o.word[23:16]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wraps_q <= '0;
       tail_q  <= '0;
     end else if (dsp_valid_o && dsp_ready_i) begin
-      wraps_q[dsp_o.dec.ctx][dsp_o.rob] <= dsp_o.dec.op == OP_SCATTER &&
-          scatter_end > (RING_SIZE_W + VL_W + 3)'(dsp_o.dec.cfg.ring.size);
-      tail_q[dsp_o.dec.ctx][dsp_o.rob] <= dsp_o.dec.op == OP_GATHER &&
-          dsp_o.dec.cfg.seq.len[3:0] == 4'd1 && gather_end == (TOKEN_W + 1)'(dsp_o.dec.cfg.seq.len);
+      wraps_q[dsp_o.ctx][dsp_o.rob] <= dsp_o.op == OP_SCATTER &&
+          scatter_end > (RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.ring.size);
+      tail_q[dsp_o.ctx][dsp_o.rob] <= dsp_o.op == OP_GATHER &&
+          dsp_o.cfg.seq.len[3:0] == 4'd1 && gather_end == (TOKEN_W + 1)'(dsp_o.cfg.seq.len);
     end
   end
 

@@ -5,10 +5,10 @@ module elk_commit
     input  logic                                    clk_i,
     input  logic                                    rst_ni,
     input  logic                                    ren_valid_i,
-    input  elk_uop_t                                ren_i,
+    input  elk_ren_t                                ren_i,
     output logic                                    ren_ready_o,
     output logic                                    dsp_valid_o,
-    output elk_uop_t                                dsp_o,
+    output elk_dsp_t                                dsp_o,
     input  logic                                    dsp_ready_i,
     input  logic                                    cpl_load_valid_i,
     input  elk_cpl_t                                cpl_load_i,
@@ -106,7 +106,7 @@ module elk_commit
 
   // OUTPUT REGISTERS
   logic dsp_valid_q;
-  elk_uop_t dsp_q;
+  elk_dsp_t dsp_q;
   logic cmt_valid_q;
   elk_cmt_t cmt_q;
   logic map_valid_q;
@@ -175,18 +175,18 @@ module elk_commit
   // ALLOCATION AND DISPATCH
   // Words of a trapped context are still in the pipeline only until its flush, so they are
   // taken and dropped rather than allocated.
-  assign ren_ctx = ren_i.dec.ctx;
+  assign ren_ctx = ren_i.ctx;
   assign ren_drop = trapped_q[ren_ctx];
-  assign ren_forward = (ren_i.dec.queue != Q_NONE);
-  assign dsp_kill = dsp_valid_q && flush_valid_o && (dsp_q.dec.ctx == flush_ctx_o);
+  assign ren_forward = (ren_i.queue != Q_NONE);
+  assign dsp_kill = dsp_valid_q && flush_valid_o && (dsp_q.ctx == flush_ctx_o);
   assign dsp_valid_o = dsp_valid_q && !dsp_kill;
   assign dsp_o = dsp_q;
   assign dsp_space = !dsp_valid_o || dsp_ready_i;
   assign ren_ready_o = ren_drop || (free_any && (!ren_forward || dsp_space));
   assign alloc = ren_valid_i && ren_ready_o && !ren_drop;
 
-  assign alloc_trap = ren_forward ? TRAP_NONE : ren_i.dec.trap;
-  assign alloc_info = (alloc_trap == TRAP_RING) ? INFO_W'(ren_i.dec.word[35:34]) : '0;
+  assign alloc_trap = ren_forward ? TRAP_NONE : ren_i.trap;
+  assign alloc_info = (alloc_trap == TRAP_RING) ? INFO_W'(ren_i.word[35:34]) : '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -200,8 +200,7 @@ module elk_commit
 
   always_ff @(posedge clk_i) begin
     if (alloc && ren_forward) begin
-      dsp_q <= ren_i;
-      dsp_q.rob <= alloc_idx;
+      dsp_q <= dsp_pack(ren_i, alloc_idx);
     end
   end
 
@@ -453,7 +452,7 @@ module elk_commit
       done_d[alloc_idx]   = !ren_forward;
       past_d[alloc_idx]   = !ren_forward && (alloc_trap == TRAP_NONE);
       mapped_d[alloc_idx] = 1'b0;
-      hazard_d[alloc_idx] = (ren_i.dec.trap != TRAP_NONE) || (ren_i.dec.queue == Q_LOAD);
+      hazard_d[alloc_idx] = (ren_i.trap != TRAP_NONE) || (ren_i.queue == Q_LOAD);
       trap_d[alloc_idx]   = alloc_trap;
       info_d[alloc_idx]   = alloc_info;
     end
@@ -482,12 +481,12 @@ module elk_commit
   always_ff @(posedge clk_i) begin
     if (alloc) begin
       entry_ctx_q[alloc_idx]  <= ren_ctx;
-      entry_num_q[alloc_idx]  <= ren_i.dec.inum[ROB_W-1:0];
-      entry_op_q[alloc_idx]   <= ren_i.dec.op;
-      entry_dst_q[alloc_idx]  <= ren_i.dec.dst;
+      entry_num_q[alloc_idx]  <= ren_i.inum[ROB_W-1:0];
+      entry_op_q[alloc_idx]   <= ren_i.op;
+      entry_dst_q[alloc_idx]  <= ren_i.dst;
       entry_pdst_q[alloc_idx] <= ren_i.pdst;
       entry_pold_q[alloc_idx] <= ren_i.pold;
-      entry_srcs_q[alloc_idx] <= uop_srcs(ren_i);
+      entry_srcs_q[alloc_idx] <= ren_srcs(ren_i);
       if (count_q[ren_ctx] != '0) begin
         next_q[tail_q[ren_ctx]] <= alloc_idx;
       end
@@ -722,8 +721,8 @@ module elk_commit
   // allocation
   `ELK_ASSERT(a_alloc_free, alloc |-> !busy_q[alloc_idx])
   `ELK_ASSERT(a_alloc_number,
-              alloc |-> (ren_i.dec.inum == cmt_inum_q[ren_ctx] + INUM_W'(count_q[ren_ctx])))
-  `ELK_ASSERT(a_decode_trap_none, ren_valid_i && (ren_i.dec.trap != TRAP_NONE) |-> !ren_forward)
+              alloc |-> (ren_i.inum == cmt_inum_q[ren_ctx] + INUM_W'(count_q[ren_ctx])))
+  `ELK_ASSERT(a_decode_trap_none, ren_valid_i && (ren_i.trap != TRAP_NONE) |-> !ren_forward)
   `ELK_ASSERT(a_count_total, held_total == (COUNT_W + CTX_W)'(NUM_ROB))
   `ELK_ASSERT(a_free_count, free_count_q == COUNT_W'($countones(free_vec)))
 

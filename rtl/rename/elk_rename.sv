@@ -12,7 +12,7 @@ module elk_rename
 
     // RENAMED INSTRUCTIONS
     output logic     ren_valid_o,
-    output elk_uop_t ren_o,
+    output elk_ren_t ren_o,
     input  logic     ren_ready_i,
 
     // COMMIT, MAP COMMIT AND FLUSH
@@ -187,12 +187,12 @@ module elk_rename
 
   // STAGE
   logic     stage_valid_q;
-  elk_uop_t stage_q;
+  elk_ren_t stage_q;
   logic     stage_kill;
   logic     stage_free;
   logic     dec_flushed;
 
-  assign stage_kill  = stage_valid_q && flush_valid_i && (stage_q.dec.ctx == flush_ctx_i);
+  assign stage_kill  = stage_valid_q && flush_valid_i && (stage_q.ctx == flush_ctx_i);
   assign stage_free  = !stage_valid_q || ren_ready_i || stage_kill;
   assign dec_flushed = flush_valid_i && (dec_i.ctx == flush_ctx_i);
   assign dec_ready_o = stage_free && cap_ok && (need <= cand_count);
@@ -231,7 +231,7 @@ module elk_rename
 
   always_ff @(posedge clk_i) begin
     if (accept) begin
-      stage_q <= uop;
+      stage_q <= ren_pack(uop);
     end
   end
 
@@ -344,7 +344,7 @@ module elk_rename
   end
 
   assign count_new = stage_new_q && !stage_kill;
-  assign new_srcs  = uop_srcs(stage_q);
+  assign new_srcs  = ren_srcs(stage_q);
 
   always_comb begin
     cmt_regs = '0;

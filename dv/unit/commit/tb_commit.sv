@@ -59,6 +59,8 @@ module tb_commit;
   logic                                    dsp_valid;
   elk_uop_t                                dsp;
   logic                                    dsp_ready;
+  elk_ren_t                                ren_port;
+  elk_dsp_t                                dsp_port;
   logic          [        3:0]             cpl_valid;
   elk_cpl_t      [        3:0]             cpl;
   logic                                    rd_err_valid;
@@ -88,14 +90,18 @@ module tb_commit;
   logic          [        3:0]             read_done_valid;
   elk_srcs_t     [        3:0]             read_done;
 
+  // The bench drives and checks whole uops, and the ports carry their renamed fields.
+  assign ren_port = ren_pack(ren);
+  assign dsp      = dsp_unpack(dsp_port);
+
   elk_commit dut (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .ren_valid_i      (ren_valid),
-      .ren_i            (ren),
+      .ren_i            (ren_port),
       .ren_ready_o      (ren_ready),
       .dsp_valid_o      (dsp_valid),
-      .dsp_o            (dsp),
+      .dsp_o            (dsp_port),
       .dsp_ready_i      (dsp_ready),
       .cpl_load_valid_i (cpl_valid[P_LOAD]),
       .cpl_load_i       (cpl[P_LOAD]),
@@ -352,8 +358,7 @@ module tb_commit;
         fail($sformatf("dispatch of ctx %0d inum %0d not expected", c, dsp.dec.inum));
       end else begin
         expect_uop = fwd[c].pop_front();
-        expect_uop.rob = dsp.rob;
-        if (dsp != expect_uop)
+        if (dsp_port != dsp_pack(ren_pack(expect_uop), dsp.rob))
           fail($sformatf("dispatch ctx %0d inum %0d differs", c, dsp.dec.inum));
         if (rob_used[dsp.rob]) fail($sformatf("entry %0d given twice", dsp.rob));
         rob_used[dsp.rob] = 1'b1;
@@ -390,7 +395,7 @@ module tb_commit;
         end
         if (!(flush_valid && (flush_ctx == cpl[p].ctx))) begin
           exp_read_valid[p] = 1'b1;
-          exp_read[p] = (i < ins[c].size()) ? uop_srcs(ins[c][i].uop) : '0;
+          exp_read[p] = (i < ins[c].size()) ? ren_srcs(ren_pack(ins[c][i].uop)) : '0;
         end
         if (i < ins[c].size()) begin
           ins[c][i].complete = 1'b1;

@@ -21,7 +21,7 @@ module tb_rename;
   elk_dec_t                      dec;
   logic                          dec_ready;
   logic                          ren_valid;
-  elk_uop_t                      ren;
+  elk_ren_t                      ren;
   logic                          ren_ready;
   logic                          cmt_valid;
   elk_cmt_t                      cmt;
@@ -232,7 +232,7 @@ module tb_rename;
       map_valid          = cmt_valid;
       map                = cmt;
       read_done_valid[0] = cmt_valid;
-      read_done[0]       = uop_srcs(cmt_uop);
+      read_done[0]       = ren_srcs(ren_pack(cmt_uop));
     end
   end
 
@@ -417,14 +417,19 @@ module tb_rename;
       if (ren_valid && ren_ready) begin
         elk_uop_t u;
         int unsigned c;
-        u = ren;
-        c = u.dec.ctx;
+        u        = '0;
+        u.psrc_a = ren.psrc_a;
+        u.psrc_b = ren.psrc_b;
+        u.psrc_c = ren.psrc_c;
+        u.pdst   = ren.pdst;
+        u.pold   = ren.pold;
+        c        = ren.ctx;
         renamed++;
         if (expected.size() == 0) begin
           fail("rename output with nothing accepted");
         end else begin
-          if (expected[0] != u.dec) fail("rename output out of order or changed");
-          void'(expected.pop_front());
+          u.dec = expected.pop_front();
+          if (ren_pack(u) != ren) fail("rename output out of order or changed");
         end
         for (int i = 0; i < MAX_GROUP_REGS; i++) begin
           if (u.dec.src_a.valid && i < u.dec.src_a.n
@@ -822,7 +827,7 @@ module tb_rename;
   task automatic reads_end(input elk_uop_t u);
     @(negedge clk);
     early_read_valid = 1'b1;
-    early_read = uop_srcs(u);
+    early_read = ren_srcs(ren_pack(u));
     @(negedge clk);
     early_read_valid = 1'b0;
   endtask
