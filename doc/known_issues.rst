@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design (2,946,873 cells) meets the clock by the layout estimate (+0.4 ps) but misses by 357.7 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,865 of the 2,000 worst endpoints are in the MAC array. The scheduler's pick (``stale_q`` to ``pick_burst_q``, -329.6 ps, 39 endpoints) and the front end's configuration state (a command queue's read pointer to ``u_cfg_state`` ``spec_q``, -296.5 ps, 96 endpoints) follow. Neither was among the 2,000 worst in the run before the early release and the ALU timing pass, when the ALU followed the MAC array at -284 ps (its beat register into a lane's multiplier), and unit runs of each have moved by 250 ps between settings. The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints, nor is any ALU path among those of the whole block. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input. The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit of the large build were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. A third pass split the accumulate add into three stages, with the forwarding extended, and took the accumulate stage off the MAC array's failing paths (the array alone went from -515.3 ps to -353.7 ps under the ideal clock on the large build, its worst path then the token chain, with the ``synth-units-large`` rule run for ``elk_mac``). A ``PV`` of one context returns to the same accumulator every two cycles in the large build, so the three-stage loop needs the pick to hold such a step for a cycle, and that cut the read-beat busy fraction to 0.879 without the early release and 0.821 with it (``make top-large-attn_perf``). The third pass is therefore not in the design, except its tree for the largest exponent across the lanes, which gives the same value as the chain it replaced. Full rate with the clock needs an accumulate loop of two cycles, which missed the clock by 335 ps in the large build, or a reduction order that interleaves two tokens, which the specification would have to allow.
+- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design before the rename and dispatch registers were narrowed (2,946,873 cells) meets the clock by the layout estimate (+0.4 ps) but misses by 357.7 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,865 of the 2,000 worst endpoints are in the MAC array. The scheduler's pick (``stale_q`` to ``pick_burst_q``, -329.6 ps, 39 endpoints) and the front end's configuration state (a command queue's read pointer to ``u_cfg_state`` ``spec_q``, -296.5 ps, 96 endpoints) follow. Neither was among the 2,000 worst in the run before the early release and the ALU timing pass, when the ALU followed the MAC array at -284 ps (its beat register into a lane's multiplier), and unit runs of each have moved by 250 ps between settings. The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints, nor is any ALU path among those of the whole block. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input, and rename of the large build (see below). The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. A third pass split the accumulate add into three stages, with the forwarding extended, and took the accumulate stage off the MAC array's failing paths (the array alone went from -515.3 ps to -353.7 ps under the ideal clock on the large build, its worst path then the token chain, with the ``synth-units-large`` rule run for ``elk_mac``). A ``PV`` of one context returns to the same accumulator every two cycles in the large build, so the three-stage loop needs the pick to hold such a step for a cycle, and that cut the read-beat busy fraction to 0.879 without the early release and 0.821 with it (``make top-large-attn_perf``). The third pass is therefore not in the design, except its tree for the largest exponent across the lanes, which gives the same value as the chain it replaced. Full rate with the clock needs an accumulate loop of two cycles, which missed the clock by 335 ps in the large build, or a reduction order that interleaves two tokens, which the specification would have to allow.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - ``top-large-rows_pv`` fails on seed 1 since the early register release, because no ``PV`` revisit of one context has all three other contexts stepping in between, a point the test requires (``make top-large-rows_pv``). Every result matches the model, and seeds 2 and 3 reach the point and pass (``make top-large-rows_pv SEED=2``). The release changed when the contexts' words are decoded, and the test's stimulus does not force the case.
 - ``make pnr`` misses hold at the fast corner on the small build, at 163 of its endpoints, by up to 31.7 ps (``make pnr-report``). The layout ran on the design before the early register release and the ALU timing pass (1,118,330 cells). Every one of the 1,244,485 nets is routed with no router DRC violation, the SPEF and GDS exist, setup is met at both corners (+230.0 ps at the slow one) and hold at the slow corner (+24.2 ps). This was the second layout of the present floorplan, with the ports timed against a port clock 450 ps late and a hold margin of 10 ps (see the microarchitecture, Layout of the small build), and it removed both failures of the first, -12.7 ps of setup at ``psel_i`` and -2.1 ps of hold at MAC lane registers. 160 of the failing endpoints are outputs (mostly ``m_axi_wdata_o``, ``m_axi_araddr_o``, ``prdata_o`` and ``m_axi_wstrb_o``), whose registers see the clock at 414 to 450 ps at the fast corner, no later than the port clock, while the receiver's hold requirement and the uncertainty add 76 ps. Hold repair did not pad them. The three others are data and enable pins of a register-file macro, at -4.3, -1.5 and -0.8 ps after extraction. The fixes to try are a port latency for the outputs below that of the inputs, which the constraints allow with a second port clock, a hold margin of 20 ps, and a look at why repair leaves the output ports alone. The routed netlist passes the smoke test (``make signoff-smoke``) and the reset check from unknown state (``make signoff-reset``).
@@ -20,7 +20,7 @@ Weaknesses and open points
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
 - After an imprecise bus error the registers named as destinations by instructions at or after the record's number are undefined, because their mappings may have committed ahead of the discarded results. Software must write them again before a restart reads them (the specification, Traps and restart).
-- The early release more than doubles rename (23,335 to 52,693 cells in the large build) and adds 70% to commit (48,297 to 81,650 cells), mostly in the reader counts and the sources kept in each reorder-buffer entry. Synthesized alone, rename misses the ideal clock by 14.9 ps on the free-list refill and meets the layout estimate by 38 ps, and commit meets both (the ``make synth-units-large`` rule run on the two units). The small build and the whole block were not synthesized again.
+- The early release more than doubled rename (23,335 to 52,693 cells in the large build) and added 70% to commit (48,297 to 81,650 cells), in the reader counts and the sources kept in each reorder-buffer entry. Narrowing the rename and dispatch registers to the fields their consumers read took off under 1,000 cells in either unit (see the microarchitecture, Cell count, Rename and commit fields). On the present design, synthesized alone (``make synth-units-large`` and ``make synth-units-small`` run on the two units), rename is 55,641 cells in the large build and 26,328 in the small, and commit 81,733 and 66,780. Large rename misses the layout estimate by 19.2 ps and the ideal clock by 112.3 ps, from ``read_done_valid_i`` into the reader counts. Large commit misses the ideal clock by 108.8 ps and small commit by 133.5 ps, and both meet the layout estimate. The whole block was not synthesized again.
 - The sharing monitor of the testbench sees no register-file reads, so a register freed while an older reader still waits for it (review row R23) shows only in that reader's result. ``r23_squash_read_source`` therefore has the other contexts take and write freed registers within tens of cycles, while the readers wait hundreds more. The release tests also cannot see the stream slots, and place their cases for the slot depth of four in the package.
 - A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger until the class drains. With the reset caps of the small build the other context still gets the registers its words need and finishes (``room_blocked_class``). Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.
@@ -35,6 +35,6 @@ Weaknesses and open points
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
-- Rename and the reorder buffer's dispatch register still carry the whole decoded instruction, including the 64-bit word and the configuration snapshot. The issue queues keep only the fields their units read (see the microarchitecture, section Issue queues).
+- The rename register and the reorder buffer's dispatch register keep the fields of all three issue queues side by side, so a gather still carries the 88-bit ring and a scatter the 84 bits of sequence and geometry. Only the issue queue entries keep the fields of one unit (see the microarchitecture, section Issue queues).
 - The small build is 1.17 million cells, two thirds of its registers in the MAC array's lane state. After the lane-state redesign the MAC array alone is 792,759 cells (synthesized whole, see the microarchitecture's Cell count) with 151,962 registers in the small build, against 891,885 and 128,629 before, because its accumulator rows and query stay in flops and the row stages added pipeline registers. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
 - Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 35 rows, since m06 and m39 left it when their lines were removed.

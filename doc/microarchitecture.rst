@@ -63,10 +63,10 @@ The channels between the units are these.
      - decoded instruction (``elk_dec_t``) with its configuration snapshot
    * - ``ren``
      - rename, commit
-     - renamed uop (``elk_uop_t``)
+     - renamed instruction (``elk_ren_t``)
    * - ``dsp``
      - commit, issue
-     - uop with its reorder-buffer entry
+     - fields of the issue queues with the reorder-buffer entry (``elk_dsp_t``), rebuilt as ``elk_uop_t`` at the issue port
    * - ``gi``, ``si``, ``mi``, ``ai``
      - issue, gather, scatter, MAC array, ALU
      - uops at the issue point
@@ -339,6 +339,8 @@ Rename
 
 Rename (``elk_rename``) keeps a speculative and a committed map of 32 entries for each context, in flops, and resets both to ``32c + r``. In one cycle one instruction reads up to nine source registers and four previous destinations from the speculative map of its context, takes up to four new registers from the free list, writes them into the speculative map, and is registered for commit. The committed map follows the map commit events of commit (see Reorder buffer and commit, Map commit), which come ahead of the commits themselves. Sources read the map before the instruction's destinations are written, and a source that is also a destination gets its previous mapping. The next instruction of the context reads the updated map from the flops, so no bypass is needed.
 
+The rename register (``elk_ren_t``) keeps only what commit and issue read after it. The architectural numbers of the source groups are dropped once their physical registers are looked up, and only their valid bits and sizes stay. Word bits 63:38 are dropped too, because decode has already turned them into the opcode, the groups and the register count. The destination group keeps its base, which the commit event reports. A field that commit or issue starts to read must be added here and in the dispatch register.
+
 Free list
 ~~~~~~~~~
 
@@ -425,8 +427,9 @@ Allocation and dispatch
 
 A renamed uop is accepted when an entry is free and, unless it is complete at allocation, the dispatch register can take it. The dispatch register is the single output register towards issue, and ``ren_ready`` sees the issue queues only through ``dsp_ready``.
 
-- An instruction with ``dec.queue`` equal to ``Q_NONE`` is complete at allocation with ``dec.trap`` as its trap, and is not forwarded. For a ring misalignment found at decode the information word is the ring number from word bits 35:34.
+- An instruction with ``queue`` equal to ``Q_NONE`` is complete at allocation with ``trap`` as its trap, and is not forwarded. For a ring misalignment found at decode the information word is the ring number from word bits 35:34.
 - The per-context cap (``cap_rob``) is enforced only through ``rob_room``. ``rob_room[c]`` is high when the context holds at least ``ROOM_MARGIN`` fewer entries than its cap and at least ``ROOM_MARGIN`` entries are free. Ready refuses only when no entry is free, so a context can exceed its cap by the few words already past the front end.
+- The dispatch register (``elk_dsp_t``) holds the fields that the issue queues read, and the top level rebuilds ``elk_uop_t`` from it for the issue port, with every other field at zero. It leaves out the trap, which is always ``TRAP_NONE`` for a forwarded instruction, and the destination base and ``pold``, which stay in the entry. The register monitor of the testbench takes those two from the entry.
 - A word of a context that has a trap pending or recorded is accepted and dropped. Such words exist only between the trap and its flush, and the flush removes them everywhere else in the same cycle.
 
 Completion and commit
@@ -1324,7 +1327,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of cell area (the netlist of ``make pnr``, on the design before the early register release and the ALU timing pass), and the large build is 2,946,873 cells with 541,911 registers (``make synth``, on the present design). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, commit, issue, the translator, the gather unit, the scheduler, the scatter unit and the register file are from the present design, that of the ALU from the present design after its timing pass (see Timing, Vector ALU timing pass), that of the MAC array from its lane-state redesign before the second timing pass, and those of rename and the power controller from the design before the execution streams. The large-build rows of rename and commit are from the early release, and their small-build rows from before it (see Timing, Rename and commit after the early release). The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
+The small build is 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of cell area (the netlist of ``make pnr``, on the design before the early register release and the ALU timing pass), and the large build is 2,946,873 cells with 541,911 registers (``make synth``, on the present design before the rename and dispatch registers were narrowed). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, rename, commit, issue, the translator, the gather unit, the scheduler, the scatter unit and the register file are from the present design, that of the ALU from the present design after its timing pass (see Timing, Vector ALU timing pass), that of the MAC array from its lane-state redesign before the second timing pass, and that of the power controller from the design before the execution streams. Rename and commit were run last, after their stage registers were narrowed (see Rename and commit fields). The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
 
 .. list-table::
    :header-rows: 1
@@ -1340,15 +1343,15 @@ The small build is 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of
      - 51,757
      - 12,751
    * - ``elk_rename``
-     - 11,819
-     - 1,729
-     - 52,693
-     - 5,045
+     - 26,328
+     - 2,502
+     - 55,641
+     - 5,004
    * - ``elk_commit``
-     - 37,270
-     - 7,940
-     - 81,650
-     - 14,931
+     - 66,780
+     - 13,029
+     - 81,733
+     - 14,850
    * - ``elk_issue``
      - 41,221
      - 9,990
@@ -1395,10 +1398,10 @@ The small build is 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of
      - 271
      - 48
    * - Sum of units
-     - 1,159,858
-     - 231,286
-     - 2,912,042
-     - 535,618
+     - 1,203,877
+     - 237,148
+     - 2,915,073
+     - 535,496
 
 The five rerun units changed as below for timing (see Timing, Rerun units) and, in the issue unit, for the queue entries (see Issue queues, Entries). Both columns are from the present design, before and after those changes.
 
@@ -1475,6 +1478,57 @@ The five rerun units changed as below for timing (see Timing, Rerun units) and, 
 The issue unit's own timing changes add 839 cells on the large build (101,470 with the registered numbers alone), and the trimmed entries then remove 56,650. On the small build the same steps give 95,860 and 41,221. The register file grows by the registered bank writes, 2,133 registers on the large build.
 
 Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Everything else is in flops.
+
+Rename and commit fields
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Rename's output register and commit's dispatch register used to carry the whole uop (``elk_uop_t``, 481 bits in the large build and 463 in the small). They now keep only what their consumers read (see Rename, and Reorder buffer and commit, Allocation and dispatch). In the large build the rename register is 434 bits and the dispatch register 400, and in the small build 416 and 386. We synthesized both units alone before and after the change, in both builds, with ``make synth-units-large`` and ``make synth-units-small`` run for ``elk_rename`` and ``elk_commit``. Slacks are in ps, the first under the ideal clock and the second by the layout estimate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells before
+     - Registers before
+     - Slacks before
+     - Cells after
+     - Registers after
+     - Slacks after
+   * - ``elk_rename``
+     - large
+     - 55,707
+     - 5,045
+     - -196.6, -2.2
+     - 55,641
+     - 5,004
+     - -112.3, -19.2
+   * - ``elk_commit``
+     - large
+     - 82,022
+     - 14,931
+     - -106.8, +4.0
+     - 81,733
+     - 14,850
+     - -108.8, +4.5
+   * - ``elk_rename``
+     - small
+     - 27,078
+     - 2,543
+     - -5.9, +0.4
+     - 26,328
+     - 2,502
+     - -16.7, +0.6
+   * - ``elk_commit``
+     - small
+     - 66,939
+     - 13,106
+     - -67.2, +5.8
+     - 66,780
+     - 13,029
+     - -133.5, +12.8
+
+The change removes 41 registers from rename and 81 (large) or 77 (small) from commit, and under 1,000 cells from either unit. The growth of the early release is elsewhere. In rename it is the reader counts, 160 eight-bit counters in the large build, each compared with the nine sources of the newly renamed instruction and of each of the four completions. In commit it is the sources kept in each entry, 81 bits in the large build and 72 in the small, so 5,184 and 4,608 registers over the 64 entries. Rename's before run is of the same RTL as its figures in Timing, Rename and commit after the early release, and gives 3,014 more cells and -196.6 ps against -14.9 ps under the ideal clock, so those figures cannot be compared with these. The slacks moved by up to 84 ps with a change that shortens no timed path. Rename's worst path after the change, from ``read_done_valid_i`` into the reader counts, does not pass through the narrowed register.
 
 .. list-table::
    :header-rows: 1

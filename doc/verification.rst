@@ -76,8 +76,8 @@ Three monitors check registers while a program runs, so that a wrong value is ca
      - ``gw_valid_i``/``gw_i``, ``mw_valid_i``/``mw_i``/``mw_ready_o``, ``aw_valid_i``/``aw_i``/``aw_ready_o``
      - a shadow of every physical register group, updated by each accepted write, and the context of each MAC and ALU write. A ``gw`` write is a drain write
    * - ``elk_commit``
-     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``map_valid_o``/``map_o``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``
-     - the owner of each destination register, map commits, commits, flushes and bus errors
+     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``map_valid_o``/``map_o``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``, and the entry registers ``entry_dst_q`` and ``entry_pold_q``
+     - the owner of each destination register, map commits, commits, flushes and bus errors. The dispatch register does not carry the destination base and the previous mappings, so they are read from the entry
    * - ``elk_gather``
      - ``grant_valid_i``/``grant_i``
      - the address, register and groups of each granted burst, to find the groups a bus error leaves undefined
