@@ -141,6 +141,9 @@ class elk_test_attn extends elk_test;
     longint unsigned reads;
     longint unsigned read_cycle;
     longint unsigned late_beats = env.axi.tag_beats - env.axi.tag_beats_at_kv;
+    string busy_note = (name == "attn_perf250") ?
+        "fixed read latency of 250 cycles, reported only, no target" :
+        "target 0.90 with 4,096 INT8 tokens on four contexts";
     read_cycle = env.axi.cycle;
     env.apb.read64(APB_CNT_CYCLES, cycles);
     env.apb.read64(APB_CNT_RBEATS, beats);
@@ -151,9 +154,8 @@ class elk_test_attn extends elk_test;
     $display(
         "info: window of %0d cycles to the last KV beat, %0d R beats for tags, CNT_MACS %0d, CNT_VRF_RD %0d",
         cycles, beats, macs, reads);
-    $display(
-        "info: read-beat busy fraction %0.3f (target 0.90 with 4,096 INT8 tokens on four contexts)",
-        (cycles == 0) ? 0.0 : real'(beats) / real'(cycles));
+    $display("info: read-beat busy fraction %0.3f (%s)",
+             (cycles == 0) ? 0.0 : real'(beats) / real'(cycles), busy_note);
     $display("info: register reads per MAC %0.4f (target 0.125 or less), over the whole run",
              (macs == 0) ? 0.0 : real'(reads) / real'(macs));
     $display(
