@@ -201,6 +201,8 @@ The MAC array section of the specification fixes the accumulator row of every el
 
 Both tests run phases in which one to four contexts (one or two on the small build) each run one round at once. The first phases take one, two, three and four contexts in turn, and later ones every context or a random number. A round clears the accumulators in BF16, FP8 E4M3 or INT8, in turn over the phases, loads the query again when the format changed, converts random probabilities to BF16 under a random ``vl``, runs 6 to 14 random items and reads every accumulator out. INT8 groups are gathered from a permuted block table with their page scales from ``SGATHER``, and BF16 and FP8 groups are loaded. Group sizes, probability offsets and scale offsets are drawn from the legal ones. Reads return after 100 to 140 cycles with gaps on R, so the groups of several contexts land together and a ``PV`` takes each group as it lands, with other contexts' steps in between. Every ``ACCRD`` and ``QK`` result is checked at commit and scattered to a ring, and memory is compared with the model after every phase.
 
+A last phase forces a revisit with every other context stepping in between, which the random phases reach only on some seeds. Every context loads FP8 groups and clears its accumulators. Then each context in turn sends four ``PV`` of four registers, which fill its stream slot. Once its first KV group is read, each other context sends one ``PV`` of the fewest registers, and the first context sends a fifth ``PV`` only after those have been dispatched. The array picks the slot whose head arrived first, so the short ones run between the fourth and the fifth. Every accumulator is read out at the end.
+
 The testbench rebuilds the array's step order as the verification notes describe, and each test fails unless it reaches the points below.
 
 .. list-table::

@@ -386,7 +386,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - Context 1 finishes while context 0's class is blocked (``make top-small-room_blocked_class``)
    * - ``rows_pv``, ``rows_lane``
      - pass
-     - On seeds 1 to 5 of the large build both tests reached every ``PV`` revisit distance from 2 to at least 23 steps, ``PV`` behind ``PV`` at 2 steps, revisits with none to all three other contexts stepping in between, ``QK`` and ``PV`` of different contexts in consecutive steps, and in ``rows_lane`` ``RESCALE`` and ``ACCCLR`` behind ``PV`` and ``PV`` behind them at 2 steps and ``ACCRD`` 1 step behind ``PV`` (``make top-large-rows_pv``, ``make top-large-rows_lane``, ``SEED=1`` to ``5``). Every result matched the model. On the small build both tests pass on the same seeds (``make top-small-rows_pv``, ``make top-small-rows_lane``), with every result matching the model and every point reached from 8 steps up
+     - On seeds 1 to 5 of the large build both tests reached every ``PV`` revisit distance from 2 to at least 10 steps, ``PV`` behind ``PV`` at 2 steps, revisits with none to all three other contexts stepping in between (8 to 24 times a run with all three), ``QK`` and ``PV`` of different contexts in consecutive steps, and in ``rows_lane`` ``RESCALE`` and ``ACCCLR`` behind ``PV`` and ``PV`` behind them at 2 steps and ``ACCRD`` 1 step behind ``PV`` (``make top-large-rows_pv``, ``make top-large-rows_lane``, ``SEED=1`` to ``5``). Every result matched the model. On the small build both tests pass on the same seeds (``make top-small-rows_pv``, ``make top-small-rows_lane``), with every result matching the model and every point reached from 8 steps up
    * - ``r22_committed_write_pending``
      - pass
      - On seeds 1 to 5 the other contexts renamed 67 to 206 registers while A0 waited (34 to 121 on the small build), and no register was taken before its producer wrote it (``make top-large-r22_committed_write_pending SEED=N``, ``make top-small-r22_committed_write_pending SEED=N``)

@@ -48,6 +48,7 @@ class elk_row_monitor;
   elk_row_readout readouts[NUM_CTX][$];
   int readout_order[$];  // context of each readout step, in pipeline order
   elk_row_step pending[NUM_CTX][$];
+  longint unsigned mac_dispatched[NUM_CTX];
   int acc_fmt[NUM_CTX];
 
   // PROBE HISTORY, indexed by cycle modulo HISTORY
@@ -141,6 +142,7 @@ class elk_row_monitor;
     int c = uop.dec.ctx;
     int n = int'(uop.dec.word[37:36]) + 1;
     int fmt = uop.dec.cfg.fmt;
+    mac_dispatched[c]++;
     case (uop.dec.op)
       OP_QLOAD, OP_QK, OP_PV:
       for (int r = 0; r < n; r++)

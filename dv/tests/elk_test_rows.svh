@@ -2,6 +2,7 @@
 class elk_test_rows extends elk_test;
   localparam int ROWS = 128 / GROUP_BYTES;
   localparam int SWEEP = 6;  // distances past the shortest that must each be seen
+  localparam int REVISIT_TIMEOUT = 2000;  // cycles
 
   // REGISTER PLAN
   localparam int REG_KV = 0;  // four groups of four, v0 to v15
@@ -86,13 +87,17 @@ class elk_test_rows extends elk_test;
   endfunction
 
   // Group sizes whose token capacity is whole and leaves room for an offset.
-  static function int pick_n(int fmt);
-    int choices[$];
+  static function void group_sizes(int fmt, ref int choices[$]);
     for (int n = 1; n <= 4; n++) begin
       int t = capacity(fmt, n);
       if (t >= 1 && n * REG_BYTES % elk_row_monitor::token_bytes(fmt) == 0 && t * 16 <= REG_BYTES)
         choices.push_back(n);
     end
+  endfunction
+
+  static function int pick_n(int fmt);
+    int choices[$];
+    group_sizes(fmt, choices);
     return choices[$urandom_range(choices.size() - 1)];
   endfunction
 
@@ -175,14 +180,15 @@ class elk_test_rows extends elk_test;
   function void pv(int c, int fmt, bit fresh, ref bit [63:0] words[$]);
     int slot = fresh ? -1 : held_slot(c, fmt);
     int so = 0;
-    int n;
-    int t;
-    int po;
     if (slot < 0) slot = refill(c, fmt, pick_n(fmt), 1, so, words);
     else if (fmt == KV_INT8) so = $urandom_range(scale_count[c] - capacity(fmt, slot_n[c][slot]));
-    n = slot_n[c][slot];
-    t = capacity(fmt, n);
-    po = $urandom_range(REG_BYTES / 16 - t);
+    pv_slot(c, fmt, slot, so, words);
+  endfunction
+
+  function void pv_slot(int c, int fmt, int slot, int so, ref bit [63:0] words[$]);
+    int n = slot_n[c][slot];
+    int t = capacity(fmt, n);
+    int po = $urandom_range(REG_BYTES / 16 - t);
     if (po > 15) po = 15;
     words.push_back(encode(
                     OP_PV,
@@ -293,6 +299,95 @@ class elk_test_rows extends elk_test;
     end
   endfunction
 
+  // FORCED REVISITS
+  // Each context in turn fills its slot with long PVs, and the other contexts' short PVs are sent
+  // while it streams, ahead of its next PV. The array picks the slot whose head arrived first, so
+  // the short PVs run between the long ones and the next, whatever the earlier latencies.
+  task forced_revisits();
+    int sizes[$];
+    int vl[NUM_CTX];
+    int long_slot[NUM_CTX];
+    int short_slot[NUM_CTX];
+    group_sizes(KV_FP8, sizes);
+
+    // Data, probabilities and cleared accumulators
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bit [63:0] words[$];
+      int so;
+      words.push_back(enc_cfg_vl(8, KV_FP8));
+      words.push_back(encode(OP_ACCCLR));
+      probabilities(KV_FP8, vl[c], words);
+      for (int s = 0; s < 4; s++) slot_fmt[c][s] = -1;
+      long_slot[c] = refill(c, KV_FP8, sizes[$], 1, so, words);
+      short_slot[c] = refill(c, KV_FP8, sizes[0], 1, so, words);
+      env.issue_all(c, words);
+    end
+    finish();
+
+    for (int c = 0; c < NUM_CTX; c++) begin
+      revisit(c, long_slot[c], short_slot);
+      $display("%s: forced revisit of ctx %0d done at cycle %0d", name, c, env.axi.cycle);
+    end
+
+    // Readout
+    for (int c = 0; c < NUM_CTX; c++) begin
+      bit [63:0] words[$];
+      for (int s = 0; s < 4096 / (4 * REG_BYTES); s++) begin
+        words.push_back(encode(OP_ACCRD, .vd(REG_OUT), .n(4), .fields(36'(4 * s))));
+        expose(words, REG_OUT, 4, KV_FP8, vl[c]);
+      end
+      env.issue_all(c, words);
+    end
+    finish();
+  endtask
+
+  task revisit(int c, int long_slot, int short_slot[NUM_CTX]);
+    bit [63:0] words[$];
+    longint unsigned dispatched[NUM_CTX];
+    bit waiting;
+    int waited = 0;
+
+    // Long PVs, all held in the slot
+    for (int i = 0; i < MAC_SLOT_DEPTH; i++) pv_slot(c, KV_FP8, long_slot, 0, words);
+    env.issue_all(c, words);
+    do begin
+      @(negedge elk_row_monitor::vrf.clk);
+      waited++;
+    end while (!(elk_row_monitor::vrf.kv_valid === 1'b1 && elk_row_monitor::vrf.kv_gnt === 1'b1) &&
+               waited < REVISIT_TIMEOUT);
+    if (waited >= REVISIT_TIMEOUT) begin
+      env.fail($sformatf("forced revisit: ctx %0d read no KV group", c));
+      return;
+    end
+
+    // Short PVs of the other contexts
+    dispatched = monitor.mac_dispatched;
+    for (int k = 0; k < NUM_CTX; k++)
+    if (k != c) begin
+      words.delete();
+      pv_slot(k, KV_FP8, short_slot[k], 0, words);
+      env.issue_all(k, words);
+    end
+    do begin
+      @(posedge env.vif.clk);
+      waited++;
+      waiting = 0;
+      for (int k = 0; k < NUM_CTX; k++)
+      if (k != c && monitor.mac_dispatched[k] == dispatched[k]) waiting = 1;
+    end while (waiting && waited < REVISIT_TIMEOUT);
+    if (waiting) begin
+      env.fail($sformatf("forced revisit: the short PVs beside ctx %0d were not dispatched", c));
+      return;
+    end
+
+    // The revisit, younger than every short PV
+    env.wait_cycles(8);
+    words.delete();
+    pv_slot(c, KV_FP8, long_slot, 0, words);
+    env.issue_all(c, words);
+    finish();
+  endtask
+
   // COVER
   // The distances and cases the test must reach, keyed as the monitor counts them.
   function void required(ref string keys[$]);
@@ -366,6 +461,7 @@ class elk_test_rows extends elk_test;
       finish();
       $display("%s: phase %0d with %0d contexts done at cycle %0d", name, p, count, env.axi.cycle);
     end
+    forced_revisits();
     expect_no_trap();
     monitor.finish();
     monitor.report();
