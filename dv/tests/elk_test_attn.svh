@@ -141,9 +141,9 @@ class elk_test_attn extends elk_test;
     longint unsigned reads;
     longint unsigned read_cycle;
     longint unsigned late_beats = env.axi.tag_beats - env.axi.tag_beats_at_kv;
-    string busy_note = (name == "attn_perf250") ?
-        "fixed read latency of 250 cycles, reported only, no target" :
-        "target 0.90 with 4,096 INT8 tokens on four contexts";
+    string busy_note = (name == "attn_perf") ? "target 0.90 with 4,096 INT8 tokens on four contexts" :
+        (name == "attn_perf250") ? "fixed read latency of 250 cycles, reported only, no target" :
+        "reported only, the target is that of attn_perf";
     read_cycle = env.axi.cycle;
     env.apb.read64(APB_CNT_CYCLES, cycles);
     env.apb.read64(APB_CNT_RBEATS, beats);
