@@ -2,9 +2,10 @@
 # usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP[=NETLIST_MODULE] [BOX_MODULE..]]
 # EQUIV_RSS_GB, EQUIV_THREADS and EQUIV_WALL_S bound the check, and EQUIV_GUARD is a command
 # that the check runs under. EQUIV_RESET names an active-low reset input that both designs
-# start under, and EQUIV_CONTROL_RULE=off lets off eqcheck's rule on pulses at clocks and clears. Proves module TOP of NETLIST (or NETLIST_MODULE, a copy of it) equal
-# to the RTL of FILE_LIST with eqcheck, the box modules compared at their ports. Only its exit 0
-# passes.
+# start under, and EQUIV_CONTROL_RULE=off lets off eqcheck's rule on pulses at clocks and clears.
+# Proves module TOP of NETLIST (or NETLIST_MODULE, a copy of it) equal to the RTL of FILE_LIST
+# with eqcheck, the box modules compared at their ports. Only exit 0 with a report that says
+# EQUIVALENT passes.
 set -euo pipefail
 file_list=$1
 netlist=$2
@@ -15,6 +16,7 @@ boxes=("${@:6}")
 net_top=${top#*=}
 top=${top%%=*}
 platform=$FLOW_HOME/platforms/asap7
+prepare=$(realpath "$(dirname "$0")/../syn/equiv")
 
 for input in "$file_list" "$netlist" "$stages"; do
   if [ ! -e "$input" ]; then
@@ -38,64 +40,8 @@ for macro in fakeregfile_64x64 fakeregfile_128x64 fakeram7_256x256; do
   cp "$platform/lib/NLDM/$macro.lib" "$out_dir/in/lib/"
 done
 
-# NETLIST
-# The netlist copy holds TOP and the modules below it, but not the box modules, whose ports
-# come from the reference's list of boxes. The layout names each further copy of a module after
-# the module and its instance (elk_mac_lane_u_lane, or \elk_mac_lane_g_lane[1].u_lane escaped),
-# so an instance of such a copy of a box is named as the box again.
-NET_TOP=$net_top TOP=$top BOX_LIST="${boxes[*]}" awk '
-  function box_of(type,   i, name) {
-    sub(/^\\/, "", type)
-    for (i = 1; i <= box_count; i++) {
-      name = box[i]
-      if (type == name || index(type, name "_") == 1) {
-        return name
-      }
-    }
-    return ""
-  }
-  BEGIN {
-    net_top = ENVIRON["NET_TOP"]
-    top = ENVIRON["TOP"]
-    box_count = split(ENVIRON["BOX_LIST"], box, " ")
-  }
-  FNR == 1 && NR > 1 && !listed {
-    listed = 1
-    queue[1] = net_top
-    queued = 1
-    kept[net_top] = 1
-    for (head = 1; head <= queued; head++) {
-      parent = queue[head]
-      for (pair in uses) {
-        split(pair, part, SUBSEP)
-        if (part[1] == parent && (part[2] in defined) && !(part[2] in kept) && box_of(part[2]) == "") {
-          kept[part[2]] = 1
-          queue[++queued] = part[2]
-        }
-      }
-    }
-  }
-  /^module / { name = $2; sub(/\(.*/, "", name); current = name }
-  !listed {
-    if (current != "") {
-      defined[current] = 1
-      if (NF >= 3 && $3 ~ /^\(/ && $1 != "module") {
-        uses[current, $1] = 1
-      }
-    }
-  }
-  listed && (current in kept) {
-    line = $0
-    if ($1 == "module" && current == net_top) {
-      line = "module " top substr(line, length("module " net_top) + 1)
-    } else if (NF >= 3 && $3 ~ /^\(/ && (box_name = box_of($1)) != "") {
-      position = index(line, $1)
-      line = substr(line, 1, position - 1) box_name substr(line, position + length($1))
-    }
-    print line
-  }
-  /^endmodule/ { current = "" }
-' "$netlist" "$netlist" > "$out_dir/in/net.v"
+NET_TOP=$net_top TOP=$top BOX_LIST="${boxes[*]}" BOX_MAP=$out_dir/box_map.txt \
+  awk -f "$prepare/netlist_copy.awk" "$netlist" "$netlist" > "$out_dir/in/net.v"
 if ! grep -q "^module $top[ (]" "$out_dir/in/net.v"; then
   echo "FAIL: $(basename "$netlist") has no module $net_top" >&2
   exit 1
@@ -116,57 +62,8 @@ done
 gatesyn ref --top "$top" -o "$out_dir/in/ref.v" --findings "$out_dir/findings.txt" \
   "${lib_options[@]}" "${box_options[@]}" -D ELK_ASAP7_MACROS -D ELK_ASAP7_CELLS -f "$file_list"
 
-# OUTPUTS THAT THE ROUTER LEFT UNDRIVEN
-# The router removes the logic of output bits that the parent leaves open, and eqcheck refuses
-# an undriven output that it compares. Both designs are then wrapped, and the wrapper ties those
-# bits to 0 in both, so that every other bit is still compared. Whether the parent reads them is
-# left to the proof of the parent, with this module as a box.
-awk -f "$(dirname "$0")/undriven_outputs.awk" "$out_dir/in/net.v" > "$out_dir/undriven.txt"
-if [ -s "$out_dir/undriven.txt" ]; then
-  echo "outputs without a driver in the netlist, tied to 0 in both designs:"
-  awk '{ print $1 }' "$out_dir/undriven.txt" | uniq -c
-  awk -v top="$top" -v zero="1'b0" '
-    NR == FNR { if ($2 == "-") { scalar[$1] = 1 } else { open_bit[$1, $2] = 1 }; wrapped[$1] = 1; next }
-    /^ *(input|output) / {
-      line = $0
-      sub(/;.*/, "", line)
-      count = split(line, word, " ")
-      name = word[count]
-      ports[++port_count] = name
-      declaration[name] = line ";"
-      if (word[1] == "output" && (name in wrapped)) {
-        range[name] = (count == 3) ? word[2] : ""
-      }
-    }
-    END {
-      printf "module %s(", top
-      for (i = 1; i <= port_count; i++) printf "%s%s", ports[i], (i < port_count ? ", " : "")
-      print ");"
-      for (i = 1; i <= port_count; i++) print "  " declaration[ports[i]]
-      for (name in range) print "  wire " range[name] " " name "__core;"
-      printf "  %s__core core (", top
-      for (i = 1; i <= port_count; i++) {
-        name = ports[i]
-        printf ".%s(%s%s)%s", name, name, ((name in range) ? "__core" : ""), (i < port_count ? ", " : "")
-      }
-      print ");"
-      for (name in range) {
-        if (name in scalar) { print "  assign " name " = " zero ";"; continue }
-        split(substr(range[name], 2, length(range[name]) - 2), bound, ":")
-        low = bound[2] + 0; high = bound[1] + 0
-        if (low > high) { swap = low; low = high; high = swap }
-        for (bit = low; bit <= high; bit++) {
-          if ((name, bit) in open_bit) print "  assign " name "[" bit "] = " zero ";"
-          else print "  assign " name "[" bit "] = " name "__core[" bit "];"
-        }
-      }
-      print "endmodule"
-    }
-  ' "$out_dir/undriven.txt" "$out_dir/in/ref.v" > "$out_dir/in/wrapper.v"
-  sed -i "s/^module $top\([ (]\)/module ${top}__core\1/" "$out_dir/in/ref.v" "$out_dir/in/net.v"
-  cat "$out_dir/in/wrapper.v" >> "$out_dir/in/ref.v"
-  cat "$out_dir/in/wrapper.v" >> "$out_dir/in/net.v"
-fi
+"$prepare/tie.sh" "$top" "$netlist" "$out_dir/box_map.txt" "$out_dir/in/ref.v.boxes" \
+  "$out_dir/in/ref.v" "$out_dir/in/net.v"
 
 # UNKNOWN VALUES
 # A read past the end of an array whose size is not a power of two is x in the reference (gatesyn's
@@ -207,12 +104,19 @@ if [ "${EQUIV_CONTROL_RULE:-on}" = off ]; then
 fi
 
 # CHECK
-# The wall time and peak resident memory of the check go to usage.txt.
+# The wall time and peak resident memory of the check go to usage.txt. A pass needs exit 0 and a
+# report whose verdict and exit code agree with it.
 cd "$out_dir"
 status=0
 ${EQUIV_GUARD:-} /usr/bin/time -o usage.txt -f 'wall_s %e peak_kb %M' eqcheck --config job.yaml || status=$?
 if [ "$status" -ne 0 ]; then
   echo "FAIL: eqcheck exit $status (0 equal, 1 not equal, 2 no answer, 3 to 5 refused or not run)" >&2
+  exit 1
+fi
+verdict=$(grep -o '"verdict": *"[A-Z_ ]*"' report.json 2>/dev/null | cut -d'"' -f4 || true)
+report_exit=$(grep -o '"exit_code": *[0-9]*' report.json 2>/dev/null | grep -o '[0-9]*$' || true)
+if [ "$verdict" != EQUIVALENT ] || [ "$report_exit" != 0 ]; then
+  echo "FAIL: eqcheck exit 0, but report.json gives verdict '${verdict}' and exit code '${report_exit}'" >&2
   exit 1
 fi
 echo "PASS: $net_top of $(basename "$netlist") is equal to the RTL of $top"
