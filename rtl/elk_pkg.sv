@@ -362,6 +362,31 @@ package elk_pkg;
     return hit;
   endfunction
 
+  // SPARE INDEX CODES
+  // The entry that an index code reads in an array whose depth is not a power of two. A code
+  // past the end reads an entry that its low bits already select, so the read multiplexer is no
+  // larger than that of the codes in range.
+  function automatic int unsigned code_entry(input int unsigned code, input int unsigned depth);
+    int unsigned base;
+    int unsigned rest;
+    int unsigned offset;
+    int unsigned half;
+    base   = 0;
+    rest   = depth;
+    offset = code;
+    for (int step = 0; step < 32; step++) begin
+      offset = offset & ((1 << $clog2(rest)) - 1);
+      if (offset < rest) begin
+        return base + offset;
+      end
+      half   = 1 << ($clog2(rest) - 1);
+      base   = base + half;
+      rest   = rest - half;
+      offset = offset - half;
+    end
+    return base;
+  endfunction
+
   // INTERNAL REGISTER BUS, FRONT END TO UNITS
   typedef struct packed {
     logic                  valid;

@@ -156,6 +156,31 @@ module elk_mac_score
   logic       [  SBUF_W-1:0]              pick_idx;
   logic                                   accept;
 
+  // WRITE BUFFER SELECT
+  // The buffer index has spare codes when NUM_SBUF is not a power of two. Each spare code reads
+  // a buffer (code_entry), so the select is defined for every code and needs no range guard.
+  // Neither wbuf_q nor pick_idx ever holds a spare code.
+  localparam int unsigned SBUF_CODES = 1 << SBUF_W;
+
+  logic [SBUF_CODES-1:0][  CTX_W-1:0]       wctx;
+  logic [SBUF_CODES-1:0][EPOCH_W-1:0]       wepoch;
+  logic [SBUF_CODES-1:0][  ROB_W-1:0]       wrob;
+  logic [SBUF_CODES-1:0][ PREG_W-1:0]       wpreg;
+  logic [SBUF_CODES-1:0][    TOK_W:0]       wntok;
+  logic [SBUF_CODES-1:0][ SCORES-1:0][31:0] wscore;
+
+  for (genvar code = 0; code < SBUF_CODES; code++) begin : g_wbuf
+    localparam int unsigned BUFFER = code_entry(code, NUM_SBUF);
+
+    assign wctx[code]   = ctx_q[BUFFER];
+    assign wepoch[code] = epoch_q[BUFFER];
+    assign wrob[code]   = rob_q[BUFFER];
+    assign wpreg[code]  = preg_q[BUFFER];
+    assign wntok[code]  = ntok_q[BUFFER];
+    assign wscore[code] = score_q[BUFFER];
+  end
+
+  // FREE AND READY BUFFERS
   always_comb begin
     free_o = 1'b0;
     free_idx_o = '0;
@@ -219,7 +244,7 @@ module elk_mac_score
             state_q[b] <= BUF_FREE;
           end
         end
-        if (active_q ? ctx_q[wbuf_q] == flush_ctx_i : ctx_q[pick_idx] == flush_ctx_i) begin
+        if (active_q ? wctx[wbuf_q] == flush_ctx_i : wctx[pick_idx] == flush_ctx_i) begin
           active_q <= 1'b0;
         end
       end
@@ -229,15 +254,15 @@ module elk_mac_score
   // WRITE DATA
   // Scores past the instruction's tokens are written as zero.
   always_comb begin
-    wreq_o.ctx      = ctx_q[wbuf_q];
-    wreq_o.epoch    = epoch_q[wbuf_q];
-    wreq_o.wr.preg  = preg_q[wbuf_q];
+    wreq_o.ctx      = wctx[wbuf_q];
+    wreq_o.epoch    = wepoch[wbuf_q];
+    wreq_o.wr.preg  = wpreg[wbuf_q];
     wreq_o.wr.group = wgrp_q;
     for (int e = 0; e < GROUP_SCORES; e++) begin
       int idx;
       idx = 32'(wgrp_q) * GROUP_SCORES + e;
-      if (idx < 32'(ntok_q[wbuf_q]) * QHEADS) begin
-        wreq_o.wr.data[e*32+:32] = score_q[wbuf_q][idx];
+      if (idx < 32'(wntok[wbuf_q]) * QHEADS) begin
+        wreq_o.wr.data[e*32+:32] = wscore[wbuf_q][idx];
       end else begin
         wreq_o.wr.data[e*32+:32] = '0;
       end
@@ -245,11 +270,12 @@ module elk_mac_score
   end
 
   assign wreq_valid_o = active_q;
-  assign wreq_rob_o   = rob_q[wbuf_q];
+  assign wreq_rob_o   = wrob[wbuf_q];
   assign wreq_last_o  = wgrp_q == GRP_W'(GROUPS_PER_REG - 1);
 
   // ASSERTIONS
   `ELK_ASSERT(AllocFree, alloc_i |-> free_o)
+  `ELK_ASSERT(WriteBufRange, 32'(wbuf_q) < NUM_SBUF)
   `ELK_ASSERT(ActiveReady, active_q |-> state_q[wbuf_q] == BUF_READY)
   `ELK_ASSERT(TokenBusy, token_done |-> state_q[token_slot_i.sbuf] == BUF_BUSY)
   `ELK_ASSERT(

@@ -86,8 +86,24 @@ module elk_valu_out
   logic          [   GIDX_W-1:0] zero_q;
   logic                          accept;
 
+  // HEAD SELECT
+  // OUT_DEPTH is not a power of two. Each spare pointer code reads an entry (code_entry), so
+  // the head select is defined for every code and needs no range guard. The pointers wrap at
+  // OUT_DEPTH and never hold a spare code.
+  localparam int unsigned PTR_CODES = 1 << PTR_W;
+
+  valu_out_tag_t [PTR_CODES-1:0] tag_code;
+  elk_vrf_wr_t   [PTR_CODES-1:0] wr_code;
+
+  for (genvar code = 0; code < PTR_CODES; code++) begin : g_head
+    localparam int unsigned ENTRY = code_entry(code, OUT_DEPTH);
+
+    assign tag_code[code] = tag_q[ENTRY];
+    assign wr_code[code]  = wr_q[ENTRY];
+  end
+
   assign push = live && beat_i.push;
-  assign head_tag = tag_q[rd_ptr_q];
+  assign head_tag = tag_code[rd_ptr_q];
   // A write offered in the flush cycle of its context stays offered, and the register file
   // drops it, so that the offer is held as the channel requires.
   assign head_drop = count_q != '0 && (head_tag.dead || head_tag.epoch != epoch_i[head_tag.ctx]);
@@ -148,7 +164,7 @@ module elk_valu_out
   always_comb begin
     wr_o.ctx   = head_tag.ctx;
     wr_o.epoch = head_tag.epoch;
-    wr_o.wr    = wr_q[rd_ptr_q];
+    wr_o.wr    = wr_code[rd_ptr_q];
     if (zeros_q) begin
       wr_o.wr = '{preg: head_tag.pdst[2'(zero_q>>2)], group: zero_q[GRP_W-1:0], data: '0};
     end
@@ -180,6 +196,8 @@ module elk_valu_out
 
   // ASSERTIONS
   `ELK_ASSERT(a_no_overflow, !(push && count_q == OCNT_W'(OUT_DEPTH)))
+  `ELK_ASSERT(a_rd_ptr_range, 32'(rd_ptr_q) < OUT_DEPTH)
+  `ELK_ASSERT(a_wr_ptr_range, 32'(wr_ptr_q) < OUT_DEPTH)
   `ELK_ASSERT(a_wr_handshake, wr_valid_o && !wr_ready_i && !flush_valid_i |=> wr_valid_o && $stable
                               (wr_o))
   `ELK_ASSERT(a_pack_hi_after_lo, live && beat_i.pack_hi |-> !beat_i.pack_lo)

@@ -36,8 +36,14 @@ module elk_ram_1r1w #(
       logic row_we;
       logic row_re;
 
-      assign row_we = we_i && (ROWS == 1 || waddr_i[ADDR_W-1:MACRO_AW] == row);
-      assign row_re = re_i && (ROWS == 1 || raddr_i[ADDR_W-1:MACRO_AW] == row);
+      // A single row has no row bits in its address and is always selected.
+      if (ROWS > 1) begin : g_rdec
+        assign row_we = we_i && waddr_i[ADDR_W-1:MACRO_AW] == row;
+        assign row_re = re_i && raddr_i[ADDR_W-1:MACRO_AW] == row;
+      end else begin : g_rdec_one
+        assign row_we = we_i;
+        assign row_re = re_i;
+      end
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
         if (MACRO_DEPTH == 64) begin : g_64
