@@ -22,9 +22,8 @@ EQUIV_UNITS_RUN = tools/equiv_units.sh
 # own in the golden", although the reference holds the same two-stage synchronizer.
 EQUIV_TOP_BOXES = $(subst $(space),$(comma),$(strip $(UNITS)))
 EQUIV_UNITS = $(foreach unit,$(filter-out elk_mac elk_valu elk_xlate,$(UNITS)),$(unit):600) \
-  elk_valu_lane:600 elk_mac_lane:1200 elk_mac:1200:elk_mac_lane \
-  elk_vpu:600:$(EQUIV_TOP_BOXES):EQUIV_CONTROL_RULE=off \
-  elk_xlate:1200 elk_valu:600:elk_valu_lane
+  elk_valu_lane:600 elk_valu:600:elk_valu_lane elk_vpu:600:$(EQUIV_TOP_BOXES):EQUIV_CONTROL_RULE=off \
+  elk_mac:1200:elk_mac_lane elk_xlate:1200 elk_mac_lane:1200
 space := $(subst ,, )
 comma := ,
 
