@@ -10,7 +10,7 @@ Failing tests and missed targets
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - ``top-large-rows_pv`` fails on seed 1 since the early register release, because no ``PV`` revisit of one context has all three other contexts stepping in between, a point the test requires (``make top-large-rows_pv``). Every result matches the model, and seeds 2 and 3 reach the point and pass (``make top-large-rows_pv SEED=2``). The release changed when the contexts' words are decoded, and the test's stimulus does not force the case.
 - ``make pnr`` misses hold at the fast corner on the small build, at 163 of its endpoints, by up to 31.7 ps (``make pnr-report``). The layout ran on the design before the early register release and the ALU timing pass (1,118,330 cells). Every one of the 1,244,485 nets is routed with no router DRC violation, the SPEF and GDS exist, setup is met at both corners (+230.0 ps at the slow one) and hold at the slow corner (+24.2 ps). This was the second layout of the present floorplan, with the ports timed against a port clock 450 ps late and a hold margin of 10 ps (see the microarchitecture, Layout of the small build), and it removed both failures of the first, -12.7 ps of setup at ``psel_i`` and -2.1 ps of hold at MAC lane registers. 160 of the failing endpoints are outputs (mostly ``m_axi_wdata_o``, ``m_axi_araddr_o``, ``prdata_o`` and ``m_axi_wstrb_o``), whose registers see the clock at 414 to 450 ps at the fast corner, no later than the port clock, while the receiver's hold requirement and the uncertainty add 76 ps. Hold repair did not pad them. The three others are data and enable pins of a register-file macro, at -4.3, -1.5 and -0.8 ps after extraction. The fixes to try are a port latency for the outputs below that of the inputs, which the constraints allow with a second port clock, a hold margin of 20 ps, and a look at why repair leaves the output ports alone. The routed netlist passes the smoke test (``make signoff-smoke``) and the reset check from unknown state (``make signoff-reset``).
-- The routed netlist of the small build is not proved equal to its RTL in full. The layout now keeps the units and lanes as modules, and ``make signoff-equiv-units`` proves them one module at a time (see the verification document, Netlist sign-off). On the routed netlist of the last layout (the design before the early register release and the ALU timing pass) the front end, rename, commit, issue, translator, gather, QoS, scatter, register file and power units, the four vector ALU lanes and the four MAC lanes are proved equal, each in at most 408 s and 2.1 GB. The MAC array and the top are refused by the checker (exit 3, which fails), because the router removed the drivers of lane and unit inputs that the modules below do not read and left those nets undriven (``acc_slot_i`` of the MAC lanes, ``rid_i`` of the gather unit and the translator). The proof would have to tie such box inputs to 0 in both designs, as it already does for open outputs. The translator needed 408 s on the routed netlist and gave no answer in 600 s on the synthesized netlist before the last constraint change, so it has 1,200 s. The vector ALU with its lanes as boxes gave no answer in 600 s on the synthesized netlist (``make signoff-equiv-units-synth``), where 713 registers of the reference have no partner in the netlist. It gave no answer in 600 s on the routed netlist either (``make signoff-equiv-units``). On its synthesized netlist the MAC lane and the MAC array were ended when the machine ran short of memory, and they proved equal on the synthesized netlist before the last constraint change, of the same RTL (723 s and 315 s). The top is proved there only with the checker's control rule off. The whole flat routed netlist of the earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``). That routed netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
+- The routed netlist of the small build is not proved equal to its RTL in full. The layout keeps the units and lanes as modules, and ``make signoff-equiv-units`` proves them one module at a time (see the verification document, Netlist sign-off). On the routed netlist of the last layout (the design before the early register release and the ALU timing pass) the front end, rename, commit, issue, translator, gather, QoS, scatter, register file and power units, the four vector ALU lanes and the four MAC lanes are proved equal, each in at most 408 s and 2.1 GB. The MAC array and the top were refused there by the checker (exit 3), because the router had removed the drivers of lane and unit inputs that the modules below do not read (``acc_slot_i`` of the MAC lanes, ``rid_i`` of the gather unit and the translator). The proof now ties a box input to 0 in both designs where the netlist of the module below never reads it, and this has not yet run on a routed netlist. The vector ALU with its lanes as boxes gave no answer in 600 s on the routed and on the synthesized netlist (``make signoff-equiv-units``, ``make signoff-equiv-units-synth``). Its output stage read two queues past their end, and with those reads defined the vector ALU proves on a netlist of its own, but not yet on a layout. The translator needed 408 s on the routed netlist and gave no answer in 600 s on the synthesized netlist before the last constraint change, so it has 1,200 s. On its synthesized netlist the MAC lane and the MAC array were ended when the machine ran short of memory, and they proved equal on the synthesized netlist before the last constraint change, of the same RTL (723 s and 315 s). The top is proved only with the checker's control rule off. The whole flat routed netlist of the earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``). That routed netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
 
 Weaknesses and open points
 --------------------------

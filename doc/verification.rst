@@ -475,7 +475,11 @@ Reads past the end of an array whose size is not a power of two (the register fi
 
 The smoke test and the reset check pass on the routed netlist of the last layout, which is of the design before the early register release and the ALU timing pass (``make signoff-smoke``, ``make signoff-reset``). The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
-The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units and the two lane modules. The router keeps them too, with a module of its own for each copy of a lane (``\elk_mac_lane_g_lane[1].u_lane``), and each copy is proved alone. The router also removes the logic behind output bits that the parent leaves open and behind lane or unit inputs that the module below does not read. The proof ties such open outputs to 0 in both designs and compares every other bit. A module whose parent leaves an input of a box undriven is still refused by the checker, which is the case of the MAC array (some ``acc_slot_i`` bits of its lanes) and of the top (some ``rid_i`` bits of the gather unit and the translator). The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
+The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units and the two lane modules. The router keeps them too, with a module of its own for each copy of a lane (``\elk_mac_lane_g_lane[1].u_lane``), and each copy is proved alone. The router also removes the logic behind output bits that the parent leaves open, and the drivers of lane or unit inputs that the module below does not read. The proof ties both kinds of bit to 0 in both designs and compares every other bit.
+
+An input bit of a box is tied only where the box's own module in the same netlist, the copy of that instance, never reads it. The list is made from the netlist for every proof by the scripts of ``syn/equiv``, and no name is listed by hand. That module is proved equal to its RTL in a proof of its own, and a value that it never reads cannot change what it does, so the tie hides no fault. Every such bit is tied, whether the parent still drives it or not. An undriven box input that the module below does read is not tied, and the checker refuses the proof (exit 3), which fails. We tried both cases on the MAC array synthesized alone, on copies of its netlist in which one ``acc_slot_i`` bit of lane 0 was left without a driver. With a bit that the lane does not read the proof passed, where the script before the rule was refused, and with a bit that it reads the proof was refused.
+
+The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
 The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator.
 
@@ -532,7 +536,7 @@ The table gives each module's result, with the seconds of its step and the peak 
      - refused (exit 3), undriven ``rid_i`` bits at the gather unit and the translator
      - equal with the control rule off, 9 s, 153 MB
 
-The vector ALU's check found no relation between the registers of the two designs. The checker names 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. The synthesized netlist before the last constraint change has the same RTL, and only its timing constraints differ.
+The MAC array and the top were refused on the routed netlist before box inputs were tied. The vector ALU's check found no relation between the registers of the two designs, and the checker named 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. We split that proof on a netlist of the vector ALU alone that also kept its slot, pick, beat, reduce and output stages as modules. Each stage, and the ALU's own logic with all of them as boxes, was proved equal, except the output stage (``elk_valu_out``), which gave no answer. That stage read its tag and write queues of 19 entries past their end, which the reference takes as unknown and the netlist as some fixed value, and the checker found no relation between the registers of the two. Those reads are now defined for every index code, and on the same kind of netlist both the output stage alone and the vector ALU with only its lanes as boxes are proved equal. The table is of the design before that change.
 
 Readings of the specification
 -----------------------------
