@@ -106,9 +106,17 @@ module elk_ram_1r1w #(
       end
     end
 
+    // A depth that is not a power of two leaves spare address codes. Each reads an entry
+    // (code_entry), so the read is defined for every code.
+    logic [WIDTH-1:0] mem_code[2**ADDR_W];
+
+    for (genvar code = 0; code < 2 ** ADDR_W; code++) begin : g_code
+      assign mem_code[code] = mem_q[elk_pkg::code_entry(code, DEPTH)];
+    end
+
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rdata_o <= asleep ? 'x : mem_q[raddr_i];
+        rdata_o <= asleep ? 'x : mem_code[raddr_i];
       end
     end
 
