@@ -338,11 +338,33 @@ module elk_valu_pick
     end
   end
 
+  // CASE SELECT
+  // Each spare code of kv_case reads the last case (code_entry), so no read passes the end.
+  localparam int unsigned CASE_CODES = 1 << $clog2(KV_CASES);
+
+  logic          [CASE_CODES-1:0][NUM_CTX-1:0] bank_ok_code;
+  logic          [CASE_CODES-1:0][NUM_CTX-1:0] swap_code;
+  logic          [CASE_CODES-1:0][NUM_CTX-1:0] late_code;
+  logic          [CASE_CODES-1:0][NUM_CTX-1:0] pick_code;
+  logic          [CASE_CODES-1:0]              a_need_code;
+  elk_vrf_addr_t [CASE_CODES-1:0]              a_addr_code;
+
+  for (genvar code = 0; code < CASE_CODES; code++) begin : g_case
+    localparam int unsigned CASE = code_entry(code, KV_CASES);
+
+    assign bank_ok_code[code] = bank_ok_case[CASE];
+    assign swap_code[code]    = swap_case[CASE];
+    assign late_code[code]    = late_case[CASE];
+    assign pick_code[code]    = pick_case[CASE];
+    assign a_need_code[code]  = a_need_case[CASE];
+    assign a_addr_code[code]  = a_addr_case[CASE];
+  end
+
   assign kv_case = kv_valid_i ? $clog2(KV_CASES)'(kv_bank) : $clog2(KV_CASES)'(KV_CASES - 1);
-  assign pick_o  = pick_case[kv_case];
-  assign bank_ok = bank_ok_case[kv_case];
-  assign swap    = swap_case[kv_case];
-  assign late    = late_case[kv_case];
+  assign pick_o  = pick_code[kv_case];
+  assign bank_ok = bank_ok_code[kv_case];
+  assign swap    = swap_code[kv_case];
+  assign late    = late_code[kv_case];
 
   logic [CTX_W-1:0] pick_ctx;
   logic             pick;
@@ -371,8 +393,8 @@ module elk_valu_pick
   assign picked_prog  = prog_i[pick_ctx];
   assign picked_reads = swap[pick_ctx] ? swapped[pick_ctx] : straight[pick_ctx];
 
-  assign a_valid_o    = a_need_case[kv_case] && |pick_case[kv_case];
-  assign a_addr_o     = a_addr_case[kv_case];
+  assign a_valid_o    = a_need_code[kv_case] && |pick_code[kv_case];
+  assign a_addr_o     = a_addr_code[kv_case];
   assign b_valid_o    = b_now && !refuse && !flush_b;
   assign b_addr_o     = b_beat.b_addr;
 
