@@ -1505,7 +1505,7 @@ Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Eve
      - 16 entries each, 64 entries, 64 entries of 86 bits, 16 x 64 bits a context, 8 lines of 64 bytes
      - flops
 
-The score buffers (six in the large build) and the ALU result queue (19 entries) have indices with more codes than entries. Each is read through a view that gives every code an entry, in which a code past the end repeats an entry that its low bits already select (``code_entry`` in ``elk_pkg``). Synthesis then sees no read past the end of an array, and the view needs no more multiplexing than the codes in range. Assertions check that the buffer index and both queue pointers stay below the depth. A RAM wrapper of a single macro row has no row bits in its address and is built without a row select. Synthesized alone on the large build, the score stage went from 71,303 to 71,243 cells and the ALU output stage from 45,487 to 45,468, and the paths from the buffer index keep more than 760 ps of slack under the ideal clock (the ``make synth-units-large`` rule run for ``elk_mac_score`` and ``elk_valu_out``).
+The score buffers (six in the large build), the ALU result queue (19 entries), the five KV bank cases of the ALU pick and the flop array of a RAM wrapper whose depth is not a power of two have indices with more codes than entries. Each is read through a view that gives every code an entry, in which a code past the end repeats an entry that its low bits already select (``code_entry`` in ``elk_pkg``). Synthesis then sees no read past the end of an array, and the view needs no more multiplexing than the codes in range. Assertions check that the score buffer index and both result queue pointers stay below the depth. A RAM wrapper of a single macro row has no row bits in its address and is built without a row select. Synthesized alone on the large build, the score stage went from 71,303 to 71,243 cells and the ALU output stage from 45,487 to 45,468, and the paths from the buffer index keep more than 760 ps of slack under the ideal clock (the ``make synth-units-large`` rule run for ``elk_mac_score`` and ``elk_valu_out``).
 
 MAC array after the lane-state redesign
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
