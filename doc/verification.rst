@@ -479,7 +479,7 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
      - ``make signoff-reset``
      - every register and macro word starts unknown, payload inputs stay unknown and valids and selects are low, and every valid and ready output, ``qacceptn_o``, ``qdeny_o``, ``qactive_o``, ``irq_o`` and ``ret_req_o`` is known from the third cycle of reset until 32 cycles after its release
 
-Reads past the end of an array whose size is not a power of two (the register file's written bits, the ALU's operand and output queues, the counter select of the APB block) are unknown in the reference. The check takes them as don't-cares, and its log lists them.
+Every array whose depth is not a power of two is read through a view that defines every index code (microarchitecture, Cell count), so no read of the reference can pass the end of an array. A read that did would be unknown in the reference, and the check would take it as a don't-care and list it in its log.
 
 The smoke test and the reset check pass on the routed netlist of the last layout, which is of the design before the early register release and the ALU timing pass (``make signoff-smoke``, ``make signoff-reset``). The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
