@@ -1,9 +1,3 @@
-# usage: tclsh tools/synth_summary.tcl OUT_DIR [TOP]
-#        tclsh tools/synth_summary.tcl -units DIR UNIT..
-# Reads cells.txt, results.txt, estimate.txt and setup.txt of a gatesyn run of tools/synth.tcl.
-# The first form prints the cells of each kept module and the failing setup endpoints by unit,
-# the second one line for the run of each unit in DIR/UNIT. A missing file or an unread line fails.
-
 proc fail {text} {
   puts stderr "FAIL: $text"
   exit 1
@@ -19,6 +13,11 @@ proc read_lines {path} {
   return $lines
 }
 
+# Sums two lists of cells, registers, macros and area, the second taken count times.
+proc add {sum figures {count 1}} {
+  lmap a $sum b $figures {expr {$a + $count * $b}}
+}
+
 # CELLS BY MODULE
 # Each module gets its own cells, registers, macros and area, and the modules it holds.
 proc read_cells {out_dir} {
@@ -30,32 +29,20 @@ proc read_cells {out_dir} {
   foreach line [read_lines $out_dir/cells.txt] {
     incr number
     set line [string trim $line]
-    if {[regexp {^=== (.+) ===$} $line -> name]} {
-      set module $name
-      if {$module ne "design hierarchy"} {
-        set own($module) {0 0 0 0.0}
-        set subs($module) {}
-      }
+    if {[regexp {^=== (.+) ===$} $line -> module]} {
+      set own($module) {0 0 0 0.0}
+      set subs($module) {}
     } elseif {$line eq "" || $module eq "design hierarchy"} {
       continue
-    } elseif {[regexp {^\d+ +- +(ports|port bits|submodules)$} $line]} {
-      continue
-    } elseif {[regexp {^\d+ +[\d.]+ +cells$} $line]} {
-      continue
-    } elseif {[regexp {^(Chip area for (top )?module|of which used for sequential)} $line]} {
+    } elseif {[regexp {^\d+ +(- +(ports|port bits|submodules)|[\d.]+ +cells)$} $line] ||
+              [regexp {^(Chip area for (top )?module|of which used for sequential)} $line]} {
       continue
     } elseif {[regexp {^(\d+) +- +(\S+)$} $line -> count sub]} {
       lappend subs($module) $sub $count
     } elseif {[regexp {^(\d+) +([\d.]+) +(\S+)$} $line -> count area cell]} {
-      lassign $own($module) cells registers macros total_area
-      incr cells $count
-      if {[regexp {^(DFF|SDF|DHL|DLL)} $cell]} {
-        incr registers $count
-      }
-      if {[string match fake* $cell]} {
-        incr macros $count
-      }
-      set own($module) [list $cells $registers $macros [expr {$total_area + $area}]]
+      set register [expr {[regexp {^(DFF|SDF|DHL|DLL)} $cell] ? $count : 0}]
+      set macro [expr {[string match fake* $cell] ? $count : 0}]
+      set own($module) [add $own($module) [list $count $register $macro $area]]
     } else {
       fail "$out_dir/cells.txt line $number not read: $line"
     }
@@ -68,11 +55,7 @@ proc totals {module} {
   }
   set sum $::own($module)
   foreach {sub count} $::subs($module) {
-    set next {}
-    foreach a $sum b [totals $sub] {
-      lappend next [expr {$a + $count * $b}]
-    }
-    set sum $next
+    set sum [add $sum [totals $sub] $count]
   }
   return $sum
 }
@@ -108,17 +91,11 @@ if {[lindex $argv 0] eq "-units"} {
     read_cells $dir/$unit
     set unit_totals [totals $unit]
     set results [read_results $dir/$unit]
-    lassign $unit_totals cells registers macros area
-    puts [format "%-14s %9d %9d %6d %10.0f %9.1f %9.1f" $unit $cells $registers $macros $area \
+    puts [format "%-14s %9d %9d %6d %10.0f %9.1f %9.1f" $unit {*}$unit_totals \
             [dict get $results {worst slack}] [dict get $results estimate]]
-    set next {}
-    foreach a $sum b $unit_totals {
-      lappend next [expr {$a + $b}]
-    }
-    set sum $next
+    set sum [add $sum $unit_totals]
   }
-  lassign $sum cells registers macros area
-  puts [format "%-14s %9d %9d %6d %10.0f" "sum of units" $cells $registers $macros $area]
+  puts [format "%-14s %9d %9d %6d %10.0f" "sum of units" {*}$sum]
   exit 0
 }
 
@@ -130,15 +107,10 @@ if {$top eq ""} {
 read_cells $out_dir
 puts [format "%-20s %10s %10s %7s %12s" module cells registers macros area]
 foreach {sub count} $subs($top) {
-  lassign [totals $sub] cells registers macros area
-  puts [format "%-20s %10d %10d %7d %12.0f" "$sub x$count" \
-          [expr {$count * $cells}] [expr {$count * $registers}] [expr {$count * $macros}] \
-          [expr {$count * $area}]]
+  puts [format "%-20s %10d %10d %7d %12.0f" "$sub x$count" {*}[add {0 0 0 0} [totals $sub] $count]]
 }
-lassign $own($top) cells registers macros area
-puts [format "%-20s %10d %10d %7d %12.0f" "$top own" $cells $registers $macros $area]
-lassign [totals $top] cells registers macros area
-puts [format "%-20s %10d %10d %7d %12.0f" total $cells $registers $macros $area]
+puts [format "%-20s %10d %10d %7d %12.0f" "$top own" {*}$own($top)]
+puts [format "%-20s %10d %10d %7d %12.0f" total {*}[totals $top]]
 
 set results [read_results $out_dir]
 puts ""
