@@ -1,6 +1,3 @@
-# usage: make -f $FLOW_HOME/Makefile DESIGN_CONFIG=syn/config.mk RUN_SCRIPT=syn/report.tcl run
-# A section whose input is missing, and a line of a report that no rule below reads, fail the
-# layout. Nothing is taken as a pass by default.
 set results $::env(RESULTS_DIR)
 set reports $::env(REPORTS_DIR)
 set failures {}
@@ -10,27 +7,20 @@ proc fail {section text} {
   puts "FAIL $section: $text"
 }
 
-proc need_file {section path} {
-  if {![file exists $path] || [file size $path] == 0} {
-    fail $section "missing [file tail $path]"
-    return 0
-  }
-  return 1
-}
-
 # ROUTED DESIGN
-# Without the database, the constraints or the router report nothing can be read. A layout that
-# the final step could not extract (the router refuses one with shorts) has no SPEF or GDS. It fails,
-# and its slack is then estimated from placement, which signs nothing off.
-foreach name {6_final.odb 6_final.sdc 5_route_drc.rpt} {
-  set dir [expr {[string match *.rpt $name] ? $reports : $results}]
-  if {![file exists $dir/$name]} {
-    puts "Error: $name is missing, so the layout did not finish"
+# A layout that the final step could not extract (the router refuses one with shorts) has no
+# SPEF or GDS. It fails, and its slack is then estimated from placement, which signs nothing off.
+foreach path [list $results/6_final.odb $results/6_final.sdc $reports/5_route_drc.rpt] {
+  if {![file exists $path]} {
+    puts "Error: [file tail $path] is missing, so the layout did not finish"
     exit 1
   }
 }
-need_file "extraction" $results/6_final.spef
-need_file "GDS" $results/6_final.gds
+foreach {section name} {extraction 6_final.spef GDS 6_final.gds} {
+  if {![file exists $results/$name] || [file size $results/$name] == 0} {
+    fail $section "missing $name"
+  }
+}
 
 define_corners {*}$::env(CORNERS)
 foreach corner $::env(CORNERS) {
@@ -50,26 +40,21 @@ if {[file exists $results/6_final.spef]} {
 set block [ord::get_db_block]
 
 # PORT DELAYS
-# The written constraints are run in a safe interpreter in which each command only records
-# what it sets. An unknown command there is an unparsed line.
+# The written constraints run in a safe interpreter in which each command only records what it
+# sets, so an unknown command there is an unparsed line.
 set sdc [interp create -safe]
-foreach command {current_design set_units set_clock_transition set_clock_latency
-                 set_propagated_clock set_driving_cell set_load set_false_path
-                 set_max_fanout set_max_transition set_max_capacitance set_timing_derate} {
+foreach command {current_design set_units set_clock_transition set_clock_latency set_propagated_clock
+                 set_driving_cell set_load set_false_path set_max_fanout set_max_transition
+                 set_max_capacitance set_timing_derate set_clock_uncertainty set_clock_groups
+                 set_max_delay set_min_delay} {
   interp alias $sdc $command {} list
 }
-interp alias $sdc get_ports {} lindex
-interp alias $sdc get_clocks {} lindex
-interp alias $sdc get_pins {} lindex
-interp alias $sdc get_cells {} lindex
-interp alias $sdc get_nets {} lindex
+foreach command {get_ports get_clocks get_pins get_cells get_nets} {
+  interp alias $sdc $command {} lindex
+}
 interp alias $sdc create_clock {} sdc_clock
-interp alias $sdc set_clock_uncertainty {} list
-interp alias $sdc set_clock_groups {} list
 interp alias $sdc set_input_delay {} sdc_port_delay input
 interp alias $sdc set_output_delay {} sdc_port_delay output
-interp alias $sdc set_max_delay {} sdc_path_delay max
-interp alias $sdc set_min_delay {} sdc_path_delay min
 
 set clock_ports {}
 array set port_delay {}
@@ -78,45 +63,35 @@ proc sdc_clock {args} {
   lappend ::clock_ports {*}[lindex $args end]
 }
 
+# A delay given without -min or -max sets both.
 proc sdc_port_delay {direction args} {
   set kinds {}
-  if {"-min" in $args} {
-    lappend kinds min
-  }
-  if {"-max" in $args} {
-    lappend kinds max
-  }
-  if {$kinds eq ""} {
-    set kinds {min max}
+  foreach kind {min max} {
+    if {"-$kind" in $args} {
+      lappend kinds $kind
+    }
   }
   foreach port [lindex $args end] {
-    foreach kind $kinds {
+    foreach kind [expr {$kinds eq "" ? {min max} : $kinds}] {
       set ::port_delay($direction,$kind,$port) 1
     }
   }
 }
 
-# Every exception path must be named in the constraint file, so only this count is kept.
-proc sdc_path_delay {kind args} {
-  incr ::path_delays($kind)
-}
-
 set fh [open $results/6_final.sdc]
-set text [read $fh]
-close $fh
-if {[catch {$sdc eval $text} message]} {
+if {[catch {$sdc eval [read $fh]} message]} {
   fail "port delays" "unparsed constraint: $message"
 }
+close $fh
 interp delete $sdc
 
 set ports 0
 foreach bterm [$block getBTerms] {
   set name [$bterm getName]
-  set io [$bterm getIoType]
-  if {[$bterm getSigType] in {POWER GROUND} || $name in $::clock_ports} {
+  if {[$bterm getSigType] in {POWER GROUND} || $name in $clock_ports} {
     continue
   }
-  set direction [expr {$io eq "OUTPUT" ? "output" : "input"}]
+  set direction [expr {[$bterm getIoType] eq "OUTPUT" ? "output" : "input"}]
   incr ports
   foreach kind {min max} {
     set matched [info exists port_delay($direction,$kind,$name)]
@@ -133,24 +108,20 @@ foreach bterm [$block getBTerms] {
 puts [format "port delays      %d ports checked for min and max" $ports]
 
 # PORT-TO-PORT PATHS
-# The command valid and PSEL may reach qactive_o without a register, and no other port may
-# reach an output so. Each such path is listed with its setup slack at the timing corner.
-set through_ports {cmd_valid_i psel_i}
+# The command valid and PSEL may reach qactive_o without a register, and no other port may.
 set through_paths [find_timing_paths -from [all_inputs] -to [all_outputs] -path_delay max \
                      -group_path_count 1000 -endpoint_path_count 1000 -unique_paths_to_endpoint]
-set listed 0
 foreach path_end $through_paths {
   # The pins of a path run from its end back to its start, and its slack is in seconds.
   set points [[$path_end path] pins]
   set from [get_full_name [lindex $points end]]
   set to [get_full_name [lindex $points 0]]
   puts [format "port to port     %s -> %s  slack %.1f ps" $from $to [expr {[$path_end slack] * 1e12}]]
-  incr listed
-  if {$from ni $through_ports || $to ne "qactive_o"} {
+  if {$from ni {cmd_valid_i psel_i} || $to ne "qactive_o"} {
     fail "port to port" "$from -> $to is not an allowed port-to-port path"
   }
 }
-if {$listed == 0} {
+if {[llength $through_paths] == 0} {
   puts "port to port     none"
 }
 
@@ -159,16 +130,12 @@ if {$listed == 0} {
 set total 0
 set routed 0
 foreach net [$block getNets] {
-  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
-    continue
-  }
-  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND} ||
+      [llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
     continue
   }
   incr total
-  if {[$net getWire] ne "NULL"} {
-    incr routed
-  }
+  incr routed [expr {[$net getWire] ne "NULL"}]
 }
 puts [format "routed nets      %d of %d" $routed $total]
 if {$total == 0 || $routed < $total} {
@@ -176,19 +143,16 @@ if {$total == 0 || $routed < $total} {
 }
 
 # ROUTER DRC
-# The report repeats three kinds of line for each violation. It is empty on a clean layout.
+# The report repeats the same few kinds of line for each violation and is empty on a clean layout.
 set drc 0
 set fh [open $reports/5_route_drc.rpt]
 set number 0
 foreach line [split [read $fh] "\n"] {
   incr number
   set line [string trim $line]
-  if {$line eq ""} {
-    continue
-  }
   if {[string match "violation type:*" $line]} {
     incr drc
-  } elseif {![regexp {^(srcs:|bbox = |congestion information:|comment:)} $line]} {
+  } elseif {$line ne "" && ![regexp {^(srcs:|bbox = |congestion information:|comment:)} $line]} {
     fail "router DRC" "line $number of 5_route_drc.rpt not read: $line"
   }
 }
