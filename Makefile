@@ -1,5 +1,3 @@
-# Lint, tests and elaboration of Elkhorn-VPU.
-
 BUILD_DIR ?= build
 PYTHON    ?= python3
 SEED      ?= 1

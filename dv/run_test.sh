@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Runs one test, keeps its log and writes PASS or FAIL beside it.
-# usage: run_test.sh NAME COMMAND...
 set -u
 name=$1
 shift

@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# Compares test results with the known failures and fails on any other failure or missing result.
-# usage: summarize.sh KNOWN_FAILURES NAME...
 set -u
 known=$1
 shift

@@ -1,7 +1,3 @@
-# Register-file macros in one column along the left edge of the core, turned (MY) so that their
-# M4 pins face the core. The macros keep the order of their names, so the two halves of a bank
-# sit next to each other. The spacing and the halos come from syn/config.mk.
-
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
 set core [$block getCoreArea]
@@ -14,6 +10,7 @@ set halo_x $::env(MACRO_ROWS_HALO_X)
 set halo_y $::env(MACRO_ROWS_HALO_Y)
 
 # MACROS BY NAME
+# The macros keep the order of their names, so the two halves of a bank sit next to each other.
 set macros {}
 foreach inst [$block getInsts] {
   if {[[$inst getMaster] isBlock]} {
@@ -40,7 +37,8 @@ if {$column_height > $core_top - $core_bottom} {
 # The column is centred on the edge. Each macro gets a hard blockage over itself and its halo,
 # so the router can fan the pins out on M4 and M5 without standard cells in the way. The blockage
 # must not reach past the halo, because the rows cut back by that halo end in fixed endcaps, and
-# a fixed cell under a hard blockage fails detailed placement.
+# a fixed cell under a hard blockage fails detailed placement. The macros are turned (MY) so that
+# their M4 pins face the core.
 set y [expr {$core_bottom + ($core_top - $core_bottom - $column_height) / 2.0}]
 foreach entry $macros {
   lassign $entry name inst

@@ -1,4 +1,3 @@
-// Build parameters of the read-tag proofs, the small build with fewer tags and registers.
 // The package keeps the name that every build's packages import.
 /* verilator lint_off DECLFILENAME */
 package elk_cfg_pkg;

@@ -1,4 +1,3 @@
-// Environment of the read tags and register counts for their proofs and property testbench.
 module elk_gather_fv
   import elk_pkg::*;
   import elk_mem_pkg::*;

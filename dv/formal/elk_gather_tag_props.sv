@@ -1,4 +1,3 @@
-// Checks of read-tag reuse and of the drain, bound into elk_gather_tags.
 module elk_gather_tag_props
   import elk_pkg::*;
 #(

@@ -1,4 +1,3 @@
-// Environment of the scheduler for its proofs and its property testbench.
 `ifndef ELK_FV_ALIGN
 `define ELK_FV_ALIGN 0
 `endif

@@ -1,4 +1,3 @@
-// Checks of the scheduler's byte-metered WFQ mode, bound into elk_qos.
 module elk_qos_props
   import elk_pkg::*;
 #(

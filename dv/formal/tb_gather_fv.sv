@@ -1,5 +1,3 @@
-// Property testbench of the read tags: random grants, beats, flushes and writes with the
-// proof's checks bound in.
 module tb_gather_fv;
   import elk_pkg::*;
 

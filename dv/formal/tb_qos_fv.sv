@@ -1,4 +1,3 @@
-// Property testbench of the scheduler: random traffic with the proof's checks bound in.
 module tb_qos_fv;
   import elk_pkg::*;
 

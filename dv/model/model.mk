@@ -1,5 +1,3 @@
-# Murphi models of the read-tag and store-ordering rules, each also run with every rule removed in turn.
-
 MODEL_OUT   ?= $(BUILD_DIR)/model
 RUMUR_FLAGS := --deadlock-detection stuck --threads 2
 MODEL_CC    := cc -std=c11 -O2 -mcx16

@@ -1,4 +1,3 @@
-// Testbench parts, the model, and the end-of-program checks.
 class elk_env;
   virtual elk_tb_if vif;
   elk_mem mem;  // the memory behind the AXI slave

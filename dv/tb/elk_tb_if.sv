@@ -1,5 +1,3 @@
-// Testbench view of every port of the vector unit.
-// Signals are driven and read through virtual interface handles.
 /* verilator lint_off UNDRIVEN */
 /* verilator lint_off UNUSEDSIGNAL */
 interface elk_tb_if

@@ -1,4 +1,3 @@
-// Lane-group clock enables against the last commit, bound to the power controller.
 module elk_tb_lane_mon
   import elk_pkg::*;
 #(

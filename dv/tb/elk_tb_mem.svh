@@ -1,4 +1,3 @@
-// Sparse byte memory, stored in 64-byte lines. Unwritten bytes read as zero.
 class elk_mem;
   bit [511:0] lines[longint unsigned];
 

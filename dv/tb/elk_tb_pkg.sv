@@ -1,4 +1,3 @@
-// Testbench classes: numerics, model, bus models, drivers and tests.
 package elk_tb_pkg;
 
   // Lint waivers for class code. Constructors take arguments named after the members

@@ -1,6 +1,5 @@
 `include "elk_assert.svh"
 
-// Top-level testbench of the vector unit.
 module tb_elk;
   import elk_pkg::*;
   import elk_tb_pkg::*;

@@ -1,6 +1,4 @@
 // COVER POINTS OF THE TEST PLAN
-// Directed cases for the points that random programs miss. Each checks its outcome against
-// the model and the monitors, not only that its point was reached.
 class elk_test_cover_cases extends elk_test_directed;
   elk_attn kernels[NUM_CTX];
 

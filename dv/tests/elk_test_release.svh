@@ -1,6 +1,4 @@
 // RELEASE OF PHYSICAL REGISTERS
-// Context 0 sets up the case of a review row while the other contexts rename as fast as
-// registers come free, so that a register released too early is taken and written at once.
 class elk_test_release extends elk_test_directed;
   elk_attn kernels[NUM_CTX];
   longint unsigned slow_line;  // lines of context 0 that only slow reads reach

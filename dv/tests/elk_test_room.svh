@@ -1,7 +1,4 @@
 // REGISTER ROOM AND THE CLAIM OF WAITING CONTEXTS
-// Context 0 needs four registers while other contexts take every register that comes free
-// for one-register ALU results. Every stream waits on a slow load, so its results hold their
-// registers until the load returns and the pool stays empty.
 class elk_test_room extends elk_test_directed;
   elk_attn kernels[NUM_CTX];
   int streams[$];  // contexts that stream one-register results

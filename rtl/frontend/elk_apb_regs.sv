@@ -1,4 +1,4 @@
-// APB4 register block: identification, control, interrupts, trap records, caps and counters.
+// APB4 register block of the vector unit.
 module elk_apb_regs
   import elk_pkg::*;
   import elk_frontend_pkg::*;

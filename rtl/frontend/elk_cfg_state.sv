@@ -1,4 +1,4 @@
-// Speculative and committed configuration of every context, with the effects pending commit.
+// Speculative and committed configuration of every context.
 module elk_cfg_state
   import elk_pkg::*;
   import elk_frontend_pkg::*;

@@ -1,4 +1,4 @@
-// Instruction decoder and legality checks for the head word of one command queue.
+// Decoder and legality checks for the head word of a command queue.
 module elk_decoder
   import elk_pkg::*;
   import elk_frontend_pkg::*;

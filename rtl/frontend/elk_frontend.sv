@@ -1,4 +1,4 @@
-// Front end: command queues, round-robin decode, configuration state and APB registers.
+// Front end with the command queues, decode and APB registers.
 module elk_frontend
   import elk_pkg::*;
   import elk_frontend_pkg::*;

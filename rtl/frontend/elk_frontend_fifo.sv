@@ -1,4 +1,4 @@
-// Flop FIFO with a synchronous clear, used for the command and pending-effect queues.
+// Flop FIFO with a synchronous clear.
 module elk_frontend_fifo #(
     parameter  int unsigned DEPTH   = 16,
     parameter  int unsigned WIDTH   = 64,

@@ -1,4 +1,4 @@
-// Event counters readable over APB, 64 bits each, one per 8-byte counter slot.
+// 64-bit event counters readable over APB.
 module elk_perf_counters
   import elk_pkg::*;
   import elk_frontend_pkg::*;

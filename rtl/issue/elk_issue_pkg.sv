@@ -1,4 +1,4 @@
-// Issue-queue entries, each holding only the uop fields that the unit behind its queue reads.
+// Issue-queue entry types.
 package elk_issue_pkg;
 
   import elk_pkg::*;

@@ -1,4 +1,4 @@
-// Issue queue with age-matrix oldest-ready selection and one registered output per port.
+// Issue queue with oldest-ready selection by age matrix.
 module elk_issue_queue
   import elk_pkg::*;
   import elk_issue_pkg::*;

@@ -1,4 +1,4 @@
-// MAC array: query and accumulator lanes fed by one KV element group a cycle.
+// MAC array fed by one KV element group a cycle.
 module elk_mac
   import elk_pkg::*;
   import elk_mac_pkg::*;

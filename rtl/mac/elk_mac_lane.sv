@@ -1,4 +1,4 @@
-// One MAC lane: query slices and accumulator rows of every context, products and accumulate.
+// One MAC lane with its query slices and accumulator rows.
 module elk_mac_lane
   import elk_pkg::*;
   import elk_mac_pkg::*;

@@ -1,4 +1,4 @@
-// Accumulator readout, register-file writes and completions of the MAC array.
+// Accumulator readout and register-file writes of the MAC array.
 module elk_mac_out
   import elk_pkg::*;
   import elk_mac_pkg::*;

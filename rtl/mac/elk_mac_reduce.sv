@@ -1,4 +1,4 @@
-// Block-aligned sum of one head's products of an element group, rounded once to FP32.
+// Block-aligned sum of one head's products, rounded once to FP32.
 module elk_mac_reduce
   import elk_pkg::*;
   import elk_mac_pkg::*;

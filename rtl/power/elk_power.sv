@@ -1,4 +1,4 @@
-// Power controller: lane-group clock enables, idle retention and the Q-channel.
+// Power controller for lane clock enables, retention and the Q-channel.
 module elk_power
   import elk_pkg::*;
 #(

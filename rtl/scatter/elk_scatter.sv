@@ -1,4 +1,4 @@
-// Scatter unit: store buffer, ring addresses, combining lines and AXI writes.
+// Scatter unit with its store buffer, combining lines and AXI writes.
 module elk_scatter
   import elk_pkg::*;
   import elk_mem_pkg::*;

@@ -1,4 +1,4 @@
-// AXI write channels of the scatter unit: one line per burst, AWID is the line index.
+// AXI write channels of the scatter unit, one line per burst.
 module elk_scatter_axi
   import elk_pkg::*;
   import elk_mem_pkg::*;

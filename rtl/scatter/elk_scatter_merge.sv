@@ -1,4 +1,4 @@
-// Ring address generation: committed store data cut into combining-line pieces.
+// Ring address generation for committed store data.
 module elk_scatter_merge
   import elk_pkg::*;
   import elk_mem_pkg::*;

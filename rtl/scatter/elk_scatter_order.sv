@@ -1,4 +1,4 @@
-// Store generations for read-before-write order, fences and the completion port.
+// Store generations for read-before-write order and fences.
 module elk_scatter_order
   import elk_pkg::*;
   import elk_mem_pkg::*;

@@ -1,4 +1,4 @@
-// Scatter intake, store-data entries, source register reads and the commit queue.
+// Scatter intake, store-data entries and the commit queue.
 module elk_scatter_store
   import elk_pkg::*;
   import elk_mem_pkg::*;

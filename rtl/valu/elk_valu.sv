@@ -1,4 +1,4 @@
-// Vector ALU: FP32 element operations, row reductions and conversions on element groups.
+// Vector ALU for FP32 element operations, reductions and conversions.
 module elk_valu
   import elk_pkg::*;
   import elk_valu_pkg::*;

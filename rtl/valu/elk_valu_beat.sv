@@ -1,4 +1,4 @@
-// Vector ALU beat assembly: lane control and operands of a picked beat for the issue register.
+// Beat assembly of the vector ALU for its issue register.
 module elk_valu_beat
   import elk_pkg::*;
   import elk_valu_pkg::*;

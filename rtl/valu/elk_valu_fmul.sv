@@ -1,4 +1,4 @@
-// FP32 multiplier with flush to zero, two register stages and a rounding stage.
+// FP32 multiplier with flush to zero, two stages and a rounding stage.
 module elk_valu_fmul
   import elk_valu_pkg::*;
 (

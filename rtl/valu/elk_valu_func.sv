@@ -1,4 +1,4 @@
-// exp2 and reciprocal by table and polynomial, four register stages and a packing stage.
+// exp2 and reciprocal by table and polynomial.
 module elk_valu_func
   import elk_valu_pkg::*;
   import elk_valu_tables_pkg::*;

@@ -1,4 +1,4 @@
-// One element lane of the vector ALU: multiply, add or max, then function or conversion.
+// One element lane of the vector ALU.
 module elk_valu_lane
   import elk_valu_pkg::*;
 (

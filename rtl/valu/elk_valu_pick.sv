@@ -1,4 +1,4 @@
-// Vector ALU pick: one slot a cycle, oldest first, with its register-file reads.
+// Oldest-first slot pick of the vector ALU with its register reads.
 module elk_valu_pick
   import elk_pkg::*;
   import elk_valu_pkg::*;

@@ -1,4 +1,4 @@
-// Vector ALU types: decoded instructions, beat progress and the beat control of the lanes.
+// Vector ALU types for decoded instructions and beat control.
 package elk_valu_pkg;
 
   import elk_pkg::*;

@@ -1,4 +1,4 @@
-// Stream slot of one context: its ALU instructions in order and the progress of the oldest.
+// Stream slot of one context in the vector ALU.
 module elk_valu_slot
   import elk_pkg::*;
   import elk_valu_pkg::*;

@@ -1,4 +1,4 @@
-// Vector register file: four skewed banks, written bits and fixed-priority request/grant ports.
+// Vector register file of four skewed banks.
 module elk_vrf
   import elk_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Single-port RAM wrapper, read data one cycle after an access without write.
+// Single-port RAM wrapper with one cycle of read latency.
 module elk_ram_1rw #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 64,

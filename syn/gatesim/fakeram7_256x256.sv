@@ -1,4 +1,3 @@
-// Simulation model of the platform's 256 x 256 single-port macro, read data one edge after a read.
 module fakeram7_256x256 (
   input  logic         clk,
   input  logic         ce_in,

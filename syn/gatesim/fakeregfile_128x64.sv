@@ -1,4 +1,3 @@
-// Simulation model of the platform's 128 x 64 register file macro, read data one edge after ren_in.
 module fakeregfile_128x64 (
   input  logic        rclk,
   input  logic        ren_in,

@@ -1,4 +1,3 @@
-// Reset from unknown state: every control output of the netlist must be known once reset has settled.
 module tb_reset_x;
   import elk_pkg::*;
 

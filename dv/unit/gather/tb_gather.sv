@@ -1,4 +1,3 @@
-// Unit testbench of the gather tag path with translator, scheduler and AXI R models.
 module tb_gather;
 
   import elk_pkg::*;

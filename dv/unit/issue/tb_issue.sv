@@ -1,4 +1,3 @@
-// Unit testbench of the issue queues, stream credits and class room against a model of rename, commit and the units.
 module tb_issue;
   import elk_pkg::*;
 

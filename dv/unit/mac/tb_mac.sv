@@ -1,4 +1,3 @@
-// Unit testbench of the MAC array against a model of the specification's numerics.
 `timescale 1ns / 1ps
 
 module tb_mac;

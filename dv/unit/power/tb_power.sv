@@ -1,4 +1,3 @@
-// Unit testbench of the power controller: Q-channel handshakes, idle retention and lane enables.
 module tb_power;
 
   import elk_pkg::*;

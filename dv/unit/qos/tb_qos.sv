@@ -1,4 +1,3 @@
-// Unit testbench of the QoS scheduler.
 interface qos_if (
     input logic clk
 );

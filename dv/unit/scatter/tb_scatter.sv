@@ -1,4 +1,3 @@
-// Testbench of store-to-gather ordering, ring wrap and write combining across the gather and scatter units.
 module tb_scatter;
 
   import elk_pkg::*;

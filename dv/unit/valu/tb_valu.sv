@@ -1,4 +1,3 @@
-// Unit testbench of the vector ALU against the reference model, with a register-file model.
 module tb_valu;
 
   import elk_pkg::*;

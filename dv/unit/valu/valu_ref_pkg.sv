@@ -1,4 +1,3 @@
-// Reference model of the vector ALU numerics and instructions.
 package valu_ref_pkg;
 
   import elk_pkg::*;

@@ -1,4 +1,3 @@
-// Unit testbench of the register file: bank skew, reader and writer priority, epoch drops and written bits.
 `include "elk_assert.svh"
 
 module tb_vrf;
