@@ -1,7 +1,4 @@
 #!/usr/bin/env bash
-# usage: tools/gatesim.sh OUT_DIR NAME NETLIST SIMULATOR_ARGS..
-# Runs one netlist simulation in Poppy. It passes only if Poppy exits 0, the log has a PASS line
-# and no FAIL line.
 set -uo pipefail
 out_dir=$1
 name=$2

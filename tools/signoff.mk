@@ -1,6 +1,4 @@
 # NETLIST SIGN-OFF OF THE SMALL BUILD
-# Equivalence with eqcheck, and the routed or synthesized netlist in Poppy with the platform's
-# cell models and our own macro models, timing checks off.
 SIGNOFF_DIR   = $(BUILD_DIR)/signoff
 SYNTH_NETLIST = $(PNR_DIR)/synth/elk_vpu.v
 ROUTED_NETLIST = $(PNR_RESULTS)/6_final.v

@@ -1,6 +1,3 @@
-# usage: gatesyn tools/synth.tcl FILE_LIST OUT_DIR [TOP] [THREADS] [KEEP_MODULES]
-# Slow corner of ASAP7 (RVT), with the RAM wrappers on the platform's macros.
-
 lassign $argv file_list out_dir top threads keep_modules
 if {$top eq ""} {
   set top elk_vpu

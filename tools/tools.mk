@@ -1,5 +1,3 @@
-# Commands of the simulator, synthesis, the router and the equivalence checker.
-
 SIM        := poppy sim
 SIM_FLAGS  :=
 

@@ -1,5 +1,3 @@
-# Prints "NAME BIT" (or "NAME -" for a scalar) for each output bit of a netlist module that no
-# line of its body names, so that nothing in the module drives it.
 /^ *output / {
   line = $0
   sub(/;.*/, "", line)
