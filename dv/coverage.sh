@@ -19,24 +19,23 @@ fail() {
   exit 1
 }
 
-# TOOLS AND INPUTS
+# INPUTS
 for tool in verilator verilator_coverage python3; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
-[[ -f $waivers ]] || fail "$waivers not found"
-[[ -f dv/tb/tb_large.f ]] || fail "dv/tb/tb_large.f not found"
-
+for file in "$waivers" dv/tb/tb_large.f; do
+  [[ -f $file ]] || fail "$file not found"
+done
 rm -rf "$out"/*.dat "$out"/run "$out"/annotate
 mkdir -p "$out/run"
 
-# Lint and style warnings are the lint target's business, so they do not stop the build.
-# Each model runs on one thread, because the runs themselves go in parallel. Every run starts
-# from random register and memory contents, drawn from the seed.
+# Lint and style warnings belong to the lint target, so they do not stop the build. Each model
+# runs on one thread because the runs go in parallel, and every run starts from random register
+# and memory contents drawn from the seed.
 vflags=(--binary --timing --coverage-line --coverage-user --assert -O3 -Wno-fatal -Wno-lint
   -Wno-style --x-initial unique --x-assign unique)
 runflags=(+verilator+error+limit+1000000 +verilator+seed+"$SEED" +verilator+rand+reset+2)
 
-# Keeps at most JOBS background jobs.
 throttle() {
   while (($(jobs -rp | wc -l) >= JOBS)); do
     wait -n || true
@@ -88,7 +87,7 @@ done
 wait
 
 # A failing test is reported and its coverage still counts, because the test target is where
-# it fails CI. A run that leaves no coverage file fails the check.
+# it fails. A run that leaves no coverage file fails the check.
 missing=0
 for name in "${runs[@]}"; do
   log=$out/run/$name.log
@@ -111,89 +110,69 @@ verilator_coverage --annotate "$out/annotate" --annotate-min 1 "$out/merged.dat"
   >"$out/run/annotate.log" 2>&1 || fail "annotation failed, see $out/run/annotate.log"
 
 # REPORT
-# Points are summed over instances and runs before they are counted. A line of rtl/ is hit
-# when any point whose line range names it was hit. A branch is an arm of a decision (the
-# points if, else, elsif, case and the two arms of ?:), and block points count as lines only.
+# Points are summed over instances and runs. A line of rtl/ is hit when any point whose line
+# range names it was hit. A branch is an arm of a decision (if, else, elsif, case and the two
+# arms of ?:), and block points count as lines only.
 set +e
-python3 - "$out/merged.dat" "$waivers" rtl/elk_vpu_large.f "$MIN_LINE" "$MIN_BRANCH" \
-  >"$out/report.txt" <<'EOF'
-
+python3 - "$out/merged.dat" "$waivers" "$MIN_LINE" "$MIN_BRANCH" >"$out/report.txt" <<'EOF'
 import collections, glob, re, sys
 
-merged, waiver_file, file_list, min_line, min_branch = sys.argv[1:]
+merged, waiver_file, min_line, min_branch = sys.argv[1:]
 BRANCH_KINDS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
 
-# waivers: path, or path:first-last, then the reason
+# waivers
 whole, ranges = set(), collections.defaultdict(list)
 for number, text in enumerate(open(waiver_file), 1):
-    text = text.strip()
-    if not text or text.startswith("#"):
-        continue
     fields = text.split(None, 1)
-    if len(fields) < 2:
+    if not fields or fields[0].startswith("#"):
+        continue
+    if len(fields) < 2 or not fields[1].strip():
         sys.exit(f"coverage: FAIL: {waiver_file}:{number} has no reason")
-    target = fields[0]
-    match = re.fullmatch(r"(.+):(\d+)-(\d+)", target) or re.fullmatch(r"(.+):(\d+)", target)
+    match = re.fullmatch(r"(.+):(\d+)(?:-(\d+))?", fields[0])
     if match:
         first = int(match.group(2))
-        last = int(match.group(3)) if match.lastindex == 3 else first
-        ranges[match.group(1)].append((first, last))
+        ranges[match.group(1)].append((first, int(match.group(3) or first)))
     else:
-        whole.add(target)
+        whole.add(fields[0])
 
 def waived(path, line):
     return path in whole or any(a <= line <= b for a, b in ranges.get(path, ()))
 
-def line_set(spec, line):
-    lines = set()
-    for part in (spec or str(line)).split(","):
-        if "-" in part:
-            a, b = part.split("-")
-            lines.update(range(int(a), int(b) + 1))
-        elif part:
-            lines.add(int(part))
-    return lines
-
 # points summed over instances and runs
-points = collections.defaultdict(int)
-info = {}
-covers = collections.defaultdict(int)
+points, spans, covers = collections.Counter(), {}, collections.Counter()
 for text in open(merged, encoding="latin-1"):
     match = re.match(r"C '(.*)' (\d+)\s*$", text)
     if not match:
         continue
     keys = dict(kv.split("\x02", 1) for kv in match.group(1).split("\x01") if "\x02" in kv)
+    path, line, kind = keys.get("f", ""), int(keys.get("l", 0)), keys.get("o", "")
     count = int(match.group(2))
-    page, path = keys.get("page", ""), keys.get("f", "")
-    line, column, kind = int(keys.get("l", 0)), keys.get("n", ""), keys.get("o", "")
     if keys.get("t") in ("line", "branch"):
-        if not path.startswith("rtl/"):
-            continue
-        key = (path, line, column, kind)
-        points[key] += count
-        info[key] = line_set(keys.get("S"), line)
+        if path.startswith("rtl/"):
+            key = (path, line, keys.get("n", ""), kind)
+            points[key] += count
+            spans[key] = set()
+            for part in filter(None, (keys.get("S") or str(line)).split(",")):
+                a, _, b = part.partition("-")
+                spans[key].update(range(int(a), int(b or a) + 1))
     elif keys.get("t") not in ("toggle", "expr"):
-        covers[(path, line, kind)] += count
+        covers[(path, kind.split(".")[-1])] += count
 if not points:
     sys.exit("coverage: FAIL: the merged file holds no line coverage of rtl/")
 
 # per file
 lines_hit = collections.defaultdict(dict)
 branches = collections.defaultdict(lambda: [0, 0])
-for (path, line, column, kind), count in points.items():
+for key, count in points.items():
+    path, line, _, kind = key
     if waived(path, line):
         continue
-    for number in info[(path, line, column, kind)]:
-        if waived(path, number):
-            continue
-        lines_hit[path][number] = lines_hit[path].get(number, False) or count > 0
+    for number in spans[key]:
+        if not waived(path, number):
+            lines_hit[path][number] = lines_hit[path].get(number, False) or count > 0
     if kind in BRANCH_KINDS:
         branches[path][0] += count > 0
         branches[path][1] += 1
-
-def unit_of(path):
-    parts = path.split("/")
-    return parts[1] if len(parts) > 2 else "top"
 
 def percent(hit, total):
     return f"{100.0 * hit / total:6.1f}" if total else "     -"
@@ -201,71 +180,42 @@ def percent(hit, total):
 def row(name, lh, lt, bh, bt):
     print(f"{name:40s} {lh:6d}/{lt:<6d} {percent(lh, lt)}   {bh:6d}/{bt:<6d} {percent(bh, bt)}")
 
-listed = [t.strip() for t in open(file_list) if t.strip().startswith("rtl/") and t.strip().endswith(".sv")]
+def unit_of(path):
+    parts = path.split("/")
+    return parts[1] if len(parts) > 2 else "top"
+
 files = sorted(set(lines_hit) | set(branches))
 print(f"{'file':40s} {'lines hit/total':>20s}   {'branches hit/total':>20s}")
 totals = [0, 0, 0, 0]
 for unit in sorted({unit_of(p) for p in files}):
     sums = [0, 0, 0, 0]
     for path in (p for p in files if unit_of(p) == unit):
-        lh = sum(lines_hit[path].values())
-        lt = len(lines_hit[path])
-        bh, bt = branches[path]
-        row("  " + path, lh, lt, bh, bt)
-        for index, value in enumerate((lh, lt, bh, bt)):
-            sums[index] += value
+        figures = (sum(lines_hit[path].values()), len(lines_hit[path]), *branches[path])
+        row("  " + path, *figures)
+        sums = [a + b for a, b in zip(sums, figures)]
     row(f"unit {unit}", *sums)
     totals = [a + b for a, b in zip(totals, sums)]
 row("TOTAL", *totals)
 
-# largest runs of missed lines, skipping lines that hold no point
-gaps = []
-for path in files:
-    measured = sorted(lines_hit[path])
-    run = []
-    for number in measured + [None]:
-        if number is not None and not lines_hit[path][number]:
-            run.append(number)
-            continue
-        if run:
-            gaps.append((len(run), path, run[0], run[-1]))
-        run = []
-print()
-print("largest missed areas (missed lines, file:first-last)")
-for size, path, first, last in sorted(gaps, key=lambda gap: (-gap[0], gap[1], gap[2]))[:25]:
-    print(f"  {size:4d}  {path}:{first}-{last}")
-print()
-
-silent = [p for p in listed if p not in files and p not in whole and not p.endswith("_pkg.sv")]
-for path in silent:
-    print(f"coverage: {path} has no line points (not elaborated, or no procedural code)")
-
-# cover points named in the sources
+# cover points, those named in the sources first
 named = {}
 for path in sorted(glob.glob("rtl/**/*.sv", recursive=True) + glob.glob("dv/**/*.sv", recursive=True)):
     source = open(path).read()
     for match in re.finditer(r"`ELK_COVER\(\s*(\w+)", source):
         named[(path, match.group(1))] = source.count("\n", 0, match.start()) + 1
-hit_names = collections.defaultdict(int)
-for (path, line, kind), count in covers.items():
-    hit_names[(path, kind.split(".")[-1])] += count
 print()
 print("cover points")
 missed = 0
 for (path, name), line in sorted(named.items()):
-    if (path, name) in hit_names:
-        count = hit_names[(path, name)]
-        state = "hit" if count else "MISSED"
-        missed += count == 0
-    else:
-        count, state = 0, "not built"
+    count = covers.get((path, name), 0)
+    state = "not built" if (path, name) not in covers else "hit" if count else "MISSED"
+    missed += state == "MISSED"
     print(f"  {state:9s} {count:8d}  {path}:{line} {name}")
-for (path, name), count in sorted(hit_names.items()):
+for (path, name), count in sorted(covers.items()):
     if (path, name) not in named:
-        state = "hit" if count else "MISSED"
         missed += count == 0
-        print(f"  {state:9s} {count:8d}  {path} {name}")
-print(f"cover points: {sum(1 for c in hit_names.values() if c)} hit, {missed} missed")
+        print(f"  {'hit' if count else 'MISSED':9s} {count:8d}  {path} {name}")
+print(f"cover points: {sum(1 for c in covers.values() if c)} hit, {missed} missed")
 
 line_ok = totals[1] and 100.0 * totals[0] / totals[1] >= float(min_line)
 branch_ok = totals[3] and 100.0 * totals[2] / totals[3] >= float(min_branch)
