@@ -1,4 +1,4 @@
-// Reorder buffer shared by the contexts, with in-order commit and trap sequencing.
+// Reorder buffer and in-order commit.
 module elk_commit
   import elk_pkg::*;
 (

@@ -1,4 +1,4 @@
-// Gather unit: translation, burst generation, read tags and the drain into the register file.
+// Gather unit.
 module elk_gather
   import elk_pkg::*;
   import elk_mem_pkg::*;

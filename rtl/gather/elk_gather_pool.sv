@@ -1,4 +1,4 @@
-// Burst pool between address generation and the scheduler: ordering probe and store-line waits.
+// Burst pool ahead of the scheduler.
 module elk_gather_pool
   import elk_pkg::*;
   import elk_mem_pkg::*;

@@ -1,4 +1,4 @@
-// Gather intake, bounds check, block translation and the parking buffer for walks.
+// Gather intake and block translation.
 module elk_gather_xlt
   import elk_pkg::*;
   import elk_gather_pkg::*;

@@ -1,4 +1,4 @@
-// Physical-register free list with preselected allocation candidates and held release.
+// Physical-register free list.
 module elk_preg_free_list
   import elk_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Register rename: speculative and committed maps of every context over a shared free list.
+// Register rename over a shared free list.
 module elk_rename
   import elk_pkg::*;
 (

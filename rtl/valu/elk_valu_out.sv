@@ -1,4 +1,4 @@
-// Vector ALU result queue: BF16 packing, zero groups, register-file writes and completions.
+// Vector ALU result queue.
 module elk_valu_out
   import elk_pkg::*;
   import elk_valu_pkg::*;

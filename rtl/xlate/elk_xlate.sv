@@ -1,4 +1,4 @@
-// Block-table translator: a fully associative cache of block-table entries and the walks that fill it.
+// Block-table translator and its walks.
 module elk_xlate
   import elk_pkg::*;
 (

@@ -1,4 +1,3 @@
-// Unit testbench of the reorder buffer: commit order, precise traps, bus errors and flush.
 module tb_commit;
   import elk_pkg::*;
 

@@ -1,4 +1,3 @@
-// Directed and random testbench for register rename against a map, free-list and line model.
 module tb_rename;
   import elk_pkg::*;
 

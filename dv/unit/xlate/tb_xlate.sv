@@ -1,4 +1,3 @@
-// Unit testbench of the block-table translator.
 interface xl_if (
     input logic clk
 );
