@@ -1,11 +1,4 @@
 #!/usr/bin/env bash
-# usage: tools/equiv.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR [TOP[=NETLIST_MODULE] [BOX_MODULE..]]
-# EQUIV_RSS_GB, EQUIV_THREADS and EQUIV_WALL_S bound the check, and EQUIV_GUARD is a command
-# that the check runs under. EQUIV_RESET names an active-low reset input that both designs
-# start under, and EQUIV_CONTROL_RULE=off lets off eqcheck's rule on pulses at clocks and clears.
-# Proves module TOP of NETLIST (or NETLIST_MODULE, a copy of it) equal to the RTL of FILE_LIST
-# with eqcheck, the box modules compared at their ports. Only exit 0 with a report that says
-# EQUIVALENT passes.
 set -euo pipefail
 file_list=$1
 netlist=$2

@@ -1,9 +1,4 @@
 #!/usr/bin/env bash
-# usage: tools/equiv_units.sh FILE_LIST NETLIST STAGES_DIR OUT_DIR MODULE:WALL_S[:BOX,..[:VAR=VALUE,..]]..
-# EQUIV_FREE_GB holds each check until the machine has that much memory available.
-# EQUIV_RSS_GB (5) and EQUIV_THREADS (2) pass to equiv.sh, as do the settings of an entry.
-# Proves each module of NETLIST equal to its RTL with equiv.sh, one after another, and prints one
-# line per module. Fails if any module is missing or not proved.
 set -uo pipefail
 file_list=$1
 netlist=$2
