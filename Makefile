@@ -108,10 +108,13 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # FULL-SIZE SYNTHESIS
-# The MAC and vector ALU lanes are built once for all their copies, to fit in memory. The summary
-# sorts the failing endpoints by unit.
+# The MAC and vector ALU lanes are built once for all their copies, to fit in memory. The run's
+# log goes beside its folder, where the summary reads the layout estimate, and the summary sorts
+# the failing endpoints by unit.
 synth:
-	$(SYNTH_RUN) rtl/elk_vpu_large.f $(BUILD_DIR)/synth/large elk_vpu $(SYNTH_THREADS) "elk_mac_lane elk_valu_lane"
+	@mkdir -p $(BUILD_DIR)/synth
+	$(SYNTH_RUN) rtl/elk_vpu_large.f $(BUILD_DIR)/synth/large elk_vpu $(SYNTH_THREADS) "elk_mac_lane elk_valu_lane" \
+	  > $(BUILD_DIR)/synth/large.log 2>&1 || (tail -n 30 $(BUILD_DIR)/synth/large.log; exit 1)
 	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/large
 
 # CELLS BY UNIT
