@@ -61,7 +61,8 @@ proc totals {module} {
 }
 
 # RESULTS
-# The layout estimate adds wires, the clock tree and port buffers to the worst path.
+# The layout estimate of the whole run is the closing note FLOW-040 of the run's log, OUT_DIR.log.
+# The paths of estimate.txt leave out what kept modules and the timing of the whole add.
 proc read_results {out_dir} {
   set found {}
   foreach line [read_lines $out_dir/results.txt] {
@@ -72,14 +73,23 @@ proc read_results {out_dir} {
   if {[dict size $found] != 5} {
     fail "$out_dir/results.txt lacks one of cells, registers, area and the slacks"
   }
-  foreach line [read_lines $out_dir/estimate.txt] {
-    if {[regexp {^Path from (\S+) to (\S+): .*slack (-?[\d.]+)$} $line -> from to slack]} {
+  foreach line [read_lines $out_dir.log] {
+    if {[regexp {FLOW-040\] .* is met with (\d+) ps to spare} $line -> slack]} {
       dict set found estimate $slack
+    } elseif {[regexp {FLOW-040\] .* is missed by (\d+) ps} $line -> slack]} {
+      dict set found estimate -$slack
+    } elseif {[regexp {FLOW-040\]} $line]} {
+      fail "$out_dir.log: FLOW-040 not read: $line"
+    } elseif {[regexp {FLOW-046\] the latest path runs from (\S+) to ([^ ,;]+)} $line -> from to]} {
       dict set found estimate_path "$from -> $to"
-      return $found
     }
   }
-  fail "$out_dir/estimate.txt holds no path"
+  foreach key {estimate estimate_path} {
+    if {![dict exists $found $key]} {
+      fail "$out_dir.log holds no $key (FLOW-040, FLOW-046)"
+    }
+  }
+  return $found
 }
 
 # UNIT TABLE
