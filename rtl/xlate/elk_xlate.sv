@@ -600,15 +600,20 @@ module elk_xlate
 
   // PIN UPDATE
   // An install into the entry that a gather hit last clears its kept bit, so a later miss of the
-  // gather does not pin an entry that now holds another tag.
+  // gather does not pin an entry that now holds another tag. The victim is tested in its one-hot
+  // form at the registered index, which keeps the encoder and a compare off the path from the
+  // pins through the victim pick into the pin records.
+  logic [ENTRY_IDX_W-1:0] other_idx;
+
   always_comb begin
     for (int unsigned g = 0; g < XL_GATHERS; g++) begin
-      last_replaced[g] = ins_write && !ins_match && (ins_target_idx == last_hit_idx_q[g]);
+      last_replaced[g] = ins_write && !ins_match && victim_vec[last_hit_idx_q[g]];
     end
   end
 
-  assign other_kept = last_kept_q[lk_gather] && !last_replaced[lk_gather] &&
-                      ent_valid_q[last_hit_idx_q[lk_gather]];
+  assign other_idx = last_hit_idx_q[lk_gather];
+  assign other_kept = last_kept_q[lk_gather] && ent_valid_q[other_idx] &&
+                      !(ins_write && !ins_match && victim_vec[other_idx]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
