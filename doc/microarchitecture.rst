@@ -145,6 +145,8 @@ Each context has a flop queue of 16 words (``elk_frontend_fifo``). ``cmd_ready_o
 - A word taken in the cycle that flushes its context is dropped as well.
 - Ready does not look at a pop in the same cycle, so a full queue stalls the port for one cycle even when its head leaves.
 
+The head word is held in a register beside the storage, and decode reads that register rather than the entry at the read pointer. On a pop the register loads the next entry, and a push into the slot that becomes the head goes straight into it, so a word pushed into an empty queue is at the head in the next cycle as before. The head register is meaningful only while the queue holds a word. The pending-effect queues use the same queue and so have a head register as well.
+
 ``cmdq_empty_o`` is high when all queues are empty and all words that the contexts have taken have committed or been discarded. We derive it from the instruction numbers, which also covers the decode and rename registers, since those report no idle state of their own.
 
 Pick
@@ -260,7 +262,7 @@ Configuration copies
 
 ``elk_cfg_state`` keeps a speculative and a committed copy of each context's configuration: ``vl``, ``fmt``, sequence, geometry, QoS class, four rings with their write pointers, and the query and accumulator formats. Both copies use the same update function.
 
-- The speculative copy changes when a word without a trap leaves decode. ``SCATTER`` advances its ring pointer by ``vl << es`` modulo the size with one add and one compare, which is enough because a scatter that passed the ring checks has a pointer below the size and no more bytes than the size.
+- The speculative copy changes when a word without a trap leaves decode. ``SCATTER`` advances its ring pointer by ``vl << es`` modulo the size without a second pass, which is enough because a scatter that passed the ring checks has a pointer below the size and no more bytes than the size. The sum and the sum less the size are formed side by side, the second through a carry-save row, and the sign of the second picks the result. Both adds are written as prefix carry networks.
 - Commit reports only the opcode of what it commits. Each context therefore keeps a queue of 8 pending effects, holding ``word[57:0]`` of each configuration instruction and scatter in decode order. A commit of one of these opcodes pops the head and applies it to the committed copy.
 - A committed scatter advances the committed pointer by the committed ``vl``. Since commit is in order, that is the ``vl`` in force at its decode.
 - ``QLOAD`` and ``ACCCLR`` need no entry, because the committed ``fmt`` at their commit is the format they were decoded under.
@@ -1631,11 +1633,11 @@ Each unit is synthesized alone at the slow corner and 2,778 ps, with 40% of the 
      - Small, estimate (ps)
      - Worst path (large build where run)
    * - ``elk_frontend``
-     - -85
-     - +3.7
-     - -11
-     - +4.3
-     - ``elk_cfg_state``, the command queue's read pointer into the speculative configuration
+     - -1.3
+     - +15.6
+     - +29.9
+     - +1.0
+     - ``arith_room_i`` through the pick into the decode register
    * - ``elk_rename``
      - +62
      - +30
@@ -1834,6 +1836,42 @@ The worst paths before, and what changed:
 - Scatter unit: ``ord_i`` through the probe compare to the line state (-209 and -244 ps), and ``si_i`` through the entry search into the store buffer (-221 ps on the small build). Probed lines now close from the registered hits, the probe compares line addresses for equality, the entry search no longer waits for the scatter's size, and the piece addresses are registered a stage early. W data now leave through an output register. The remaining path, ``si_i`` to ``si_ready_o``, has a fifth of the period here, and in the block its input comes from the issue unit's port register.
 - Register file: no path failed with the unit alone. The bank macros' read enables and addresses now come from registers, and ``cnt_rd_o`` from a register, for the whole-block path below.
 
+Front-end queue heads
+~~~~~~~~~~~~~~~~~~~~~
+
+The whole-block run below found the front end's worst path from a command queue's read pointer through the read multiplexer, the opcode and ring decode and the scatter ring advance into the speculative configuration (``spec_q``). The ring advance had been built as a chain of about 30 full adders. We moved the queue heads into registers and formed the ring advance without a chained add (see Front end, Command queues and Configuration copies). Neither change adds a cycle, and the read-beat busy fraction of ``make top-large-attn_perf`` stays at 0.920.
+
+The table gives the front end alone before and after, from ``make synth-units-large UNITS=elk_frontend`` and ``make synth-units-small UNITS=elk_frontend``. Slacks are in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Ideal before
+     - Estimate before
+     - Ideal after
+     - Estimate after
+     - Cells before
+     - Cells after
+   * - large
+     - -6.1
+     - -1.3
+     - -1.3
+     - +15.6
+     - 52,246
+     - 55,075
+   * - small
+     - -10.8
+     - +5.3
+     - +29.9
+     - +1.0
+     - 30,637
+     - 31,988
+
+- Before, the worst path of the large build ran from a pending-effect queue's read pointer through the committed update and the flush into ``spec_q`` (-6.1 ps), and the command queue's read pointer reached ``spec_q`` at +62.6 ps. On the small build the command queue's path was -8.5 ps, and read pointers started 384 of the 2,000 worst paths.
+- After, no read pointer starts any of the 2,000 worst paths in either build. The worst paths come from input ports, ``arith_room_i`` through the pick into the decode register on the large build and ``cmt_i`` into the instruction numbers on the small one. The only register start among the 2,000 worst is a pending-effect head into ``spec_q`` on the small build, at +182.6 ps.
+- The head registers add 488 registers to the large build and 244 to the small one.
+
 MAC array, second pass
 ~~~~~~~~~~~~~~~~~~~~~~
 
@@ -2004,7 +2042,7 @@ Whole block
      - -329.6
      - ``stale_q`` into the pick's ``pick_burst_q``
 
-No other unit has a path among the 2,000 worst, and the ALU, which followed the MAC array at -284 ps before its timing pass (see Vector ALU timing pass), no longer has one. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 80 ps beyond the 278 ps we allow under the ideal clock. The front end and the scheduler paths were not among the 2,000 worst in the run before the early release and the ALU timing pass, and the scheduler's is 52 ps beyond the limit.
+No other unit has a path among the 2,000 worst, and the ALU, which followed the MAC array at -284 ps before its timing pass (see Vector ALU timing pass), no longer has one. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 80 ps beyond the 278 ps we allow under the ideal clock. The front end and the scheduler paths were not among the 2,000 worst in the run before the early release and the ALU timing pass, and the scheduler's is 52 ps beyond the limit. This run precedes the front end's queue head registers (see Front-end queue heads), and has not been repeated since.
 
 The synthesis of ``make pnr`` of the whole small build on the design before the early register release and the ALU timing pass misses by 343.8 ps under an ideal clock.
 
