@@ -752,7 +752,7 @@ Pins
 
 The record of a gather is indexed by the gather number of the lookup, so writing, extending and releasing it need no search of the records. A miss writes it, and the next lookup of the same gather extends it if that lookup hits and is not the first of a pass. The record of a miss that joined or started a walk waits for that walk to install the entry and then holds its entry number. The pinned mask of 64 bits is the OR of the decoded entry numbers of every record. A lookup releases the record of its own gather if the block matches and the named walk has pulsed its done, which costs one block compare after a 16-way select by gather number.
 
-The hit entry of a gather's last lookup is pinned only when the gather misses, possibly many cycles later. An install into that entry in the meantime, including in the cycle of the miss, clears its kept bit, and the miss then pins nothing for it. The retry looks that block up again and pins it if it misses there. A flush of the context or an invalidate of the sequence drops a record. The translator takes ``flush_valid_i`` and ``flush_ctx_i`` for this, which are the commit unit's flush at the top, and a record is not written for a lookup whose context was flushed in the cycle it was taken or compared, since the gather unit drops that gather.
+The hit entry of a gather's last lookup is pinned only when the gather misses, possibly many cycles later. An install into that entry in the meantime, including in the cycle of the miss, clears its kept bit, and the miss then pins nothing for it. The install is recognized by the bit of the one-hot victim at the entry's registered index, not by a compare with the encoded victim, to keep the encoder off the path from the pins through the victim pick into the pin records. The retry looks that block up again and pins it if it misses there. A flush of the context or an invalidate of the sequence drops a record. The translator takes ``flush_valid_i`` and ``flush_ctx_i`` for this, which are the commit unit's flush at the top, and a record is not written for a lookup whose context was flushed in the cycle it was taken or compared, since the gather unit drops that gather.
 
 The architecture lets the next-line fetch take any free walk. We start it only when at least two walks are free, so that it never takes the last free walk from a demand miss. ``req_ready_o`` and ``rready_o`` rise one cycle after reset.
 
