@@ -181,19 +181,19 @@ package elk_pkg;
 
   // Snapshot of a context's configuration that travels with each instruction.
   typedef struct packed {
-    logic [VL_W-1:0]     vl;
-    elk_kv_fmt_e         fmt;
-    elk_seq_cfg_t        seq;
-    elk_geom_t           geom;
-    logic [CLASS_W-1:0]  qos_class;
-    elk_ring_t           ring;  // scatters: the named ring, wptr before this store
+    logic [VL_W-1:0]    vl;
+    elk_kv_fmt_e        fmt;
+    elk_seq_cfg_t       seq;
+    elk_geom_t          geom;
+    logic [CLASS_W-1:0] qos_class;
+    elk_ring_t          ring;       // scatters: the named ring, wptr before this store
   } elk_cfg_snap_t;
 
   // DECODED AND RENAMED INSTRUCTIONS
   typedef struct packed {
     logic              valid;
     logic [AREG_W-1:0] base;
-    logic [2:0]        n;  // registers, 1 to 4
+    logic [2:0]        n;      // registers, 1 to 4
   } elk_areg_grp_t;
 
   typedef struct packed {
@@ -212,13 +212,13 @@ package elk_pkg;
   } elk_dec_t;
 
   typedef struct packed {
-    elk_dec_t                               dec;
-    logic [ROB_W-1:0]                       rob;
-    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  psrc_a;
-    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  psrc_b;
-    logic [PREG_W-1:0]                      psrc_c;
-    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  pdst;
-    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0]  pold;  // previous mappings, released at map commit
+    elk_dec_t                              dec;
+    logic [ROB_W-1:0]                      rob;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_a;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] psrc_b;
+    logic [PREG_W-1:0]                     psrc_c;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pdst;
+    logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pold;    // previous mappings, released at map commit
   } elk_uop_t;
 
   // RENAMED AND DISPATCHED INSTRUCTIONS
@@ -393,9 +393,9 @@ package elk_pkg;
     counted = (ren.queue != Q_NONE);
     for (int i = 0; i < MAX_GROUP_REGS; i++) begin
       srcs.valid[i] = counted && ren.src_a.valid && (3'(i) < ren.src_a.n);
-      srcs.preg[i]  = ren.psrc_a[i];
+      srcs.preg[i] = ren.psrc_a[i];
       srcs.valid[MAX_GROUP_REGS+i] = counted && ren.src_b.valid && (3'(i) < ren.src_b.n);
-      srcs.preg[MAX_GROUP_REGS+i]  = ren.psrc_b[i];
+      srcs.preg[MAX_GROUP_REGS+i] = ren.psrc_b[i];
     end
     srcs.valid[MAX_SRCS-1] = counted && ren.src_c.valid;
     srcs.preg[MAX_SRCS-1]  = ren.psrc_c;
@@ -419,7 +419,7 @@ package elk_pkg;
     logic [ADDR_W-1:0]  addr;
     logic [BEAT_W-1:0]  beats_m1;
     logic [PREG_W-1:0]  preg;
-    logic [GRP_W-1:0]   group;  // group of the first beat
+    logic [GRP_W-1:0]   group;      // group of the first beat
   } elk_burst_t;
 
   typedef struct packed {
@@ -438,8 +438,8 @@ package elk_pkg;
     logic [SEQ_ID_W-1:0]    seq_id;
     logic [ADDR_W-7:0]      bt_base;
     logic [BLOCK_W-1:0]     block;
-    logic [XL_GATHER_W-1:0] gather;  // kept from the gather's intake to its last retry
-    logic                   first;   // first lookup of a pass of the gather
+    logic [XL_GATHER_W-1:0] gather;   // kept from the gather's intake to its last retry
+    logic                   first;    // first lookup of a pass of the gather
   } elk_xl_req_t;
 
   typedef struct packed {
@@ -506,6 +506,41 @@ package elk_pkg;
     return hit;
   endfunction
 
+  // PREFIX ADDER
+  // Sums on long loops are written as a Kogge-Stone carry network, because synthesis otherwise
+  // builds them as ripple chains that take much of the period. A narrower sum takes the low bits
+  // of this one, which the bits above never change.
+  localparam int unsigned PREFIX_ADD_W = 32;
+
+  function automatic logic [PREFIX_ADD_W-1:0] prefix_add(
+      input logic [PREFIX_ADD_W-1:0] a, input logic [PREFIX_ADD_W-1:0] b, input logic cin);
+    logic [PREFIX_ADD_W-1:0] gen;
+    logic [PREFIX_ADD_W-1:0] prop;
+    logic [PREFIX_ADD_W-1:0] gen_next;
+    logic [PREFIX_ADD_W-1:0] prop_next;
+    logic [PREFIX_ADD_W-1:0] carry;
+    gen  = a & b;
+    prop = a ^ b;
+    for (int d = 1; d < PREFIX_ADD_W; d = d * 2) begin
+      for (int i = 0; i < PREFIX_ADD_W; i++) begin
+        if (i >= d) begin
+          gen_next[i]  = gen[i] | (prop[i] & gen[i-d]);
+          prop_next[i] = prop[i] & prop[i-d];
+        end else begin
+          gen_next[i]  = gen[i];
+          prop_next[i] = prop[i];
+        end
+      end
+      gen  = gen_next;
+      prop = prop_next;
+    end
+    carry[0] = cin;
+    for (int i = 0; i < PREFIX_ADD_W - 1; i++) begin
+      carry[i+1] = gen[i] | (prop[i] & cin);
+    end
+    return (a ^ b) ^ carry;
+  endfunction
+
   // SPARE INDEX CODES
   // The entry that an index code reads in an array whose depth is not a power of two. A code
   // past the end reads an entry that its low bits already select, so the read multiplexer is no
@@ -544,28 +579,28 @@ package elk_pkg;
     logic cmdq_empty;
     logic rob_empty;
     logic iq_empty;
-    logic reads_idle;    // no queued burst, tag or walk
-    logic stores_idle;   // store buffer empty and no write outstanding
+    logic reads_idle;   // no queued burst, tag or walk
+    logic stores_idle;  // store buffer empty and no write outstanding
   } elk_idle_t;
 
   // APB REGISTER MAP (byte addresses)
-  localparam logic [APB_ADDR_W-1:0] APB_ID          = 16'h0000;
-  localparam logic [APB_ADDR_W-1:0] APB_CTRL        = 16'h0004;
-  localparam logic [APB_ADDR_W-1:0] APB_IRQ_STATUS  = 16'h0008;
-  localparam logic [APB_ADDR_W-1:0] APB_IRQ_ENABLE  = 16'h000c;
-  localparam logic [APB_ADDR_W-1:0] APB_RESUME      = 16'h0010;
-  localparam logic [APB_ADDR_W-1:0] APB_XLATE_INV   = 16'h0014;
-  localparam logic [APB_ADDR_W-1:0] APB_RET_IDLE    = 16'h0018;
-  localparam logic [APB_ADDR_W-1:0] APB_CTX_STATUS  = 16'h001c;
-  localparam logic [APB_ADDR_W-1:0] APB_CAPS        = 16'h0020;  // + 4 * ctx
-  localparam logic [APB_ADDR_W-1:0] APB_RET_WAKE    = 16'h0030;
-  localparam logic [APB_ADDR_W-1:0] APB_TRAP        = 16'h0040;  // + 16 * ctx
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLES  = 16'h0100;  // 64-bit counters, low word first
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_RBEATS  = 16'h0108;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_RBUSY   = 16'h0110;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_MACS    = 16'h0118;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_VRF_RD  = 16'h0120;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_WALKS   = 16'h0128;
+  localparam logic [APB_ADDR_W-1:0] APB_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] APB_CTRL = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_STATUS = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] APB_IRQ_ENABLE = 16'h000c;
+  localparam logic [APB_ADDR_W-1:0] APB_RESUME = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] APB_XLATE_INV = 16'h0014;
+  localparam logic [APB_ADDR_W-1:0] APB_RET_IDLE = 16'h0018;
+  localparam logic [APB_ADDR_W-1:0] APB_CTX_STATUS = 16'h001c;
+  localparam logic [APB_ADDR_W-1:0] APB_CAPS = 16'h0020;  // + 4 * ctx
+  localparam logic [APB_ADDR_W-1:0] APB_RET_WAKE = 16'h0030;
+  localparam logic [APB_ADDR_W-1:0] APB_TRAP = 16'h0040;  // + 16 * ctx
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CYCLES = 16'h0100;  // 64-bit counters, low word first
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_RBEATS = 16'h0108;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_RBUSY = 16'h0110;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_MACS = 16'h0118;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_VRF_RD = 16'h0120;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_WALKS = 16'h0128;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_XL_STALL = 16'h0130;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_TAGS_USED = 16'h0138;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_COMMITS = 16'h0140;  // + 8 * ctx
@@ -573,20 +608,20 @@ package elk_pkg;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_ALU_BUSY = 16'h0168;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_MAC_WAIT = 16'h0170;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_ALU_WAIT = 16'h0178;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_CLASS   = 16'h0180;  // + 8 * class
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_ROB  = 16'h01c0;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_CLASS = 16'h0180;  // + 8 * class
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_ROB = 16'h01c0;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_PREG = 16'h01c8;
-  localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_IQ   = 16'h01d0;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_IQ = 16'h01d0;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_KV_CONFLICT = 16'h01d8;
-  localparam logic [APB_ADDR_W-1:0] APB_QOS_BASE    = 16'h0400;  // 4 KiB forwarded to the scheduler
+  localparam logic [APB_ADDR_W-1:0] APB_QOS_BASE = 16'h0400;  // 4 KiB forwarded to the scheduler
 
   // Scheduler registers, offsets inside APB_QOS_BASE.
-  localparam logic [REG_ADDR_W-1:0] QOS_WEIGHT   = 12'h000;  // + 4 * class
-  localparam logic [REG_ADDR_W-1:0] QOS_QUOTA    = 12'h020;  // + 4 * class, read tags
-  localparam logic [REG_ADDR_W-1:0] QOS_CREDIT   = 12'h040;  // + 4 * class, beats in flight
+  localparam logic [REG_ADDR_W-1:0] QOS_WEIGHT = 12'h000;  // + 4 * class
+  localparam logic [REG_ADDR_W-1:0] QOS_QUOTA = 12'h020;  // + 4 * class, read tags
+  localparam logic [REG_ADDR_W-1:0] QOS_CREDIT = 12'h040;  // + 4 * class, beats in flight
   localparam logic [REG_ADDR_W-1:0] QOS_HP_LIMIT = 12'h060;
-  localparam logic [REG_ADDR_W-1:0] QOS_MODE     = 12'h064;  // 0 credit-aware WFQ, 1 two-level table
+  localparam logic [REG_ADDR_W-1:0] QOS_MODE = 12'h064;  // 0 credit-aware WFQ, 1 two-level table
   localparam logic [REG_ADDR_W-1:0] QOS_HIGH_TBL = 12'h100;  // + 4 * entry
-  localparam logic [REG_ADDR_W-1:0] QOS_LOW_TBL  = 12'h200;  // + 4 * entry
+  localparam logic [REG_ADDR_W-1:0] QOS_LOW_TBL = 12'h200;  // + 4 * entry
 
 endpackage

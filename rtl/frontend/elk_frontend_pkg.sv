@@ -91,39 +91,8 @@ package elk_frontend_pkg;
     endcase
   endfunction
 
-  // PREFIX ADDER
-  // Ring pointer sums are written as a Kogge-Stone carry network, because synthesis otherwise
-  // builds them as ripple chains that take most of the period.
+  // RING ADVANCE
   localparam int unsigned ADVANCE_W = RING_SIZE_W + 1;
-
-  function automatic logic [ADVANCE_W-1:0] advance_add(
-      input logic [ADVANCE_W-1:0] a, input logic [ADVANCE_W-1:0] b, input logic cin);
-    logic [ADVANCE_W-1:0] gen;
-    logic [ADVANCE_W-1:0] prop;
-    logic [ADVANCE_W-1:0] gen_next;
-    logic [ADVANCE_W-1:0] prop_next;
-    logic [ADVANCE_W-1:0] carry;
-    gen  = a & b;
-    prop = a ^ b;
-    for (int d = 1; d < ADVANCE_W; d = d * 2) begin
-      for (int i = 0; i < ADVANCE_W; i++) begin
-        if (i >= d) begin
-          gen_next[i]  = gen[i] | (prop[i] & gen[i-d]);
-          prop_next[i] = prop[i] & prop[i-d];
-        end else begin
-          gen_next[i]  = gen[i];
-          prop_next[i] = prop[i];
-        end
-      end
-      gen  = gen_next;
-      prop = prop_next;
-    end
-    carry[0] = cin;
-    for (int i = 0; i < ADVANCE_W - 1; i++) begin
-      carry[i+1] = gen[i] | (prop[i] & cin);
-    end
-    return (a ^ b) ^ carry;
-  endfunction
 
   // Ring write pointer after a store of the given bytes. The store has passed the ring
   // checks, so the pointer is below the size and the bytes do not exceed it. The wrapped
@@ -143,12 +112,12 @@ package elk_frontend_pkg;
     addend_a = ADVANCE_W'(wptr);
     addend_b = ADVANCE_W'(bytes);
     addend_c = ~ADVANCE_W'(size);
-    sum = RING_SIZE_W'(advance_add(addend_a, addend_b, 1'b0));
+    sum = RING_SIZE_W'(prefix_add(PREFIX_ADD_W'(addend_a), PREFIX_ADD_W'(addend_b), 1'b0));
 
     // wptr + bytes - size
     save_sum   = addend_a ^ addend_b ^ addend_c;
     save_carry = ((addend_a & addend_b) | (addend_a & addend_c) | (addend_b & addend_c)) << 1;
-    wrapped    = advance_add(save_sum, save_carry, 1'b1);
+    wrapped    = ADVANCE_W'(prefix_add(PREFIX_ADD_W'(save_sum), PREFIX_ADD_W'(save_carry), 1'b1));
 
     return wrapped[ADVANCE_W-1] ? sum : wrapped[RING_SIZE_W-1:0];
   endfunction

@@ -158,39 +158,7 @@ package elk_mac_pkg;
     return r;
   endfunction
 
-  // PREFIX ADDER
-  // Sums on the accumulate and token loops are written as a Kogge-Stone carry network, because
-  // synthesis otherwise builds them as ripple chains that take half the period.
-  localparam int unsigned ADD_W = 28;
-
-  function automatic logic [ADD_W-1:0] prefix_add(input logic [ADD_W-1:0] a,
-                                                  input logic [ADD_W-1:0] b, input logic cin);
-    logic [ADD_W-1:0] gen;
-    logic [ADD_W-1:0] prop;
-    logic [ADD_W-1:0] gen_next;
-    logic [ADD_W-1:0] prop_next;
-    logic [ADD_W-1:0] carry;
-    gen  = a & b;
-    prop = a ^ b;
-    for (int d = 1; d < ADD_W; d = d * 2) begin
-      for (int i = 0; i < ADD_W; i++) begin
-        if (i >= d) begin
-          gen_next[i]  = gen[i] | (prop[i] & gen[i-d]);
-          prop_next[i] = prop[i] & prop[i-d];
-        end else begin
-          gen_next[i]  = gen[i];
-          prop_next[i] = prop[i];
-        end
-      end
-      gen  = gen_next;
-      prop = prop_next;
-    end
-    carry[0] = cin;
-    for (int i = 0; i < ADD_W - 1; i++) begin
-      carry[i+1] = gen[i] | (prop[i] & cin);
-    end
-    return (a ^ b) ^ carry;
-  endfunction
+  localparam int unsigned ADD_W = 28;  // accumulate and token sums
 
   // FP32 PACK WITH ROUNDING
   // The significand has its leading one in bit 23. The exponent is biased and may be out of range.
@@ -205,7 +173,7 @@ package elk_mac_pkg;
     logic [ 7:0] exp_up;
     inc     = round_bit && (sticky || sig[0]);
     carry   = inc && &sig;
-    rounded = 23'(prefix_add(ADD_W'(sig), '0, inc));
+    rounded = 23'(prefix_add(PREFIX_ADD_W'(sig), '0, inc));
     exp_up  = exp[7:0] + 8'd1;
     if (carry ? exp <= -12'sd1 : exp <= 12'sd0) begin
       return {sign, 31'd0};
@@ -346,7 +314,8 @@ package elk_mac_pkg;
     end
     exp = $signed({4'd0, m.exp});
     if (m.sub) begin
-      sum = prefix_add({1'b0, m.major, 3'b000}, ~{1'b0, m.minor}, 1'b1);
+      sum = ADD_W'(prefix_add(PREFIX_ADD_W'({1'b0, m.major, 3'b000}),
+                              ~PREFIX_ADD_W'({1'b0, m.minor}), 1'b1));
       if (sum == 28'd0) begin
         return 32'd0;
       end else if (sum[26]) begin
@@ -369,7 +338,8 @@ package elk_mac_pkg;
       end
       return {m.sign, exp[7:0], norm[25:3]};
     end
-    sum = prefix_add({1'b0, m.major, 3'b000}, {1'b0, m.minor}, 1'b0);
+    sum = ADD_W
+        '(prefix_add(PREFIX_ADD_W'({1'b0, m.major, 3'b000}), PREFIX_ADD_W'({1'b0, m.minor}), 1'b0));
     if (sum[27]) begin
       norm = {sum[27:2], sum[1] | sum[0]};
       exp  = exp + 12'sd1;
