@@ -52,20 +52,34 @@ module elk_tb_commit_tap
     input logic                      trap_valid_o,
     input logic          [CTX_W-1:0] trap_ctx_o,
     input elk_trap_rec_t             trap_rec_o,
-    input elk_areg_grp_t [NUM_ROB-1:0] entry_dst_q,
-    input logic [NUM_ROB-1:0][MAX_GROUP_REGS-1:0][PREG_W-1:0] entry_pold_q
+    input logic                      ren_valid_i,
+    input elk_ren_t                  ren_i,
+    input logic                      ren_ready_o
 );
   import elk_tb_pkg::elk_reg_monitor;
   import elk_tb_pkg::elk_row_monitor;
 
   // The dispatch register leaves out the destination number and the previous mappings, which
-  // the register monitor checks, so they are taken from the entry.
+  // the register monitor checks, so they are taken from the renamed word of the same context
+  // and number. Only ports are read, so that the tap also serves a netlist.
+  elk_ren_t renamed[logic [CTX_W+INUM_W-1:0]];
   elk_uop_t dsp_uop;
 
-  always_comb begin
+  always @(posedge clk_i) begin
+    if (ren_valid_i && ren_ready_o) renamed[{ren_i.ctx, ren_i.inum}] = ren_i;
+  end
+
+  always @(negedge clk_i) begin
     dsp_uop = dsp_unpack(dsp_o);
-    dsp_uop.dec.dst = entry_dst_q[dsp_o.rob];
-    dsp_uop.pold = entry_pold_q[dsp_o.rob];
+    if (dsp_valid_o && rst_ni) begin
+      if (renamed.exists({dsp_o.ctx, dsp_o.inum})) begin
+        dsp_uop.dec.dst = renamed[{dsp_o.ctx, dsp_o.inum}].dst;
+        dsp_uop.pold = renamed[{dsp_o.ctx, dsp_o.inum}].pold;
+      end else begin
+        $error("commit tap: dispatch of context %0d number %0d, which rename never sent",
+               dsp_o.ctx, dsp_o.inum);
+      end
+    end
   end
 
   always @(posedge clk_i) begin
