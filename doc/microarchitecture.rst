@@ -2053,7 +2053,7 @@ The whole small build of the design before the 64-entry translator, the register
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. The last layout ran on the design before the early register release, the ALU timing pass and the corrected order assertions of the issue unit. Its synthesis gives 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of cell area, and at 45% utilization the die is 612 um square. Synthesis keeps the units and the MAC and ALU lanes as modules (``elk_mac_lane``, ``elk_valu_lane``), and the layout keeps them too (``OPENROAD_HIERARCHICAL``), with the module ports left as they are, so that the routed netlist can be proved equal to the RTL one unit at a time. The netlist holds ten register-file macros.
+``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. At 45% utilization of the synthesized cells the die is 623 um square. Synthesis keeps the units and the MAC and ALU lanes as modules (``elk_mac_lane``, ``elk_valu_lane``), and the layout keeps them too (``OPENROAD_HIERARCHICAL``), with the module ports left as they are, so that the routed netlist can be proved equal to the RTL one unit at a time. The netlist holds ten register-file macros.
 
 .. list-table::
    :header-rows: 1
@@ -2076,9 +2076,9 @@ Global placement runs without its timing and routability modes (``GPL_TIMING_DRI
 
 The ports are timed against ``port_clk``, a clock of the same period whose source latency of 450 ps stands for the SoC's tree to the registers beside the block (see Ports in the specification). The layout's tree reaches the block's registers after about 450 ps at the fast corner and about 620 ps at the slow one. Before this, the port delays were counted from the clock at ``clk_i``, and hold repair padded every input path by the whole insertion delay, which cost the slow corner its setup on ``psel_i``. Hold repair also aims 10 ps past the requirement (``HOLD_SLACK_MARGIN``), because extraction took up to 6 ps from paths it had left just met.
 
-The estimates of placement, clock tree synthesis and global routing now use the extraction rules of the final step, where they used the platform's layer values alone (see Tools, Layout). With the layer values the estimate put the fast-corner clock tree later than extraction did. A path between two registers loses only the change in skew, but an output is timed against the fixed latency of ``port_clk`` and loses the whole shift. Hold repair of the last layout therefore found every endpoint met by its margin after global routing (+10.0 ps in the table below), left the outputs alone, and extraction found them short. A macro pin fed by a long wire lost a few picoseconds in the same way. The requirement, the uncertainty and the port delays are unchanged. The present settings have not yet been run on the small build.
+The estimates of placement, clock tree synthesis and global routing now use the extraction rules of the final step, where they used the platform's layer values alone (see Tools, Layout). With the layer values the estimate put the fast-corner clock tree later than extraction did. A path between two registers loses only the change in skew, but an output is timed against the fixed latency of ``port_clk`` and loses the whole shift. Hold repair of the last layout therefore found every endpoint met by its margin after global routing (+10.0 ps in the table below), left the outputs alone, and extraction found them short. A macro pin fed by a long wire lost a few picoseconds in the same way. The requirement, the uncertainty and the port delays are unchanged. With the extraction rules, hold repair after clock tree synthesis found 1,363 failing endpoints, down to -119.3 ps, among them outputs such as ``m_axi_bready_o`` and the data pins of the register-file macros, and padded all of them.
 
-Timing of that run is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
+The present layout ran on the design with the early register release, the translator's pins held per gather, the narrowed rename and dispatch registers and the index views of arrays whose depth is not a power of two. It precedes the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder, which synthesis and the unit tests have seen but no layout has. Its synthesis gives 1,167,647 cells, 237,825 of them registers, in 173,332 um2 of cell area. Timing is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
 
 .. list-table::
    :header-rows: 1
@@ -2088,25 +2088,22 @@ Timing of that run is below (``make pnr``, slow corner for setup, fast corner fo
      - Worst hold slack (ps)
      - Worst endpoint
    * - Synthesis, ideal clock
-     - -343.8
+     - -631.0
      - not timed
-     - MAC array
+     - a MAC lane's ``mul_q`` from the array's ``prob32_q``
    * - Clock tree, after repair
-     - +163.1
+     - +165.1
      - +10.0
-     - ``qactive_o`` for setup
+     - ``u_xlate/pin_other_q`` for setup
    * - Global route, after repair
-     - +212.9
+     - +180.1
      - +10.0
      - ``qactive_o`` for setup
    * - Routed, extracted (sign-off)
-     - +230.0
-     - -31.7
-     - ``cmd_valid_i`` to ``qactive_o`` for setup, ``ret_req_o[0]`` for hold
+     - +169.7
+     - +3.8
+     - the slow corner for setup, the fast corner for hold
 
-At the slow corner hold has +24.2 ps, and at the fast corner setup has +368.7 ps. The router connected all 1,244,485 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 230,318 sinks and 6,372 buffers. Hold repair added 4,206 buffers after clock tree synthesis and 13,156 after global routing, against 24,279 in all with the old port timing. The block ends at 177,600 um2 of cells, 48% of the core. The steps took about 65 minutes on 5 and 6 cores. Global routing was stopped once for lack of memory, when other jobs shared the machine, and the flow was run again from the clock tree that had been written.
+At the slow corner hold has +39.8 ps, and at the fast corner setup has +345.7 ps. The router connected all 1,285,920 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 236,959 sinks and 6,325 buffers. Hold repair added 2,818 buffers after clock tree synthesis and 5,795 after global routing, against 4,206 and 13,156 in the layout before, whose estimates used the layer values. The block ends at 181,469 um2 of cells, 47% of the core. The steps from floorplan to GDS took about 35 minutes on 6 cores, with peaks of 12.3 GB in clock tree synthesis, 11.1 GB in global routing and 14.6 GB in detailed routing. Detailed routing failed once on an address-space cap of 20 GB set for the run, at 6.9 GB resident, and the flow was run again from the global route that had been written.
 
-Hold at the fast corner fails at 163 endpoints.
-
-- 160 outputs miss by up to 31.7 ps (72 bits of ``m_axi_wdata_o``, 32 of ``m_axi_araddr_o``, 16 of ``prdata_o``, 16 of ``m_axi_wstrb_o`` and others). The registers behind them see the clock at 414 to 450 ps at the fast corner, no later than ``port_clk``, and the receiver's hold requirement (2% of the period) and the clock uncertainty add 76 ps, more than the clock-to-output delay of the short paths. Hold repair did not pad these output paths, because by its estimate they met the margin (see above).
-- Three data and enable pins of one register-file macro (``u_vrf.g_bank[0]``) miss by 4.3, 1.5 and 0.8 ps, on paths that repair with global-route wires left above its 10 ps margin, for the same reason.
+Extraction took up to 6.2 ps from the margin of 10 ps at the fast corner, so the worst hold slack after routing is +3.8 ps.
