@@ -1052,7 +1052,7 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - accepted last write to completion
      - 1
 
-Each lane reads one accumulator row in stage 4, through one select, and writes one row at the end of stage 6, through one write port. The row to write is decoded in stage 5 and registered, so the row enables wait only for the slot's live bit. The step two places ahead writes its row at the end of this step's stage 4, in the cycle of the read, so stage 5 takes that row from the write register instead, on a select decided in stage 4 from the two steps' contexts and rows. The next token of the same context meets the same row ``R`` steps later (two in the large build, eight in the small one), and steps of other contexts only widen that distance, so the PV stream runs at one group a cycle. No PV or rescale step comes one place behind a step that writes the same row, because every instruction that writes sweeps the rows in order, and an assertion (``RowDistance``) checks it. ``ACCRD`` takes its row in stage 6, where a write of the same row one place ahead is forwarded as well.
+Each lane reads one accumulator row in stage 4, through one select, and writes one row at the end of stage 6, through one write port. The row to write is decoded in stage 5 and registered, so the row enables wait only for the slot's live bit. The step two places ahead writes its row at the end of this step's stage 4, in the cycle of the read, so stage 5 takes that row from the write register instead, on a select decided in stage 4 from the two steps' contexts and rows. The next token of the same context meets the same row ``R`` steps later (two in the large build, eight in the small one), and steps of other contexts only widen that distance, so the PV stream runs at one group a cycle. No PV or rescale step comes one place behind a step that writes the same row, because every instruction that writes sweeps the rows in order, and an assertion (``RowDistance``) checks it. ``ACCRD`` takes its row in stage 6, where a write of the same row one place ahead is forwarded as well. The stage 5 select is registered once for each head, so that each copy drives the 128 bits of one head's accumulators and the select's fan-out tree stays off the add alignment.
 
 ``RESCALE`` and ``ACCCLR`` stream one row a cycle through stages 4 to 6, interleaved with the steps of other contexts. They cost their own context ``R`` cycles, which in the attention kernel of the large build is 2 cycles a 32-token block against 128 cycles of KV groups, and need no gap before a ``PV``. ``QLOAD`` writes the query in stage 3 and ``QK`` selects its query operands in stage 2, so a ``QK`` step waits one cycle after a ``QLOAD`` step of its own context, and other contexts fill that cycle.
 
@@ -2022,33 +2022,34 @@ The paths below still fail in the unit runs above. Each is a case for the unit's
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. On the present design it gives 2,946,873 cells, 541,911 of them registers, 88 macros and 447,916 um2 of cell area, of which the sixteen MAC lanes take 1,891,824 cells and 329,568 registers and the sixteen ALU lanes 126,176 cells. The worst setup slack at the slow corner is -357.7 ps under an ideal clock, and the layout estimate is +0.4 ps (from the MAC array's slot register into a lane's multiplier slot). The run took about 12 minutes on four threads. Every one of the 2,000 worst endpoints fails under the ideal clock, so the figures below rank paths and do not count them.
+``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. The criterion for the clock is the layout estimate after repair, which synthesis gives in its closing note and ``make synth`` prints as the estimated slack. The slack under an ideal clock is information only. The small build's layout met setup by +230 ps at the slow corner with the same MAC accumulate stage that missed the ideal clock by 344 ps in its synthesis, and the present layout met it by +169.7 ps after an ideal-clock miss of 631 ps (see Layout of the small build), so repair closes far more than a tenth of the period.
+
+On the present design ``make synth`` gives 2,923,729 cells, 542,243 of them registers, 88 macros and 447,428 um2 of cell area, of which the sixteen MAC lanes take 1,875,360 cells and 329,680 registers and the sixteen ALU lanes 126,176 cells. The layout estimate misses the clock by 72 ps, on the table search of the scheduler (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). Under the ideal clock the worst slack is -297.2 ps, and all of the 2,000 worst endpoints are in the MAC array, the worst a lane's ``mid_q`` into ``acc_q``, the accumulate stage. The run took about 7 minutes on six threads and peaked at 9.0 GB.
+
+The latest path of the estimate moved between units from run to run as the design changed. We made four runs of the whole block in the course of the changes below, each on a design a few lines away from the one before.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Failing of the 2,000 worst
-     - Worst slack (ps)
-     - Worst path
-   * - ``u_mac``
-     - 1,865
-     - -357.7
-     - a lane's ``mid_q`` to ``result_q``, the accumulate stage
-   * - ``u_frontend``
-     - 96
-     - -296.5
-     - a command queue's read pointer into the configuration state (``u_cfg_state``, ``spec_q``)
-   * - ``u_qos``
-     - 39
-     - -329.6
-     - ``stale_q`` into the pick's ``pick_burst_q``
+   * - Design
+     - Estimate (ps)
+     - Latest path
+   * - before the changes below
+     - -10
+     - a MAC lane's ``fwd_align_q`` into ``mid_q``, the forwarding select of the align stage
+   * - with one forwarding select a head and the translator's pins held per gather
+     - -65
+     - a command queue's read pointer into the front end's configuration state (``spec_q``)
+   * - also with the narrowed rename and dispatch registers and the index views
+     - -127
+     - the translator's ``pin_other_idx_q`` through the victim pick into ``pin_other_q``
+   * - also with the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder (present)
+     - -72
+     - the scheduler's table search, ``cur_index_q`` into ``next_index_q``
 
-No other unit has a path among the 2,000 worst, and the ALU, which followed the MAC array at -284 ps before its timing pass (see Vector ALU timing pass), no longer has one. The R beat, counter and register-file paths of the run before the execution streams (-492, -377 and -337 ps) are gone, because the R beat is registered in the read-tag unit, the counters add in 16-bit segments and the register file reaches its banks from registered grants. The MAC path is the accumulate stage that the second timing pass shortened (see MAC array, second pass). In the whole block it is still 80 ps beyond the 278 ps we allow under the ideal clock. The front end and the scheduler paths were not among the 2,000 worst in the run before the early release and the ALU timing pass, and the scheduler's is 52 ps beyond the limit. This run precedes the front end's queue head registers (see Front-end queue heads), and has not been repeated since.
+Each of the first three paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, and the translator's one-hot victim test, see Block-table translator), and the next run found another. The scheduler's table search is not yet changed.
 
-The synthesis of ``make pnr`` of the whole small build on the design before the early register release and the ALU timing pass misses by 343.8 ps under an ideal clock.
-
-The whole small build of the design before the 64-entry translator, the register room sized by the word, the MAC accumulator rows and the unit retiming (the synthesis of ``make pnr``) misses by 169.5 ps under an ideal clock, from a MAC lane's ``mid_q`` into its ``acc_q``, and its layout estimate is +85.9 ps on a MAC path from ``slot_q`` into a lane's ``mid_q``.
+The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 92 ps by its estimate, from a front-end counter's low bit into its top bit, and by 631.0 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
