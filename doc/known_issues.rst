@@ -6,9 +6,9 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- Timing at 360 MHz is not fully met. ``make synth`` of the whole large build on the present design before the rename and dispatch registers were narrowed (2,946,873 cells) meets the clock by the layout estimate (+0.4 ps) but misses by 357.7 ps under an ideal clock, beyond the 278 ps (a tenth of the period) that repair can be trusted to close. The worst path is the MAC array's accumulate stage, a lane's ``mid_q`` to ``result_q``, and 1,865 of the 2,000 worst endpoints are in the MAC array. The scheduler's pick (``stale_q`` to ``pick_burst_q``, -329.6 ps, 39 endpoints) and the front end's configuration state (a command queue's read pointer to ``u_cfg_state`` ``spec_q``, -296.5 ps, 96 endpoints) follow. Neither was among the 2,000 worst in the run before the early release and the ALU timing pass, when the ALU followed the MAC array at -284 ps (its beat register into a lane's multiplier), and unit runs of each have moved by 250 ps between settings. The ALU has since had a timing pass, measured on the unit alone (``make synth-units-large`` and ``make synth-units-small`` run for ``elk_valu``). Its worst path under the ideal clock went from -185.7 ps to +75.5 ps on the large build and from -65.4 ps to +13.1 ps on the small one, and the multiplier path is no longer among the unit's 2,000 worst endpoints, nor is any ALU path among those of the whole block. Synthesized alone (the rule of ``make synth-units-large`` and ``make synth-units-small``), every unit meets the clock by the layout estimate except the small ALU, at -0.1 ps from its beat register into a kept lane's input, and rename of the large build (see below). The front end was synthesized once with its counter change and once with its room change, not with both, and of the units changed by the early release only rename and commit were synthesized again (see below). We made two timing attempts on the MAC array, the lane-state redesign and a second pass on the K scale, the token chain and the accumulate stage. A third pass split the accumulate add into three stages, with the forwarding extended, and took the accumulate stage off the MAC array's failing paths (the array alone went from -515.3 ps to -353.7 ps under the ideal clock on the large build, its worst path then the token chain, with the ``synth-units-large`` rule run for ``elk_mac``). A ``PV`` of one context returns to the same accumulator every two cycles in the large build, so the three-stage loop needs the pick to hold such a step for a cycle, and that cut the read-beat busy fraction to 0.879 without the early release and 0.821 with it (``make top-large-attn_perf``). The third pass is therefore not in the design, except its tree for the largest exponent across the lanes, which gives the same value as the chain it replaced. Full rate with the clock needs an accumulate loop of two cycles, which missed the clock by 335 ps in the large build, or a reduction order that interleaves two tokens, which the specification would have to allow.
+- The large build misses 360 MHz by the layout estimate, the criterion for the clock. ``make synth`` of the present design (2,923,729 cells) misses by 72 ps, on the scheduler's table search (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). The latest path moved between units from run to run: four runs during the last changes missed by 10, 65, 127 and 72 ps, in the MAC lane's forwarding select, the front end's configuration state, the translator's pin records and the scheduler's table, and each of the first three was fixed in the RTL before the next run (microarchitecture, Timing, Whole block). The scheduler's table search has not been changed. Under an ideal clock the worst slack is -297.2 ps, every one of the 2,000 worst endpoints in the MAC array's accumulate stage. That figure is information only, because the small build's layouts closed larger ideal-clock misses of the same stage.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
-- ``make pnr`` misses hold at the fast corner on the small build, at 163 of its endpoints, by up to 31.7 ps (``make pnr-report``). The layout ran on the design before the early register release and the ALU timing pass (1,118,330 cells). Every one of the 1,244,485 nets is routed with no router DRC violation, the SPEF and GDS exist, setup is met at both corners (+230.0 ps at the slow one) and hold at the slow corner (+24.2 ps). This was the second layout of the present floorplan, with the ports timed against a port clock 450 ps late and a hold margin of 10 ps (see the microarchitecture, Layout of the small build), and it removed both failures of the first, -12.7 ps of setup at ``psel_i`` and -2.1 ps of hold at MAC lane registers. 160 of the failing endpoints are outputs (mostly ``m_axi_wdata_o``, ``m_axi_araddr_o``, ``prdata_o`` and ``m_axi_wstrb_o``), whose registers see the clock at 414 to 450 ps at the fast corner, no later than the port clock, while the receiver's hold requirement and the uncertainty add 76 ps. Hold repair did not pad them. The three others are data and enable pins of a register-file macro, at -4.3, -1.5 and -0.8 ps after extraction. The fixes to try are a port latency for the outputs below that of the inputs, which the constraints allow with a second port clock, a hold margin of 20 ps, and a look at why repair leaves the output ports alone. The routed netlist passes the smoke test (``make signoff-smoke``) and the reset check from unknown state (``make signoff-reset``).
+- The layout, its routed netlist's sign-off and the whole small build's synthesis are of the design before three later changes: the front end's queue head registers, the translator's one-hot victim test and the one prefix adder in the shared package. On that design ``make pnr`` routes all 1,285,920 nets with no router DRC violation and meets setup and hold at both corners (+169.7 ps setup at the slow corner, +3.8 ps hold at the fast one, ``make pnr-report``), and the routed netlist passes the smoke test and the reset check (``make signoff-smoke``, ``make signoff-reset``). The present design has not been laid out.
 - The routed netlist of the small build is not proved equal to its RTL in full. The layout keeps the units and lanes as modules, and ``make signoff-equiv-units`` proves them one module at a time (see the verification document, Netlist sign-off). On the routed netlist of the last layout (the design before the early register release and the ALU timing pass) the front end, rename, commit, issue, translator, gather, QoS, scatter, register file and power units, the four vector ALU lanes and the four MAC lanes are proved equal, each in at most 408 s and 2.1 GB. The MAC array and the top were refused there by the checker (exit 3), because the router had removed the drivers of lane and unit inputs that the modules below do not read (``acc_slot_i`` of the MAC lanes, ``rid_i`` of the gather unit and the translator). The proof now ties a box input to 0 in both designs where the netlist of the module below never reads it, and this has not yet run on a routed netlist. The vector ALU with its lanes as boxes gave no answer in 600 s on the routed and on the synthesized netlist (``make signoff-equiv-units``, ``make signoff-equiv-units-synth``). Its output stage read two queues past their end, and with those reads defined the vector ALU proves on a netlist of its own, but not yet on a layout. The translator needed 408 s on the routed netlist and gave no answer in 600 s on the synthesized netlist before the last constraint change, so it has 1,200 s. On its synthesized netlist the MAC lane and the MAC array were ended when the machine ran short of memory, and they proved equal on the synthesized netlist before the last constraint change, of the same RTL (723 s and 315 s). The top is proved only with the checker's control rule off. The whole flat routed netlist of the earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``). That routed netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
 
 Weaknesses and open points
@@ -19,7 +19,7 @@ Weaknesses and open points
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
 - After an imprecise bus error the registers named as destinations by instructions at or after the record's number are undefined, because their mappings may have committed ahead of the discarded results. Software must write them again before a restart reads them (the specification, Traps and restart).
-- The early release more than doubled rename (23,335 to 52,693 cells in the large build) and added 70% to commit (48,297 to 81,650 cells), in the reader counts and the sources kept in each reorder-buffer entry. Narrowing the rename and dispatch registers to the fields their consumers read took off under 1,000 cells in either unit (see the microarchitecture, Cell count, Rename and commit fields). On the present design, synthesized alone (``make synth-units-large`` and ``make synth-units-small`` run on the two units), rename is 55,641 cells in the large build and 26,328 in the small, and commit 81,733 and 66,780. Large rename misses the layout estimate by 19.2 ps and the ideal clock by 112.3 ps, from ``read_done_valid_i`` into the reader counts. Large commit misses the ideal clock by 108.8 ps and small commit by 133.5 ps, and both meet the layout estimate. The whole block was not synthesized again.
+- The early release more than doubled rename (23,335 to 52,693 cells in the large build) and added 70% to commit (48,297 to 81,650 cells), in the reader counts and the sources kept in each reorder-buffer entry. Narrowing the rename and dispatch registers to the fields their consumers read took off under 1,000 cells in either unit (see the microarchitecture, Cell count, Rename and commit fields). On the present design, synthesized alone (``make synth-units-large`` and ``make synth-units-small`` run on the two units), rename is 55,641 cells in the large build and 26,328 in the small, and commit 81,733 and 66,780. Large rename misses the layout estimate by 19.2 ps and the ideal clock by 112.3 ps, from ``read_done_valid_i`` into the reader counts. Large commit misses the ideal clock by 108.8 ps and small commit by 133.5 ps, and both meet the layout estimate. Neither unit holds the latest path of the whole block's estimate.
 - The sharing monitor of the testbench sees no register-file reads, so a register freed while an older reader still waits for it (review row R23) shows only in that reader's result. ``r23_squash_read_source`` therefore has the other contexts take and write freed registers within tens of cycles, while the readers wait hundreds more. The release tests also cannot see the stream slots, and place their cases for the slot depth of four in the package.
 - A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger until the class drains. With the reset caps of the small build the other context still gets the registers its words need and finishes (``room_blocked_class``). Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.
@@ -30,6 +30,7 @@ Weaknesses and open points
 - The tag pipeline model does not hold the R beat in a register before the tag lookup, as the read-tag unit now does (see the protocol models document, What the models leave out).
 - A gather that leaves the gather unit while its pin record still holds an entry keeps that entry pinned until the next gather with the same number misses or looks the block up, or its context is flushed. This needs a fault before the gather's last pinned block. A gather of more than two blocks still has at most two entries pinned (the specification, Block-table translator).
 - The row monitor of the ``rows_*`` tests cannot tell which context took a step of the MAC array that reads no KV group when two contexts have such a step next. It leaves the step open and drops the row times involved, so some distances near a ``RESCALE``, ``ACCCLR`` or ``ACCRD`` of two contexts at once go uncounted. Seeds 1 to 5 left 333 to 1,312 open steps a run on the large build and up to 667 on the small one (``make top-large-rows_pv``, ``make top-large-rows_lane`` and the same on the small build), and the points the tests require were still reached on every seed.
+- A netlist run feeds the register monitor nothing, because the router leaves output bits that no unit reads without a driver (the number of a map commit among them). The smoke test on the netlist is therefore checked by its results against the model and by the AXI and lane-clock monitors, not by the register monitor.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
