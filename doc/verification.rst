@@ -76,8 +76,8 @@ Three monitors check registers while a program runs, so that a wrong value is ca
      - ``gw_valid_i``/``gw_i``, ``mw_valid_i``/``mw_i``/``mw_ready_o``, ``aw_valid_i``/``aw_i``/``aw_ready_o``
      - a shadow of every physical register group, updated by each accepted write, and the context of each MAC and ALU write. A ``gw`` write is a drain write
    * - ``elk_commit``
-     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``map_valid_o``/``map_o``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``, and the entry registers ``entry_dst_q`` and ``entry_pold_q``
-     - the owner of each destination register, map commits, commits, flushes and bus errors. The dispatch register does not carry the destination base and the previous mappings, so they are read from the entry
+     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``map_valid_o``/``map_o``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``, ``ren_valid_i``/``ren_i``/``ren_ready_o``
+     - the owner of each destination register, map commits, commits, flushes and bus errors. The dispatch register does not carry the destination base and the previous mappings, so they are taken from the renamed word of the same context and number
    * - ``elk_gather``
      - ``grant_valid_i``/``grant_i``
      - the address, register and groups of each granted burst, to find the groups a bus error leaves undefined
@@ -481,7 +481,7 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
 
 Every array whose depth is not a power of two is read through a view that defines every index code (microarchitecture, Cell count), so no read of the reference can pass the end of an array. A read that did would be unknown in the reference, and the check would take it as a don't-care and list it in its log.
 
-The smoke test and the reset check pass on the routed netlist of the last layout, which is of the design before the early register release and the ALU timing pass (``make signoff-smoke``, ``make signoff-reset``). The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
+The smoke test and the reset check pass on the routed netlist of the present layout, which is of the design before the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder (``make signoff-smoke``, ``make signoff-reset``). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
 The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units and the two lane modules. The router keeps them too, with a module of its own for each copy of a lane (``\elk_mac_lane_g_lane[1].u_lane``), and each copy is proved alone. The router also removes the logic behind output bits that the parent leaves open, and the drivers of lane or unit inputs that the module below does not read. The proof ties both kinds of bit to 0 in both designs and compares every other bit.
 

@@ -74,6 +74,8 @@ make signoff-equiv-units   # equivalence of the routed netlist one unit at a tim
 
 ## Measured results
 
+The design is not yet released. The large build misses its clock by the layout estimate, and the layout and the netlist sign-off ran on the design before its last three changes ([doc/known_issues.rst](doc/known_issues.rst)).
+
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.2e-3 to 3.3e-3 | `make test` (top-*-attn_*, py-attn) |
@@ -86,6 +88,6 @@ make signoff-equiv-units   # equivalence of the routed netlist one unit at a tim
 | Mutants | every one caught, at most two waived | 35 rows: 33 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
-| Clock, large build | 360 MHz at the slow corner | +0.4 ps as the layout estimate, but -357.7 ps under an ideal clock (the MAC array's accumulate stage), past the 278 ps that repair may close; the scheduler's pick (-329.6 ps) and the front end's configuration state (-296.5 ps) also pass that limit; 2.95 million cells | `make synth` |
-| Layout, small build | routed, no DRC, no negative slack | every net routed, no router DRC violation, setup met at both corners (+230.0 ps at the slow one), hold met at the slow corner; missed by 163 hold endpoints at the fast corner (-31.7 ps, 160 of them outputs); on the design before the early register release and the ALU timing pass, 1,118,330 cells | `make pnr`, `make pnr-report` |
+| Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 72 ps (the scheduler's table search); -297.2 ps under an ideal clock, information only; 2.92 million cells | `make synth` |
+| Layout, small build | routed, no DRC, no negative slack | all 1,285,920 nets routed, no router DRC violation, setup +169.7 ps (slow corner) and +345.7 ps (fast), hold +39.8 ps (slow) and +3.8 ps (fast); on the design before the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder, 1,167,647 cells | `make pnr`, `make pnr-report` |
 | Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the last layout (the design before the early register release and the ALU timing pass); equivalence not shown in full: proved unit by unit, 18 module proofs pass (ten units and the eight lanes), the MAC array and the top are refused for undriven nets at inputs of their lanes and units, and the vector ALU gets no answer | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
