@@ -9,12 +9,12 @@ Failing tests and missed targets
 - The large build misses 360 MHz by the layout estimate, the criterion for the clock. ``make synth`` of the present design (2,923,729 cells) misses by 72 ps, on the scheduler's table search (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). The latest path moved between units from run to run: four runs during the last changes missed by 10, 65, 127 and 72 ps, in the MAC lane's forwarding select, the front end's configuration state, the translator's pin records and the scheduler's table, and each of the first three was fixed in the RTL before the next run (microarchitecture, Timing, Whole block). The scheduler's table search has not been changed. Under an ideal clock the worst slack is -297.2 ps, every one of the 2,000 worst endpoints in the MAC array's accumulate stage. That figure is information only, because the small build's layouts closed larger ideal-clock misses of the same stage.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - The layout, its routed netlist's sign-off and the whole small build's synthesis are of the design before three later changes: the front end's queue head registers, the translator's one-hot victim test and the one prefix adder in the shared package. On that design ``make pnr`` routes all 1,285,920 nets with no router DRC violation and meets setup and hold at both corners (+169.7 ps setup at the slow corner, +3.8 ps hold at the fast one, ``make pnr-report``), and the routed netlist passes the smoke test and the reset check (``make signoff-smoke``, ``make signoff-reset``). The present design has not been laid out.
-- The routed netlist of the small build is not proved equal to its RTL in full. The layout keeps the units and lanes as modules, and ``make signoff-equiv-units`` proves them one module at a time (see the verification document, Netlist sign-off). On the routed netlist of the last layout (the design before the early register release and the ALU timing pass) the front end, rename, commit, issue, translator, gather, QoS, scatter, register file and power units, the four vector ALU lanes and the four MAC lanes are proved equal, each in at most 408 s and 2.1 GB. The MAC array and the top were refused there by the checker (exit 3), because the router had removed the drivers of lane and unit inputs that the modules below do not read (``acc_slot_i`` of the MAC lanes, ``rid_i`` of the gather unit and the translator). The proof now ties a box input to 0 in both designs where the netlist of the module below never reads it, and this has not yet run on a routed netlist. The vector ALU with its lanes as boxes gave no answer in 600 s on the routed and on the synthesized netlist (``make signoff-equiv-units``, ``make signoff-equiv-units-synth``). Its output stage read two queues past their end, and with those reads defined the vector ALU proves on a netlist of its own, but not yet on a layout. The translator needed 408 s on the routed netlist and gave no answer in 600 s on the synthesized netlist before the last constraint change, so it has 1,200 s. On its synthesized netlist the MAC lane and the MAC array were ended when the machine ran short of memory, and they proved equal on the synthesized netlist before the last constraint change, of the same RTL (723 s and 315 s). The top is proved only with the checker's control rule off. The whole flat routed netlist of the earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``). That routed netlist passes the smoke test (``make signoff-smoke``) and leaves reset from unknown state with every control output known (``make signoff-reset``).
+- The routed netlist of the small build is not proved equal to its RTL in full. ``make signoff-equiv-units`` on the present layout proves the front end, commit, issue, gather, scheduler, scatter, register file and power units, the translator, the four ALU lanes, the vector ALU with its lanes as boxes, the MAC array with its lanes as boxes and the top with the units as boxes (the top with the checker's control rule off). Rename gave no answer in 600 s while the continuous-integration run shared the machine, and a second run with 2,400 s had no answer after 30 minutes. Before the early register release rename proved in 16 s, so its reader counts are the likely reason. The first of the four MAC lane copies is proved (362 s, 1.9 GB), and the proofs of the other three did not finish in the run that gave these figures. The whole flat routed netlist of an earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``), so the proof is split by module.
 
 Weaknesses and open points
 --------------------------
 
-- ``.ci/run`` takes 39 minutes on a clean clone on eight cores, past the thirty minutes we aim at. The steps run one after another: lint and ``make test`` take about 7 minutes, the proofs about 7, the mutants about 10 and the coverage builds and runs about 20, where the top level's and the MAC array's coverage models compile on one thread each. A version that runs the steps side by side and compiles the coverage models under one job server was tried, but it was never timed to its end on this shared machine and is not in use.
+- ``.ci/run`` took 50 minutes on a clean clone on eight cores, past the thirty minutes we aim at, with the equivalence checks of the layout running beside it. Its coverage builds reached about 20.5 GB at eight jobs, because the top level's model compiles on as many jobs as the unit models built beside it, so ``.ci/run`` now gives the coverage step six jobs at most. That setting has not yet been timed in a whole run. The longest single step is the compile of the MAC array's coverage model on one thread.
 - At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. In the run at 100 to 250 cycles (0.920, ``make top-large-attn_perf``) decode still waits for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
@@ -30,6 +30,7 @@ Weaknesses and open points
 - The tag pipeline model does not hold the R beat in a register before the tag lookup, as the read-tag unit now does (see the protocol models document, What the models leave out).
 - A gather that leaves the gather unit while its pin record still holds an entry keeps that entry pinned until the next gather with the same number misses or looks the block up, or its context is flushed. This needs a fault before the gather's last pinned block. A gather of more than two blocks still has at most two entries pinned (the specification, Block-table translator).
 - The row monitor of the ``rows_*`` tests cannot tell which context took a step of the MAC array that reads no KV group when two contexts have such a step next. It leaves the step open and drops the row times involved, so some distances near a ``RESCALE``, ``ACCCLR`` or ``ACCRD`` of two contexts at once go uncounted. Seeds 1 to 5 left 333 to 1,312 open steps a run on the large build and up to 667 on the small one (``make top-large-rows_pv``, ``make top-large-rows_lane`` and the same on the small build), and the points the tests require were still reached on every seed.
+- The cover point ``cover_pin_extend_apart`` of the translator is missed (``make coverage``). It needs a gather whose first block misses and whose next block hits in a later lookup with others in between. The gather unit sends a gather's blocks back to back, and the translator's unit test sends the split gather's hit first, so neither reaches it.
 - A netlist run feeds the register monitor nothing, because the router leaves output bits that no unit reads without a driver (the number of a map commit among them). The smoke test on the netlist is therefore checked by its results against the model and by the AXI and lane-clock monitors, not by the register monitor.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.

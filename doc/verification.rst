@@ -489,62 +489,62 @@ An input bit of a box is tied only where the box's own module in the same netlis
 
 The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
-The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator.
+The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator. The checks on the present layout ran beside a continuous-integration run on the same eight cores, so their times are longer than on a quiet machine.
 
 .. list-table::
    :header-rows: 1
    :widths: 24 38 38
 
    * - Module
-     - Routed netlist (``make signoff-equiv-units``)
-     - Synthesized netlist (``make signoff-equiv-units-synth``)
+     - Routed netlist of the present layout (``make signoff-equiv-units``)
+     - Synthesized netlist of an earlier design (``make signoff-equiv-units-synth``)
    * - ``elk_frontend``
-     - equal, 32 s, 721 MB
+     - equal, 29 s, 703 MB
      - equal, 22 s, 691 MB
    * - ``elk_rename``
-     - equal, 16 s, 336 MB
+     - no answer in 600 s beside the continuous-integration run, which fails; a second run alone with 2,400 s had no answer after 30 minutes
      - equal, 12 s, 369 MB
    * - ``elk_commit``
-     - equal, 67 s, 724 MB
+     - equal, 155 s, 938 MB
      - equal, 47 s, 738 MB
    * - ``elk_issue``
-     - equal, 32 s, 725 MB
+     - equal, 39 s, 723 MB
      - equal, 27 s, 699 MB
    * - ``elk_gather``
-     - equal, 46 s, 703 MB
+     - equal, 65 s, 711 MB
      - equal, 325 s, 709 MB
    * - ``elk_qos``
-     - equal, 113 s, 1,192 MB
+     - equal, 144 s, 1,132 MB
      - equal, 220 s, 1,292 MB
    * - ``elk_scatter``
-     - equal, 47 s, 784 MB
+     - equal, 52 s, 793 MB
      - equal, 50 s, 778 MB
    * - ``elk_vrf``
-     - equal, 10 s, 224 MB
+     - equal, 10 s, 237 MB
      - equal, 10 s, 222 MB
    * - ``elk_power``
-     - equal, 11 s, 135 MB
+     - equal, 7 s, 169 MB
      - equal, 10 s, 135 MB
    * - ``elk_valu_lane``, four copies
-     - equal, 24 to 26 s, 321 to 379 MB
+     - equal, 28 to 44 s, 320 to 420 MB
      - equal, 28 s, 371 MB
    * - ``elk_mac_lane``, four copies
-     - equal, 245 to 406 s, 1,943 to 2,059 MB
+     - the first copy equal, 362 s, 1,951 MB; the other three copies not finished
      - ended after 68 s when the machine ran short of memory (no answer); equal in 723 s, 2,053 MB, on the netlist before the last constraint change
    * - ``elk_mac``, lanes as boxes
-     - refused (exit 3), undriven ``acc_slot_i`` bits at the lanes
+     - equal, 341 s, 1,375 MB
      - ended after 47 s when the machine ran short of memory (no answer); equal in 315 s, 1,367 MB, on the netlist before the last constraint change
    * - ``elk_xlate``
-     - equal, 408 s, 1,161 MB
+     - equal, 584 s, 1,060 MB
      - stopped after 5 minutes to free the machine for the routed netlist (no answer); no answer in 600 s, 962 MB, on the netlist before the last constraint change
    * - ``elk_valu``, lanes as boxes
-     - no answer in 600 s, 1,107 MB
+     - equal, 112 s, 782 MB
      - no answer in 600 s, 1,133 MB, on the netlist before the last constraint change
    * - ``elk_vpu``, units as boxes
-     - refused (exit 3), undriven ``rid_i`` bits at the gather unit and the translator
+     - equal with the control rule off, 24 s, 164 MB
      - equal with the control rule off, 9 s, 153 MB
 
-The MAC array and the top were refused on the routed netlist before box inputs were tied. The vector ALU's check found no relation between the registers of the two designs, and the checker named 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. We split that proof on a netlist of the vector ALU alone that also kept its slot, pick, beat, reduce and output stages as modules. Each stage, and the ALU's own logic with all of them as boxes, was proved equal, except the output stage (``elk_valu_out``), which gave no answer. That stage read its tag and write queues of 19 entries past their end, which the reference takes as unknown and the netlist as some fixed value, and the checker found no relation between the registers of the two. Those reads are now defined for every index code, and on the same kind of netlist both the output stage alone and the vector ALU with only its lanes as boxes are proved equal. The table is of the design before that change.
+The MAC array and the top were refused on the routed netlist before box inputs were tied. The vector ALU's check found no relation between the registers of the two designs, and the checker named 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. We split that proof on a netlist of the vector ALU alone that also kept its slot, pick, beat, reduce and output stages as modules. Each stage, and the ALU's own logic with all of them as boxes, was proved equal, except the output stage (``elk_valu_out``), which gave no answer. That stage read its tag and write queues of 19 entries past their end, which the reference takes as unknown and the netlist as some fixed value, and the checker found no relation between the registers of the two. Those reads are now defined for every index code, and on the same kind of netlist both the output stage alone and the vector ALU with only its lanes as boxes are proved equal. On the present layout, which has that change, the MAC array, the top and the vector ALU are proved equal.
 
 Readings of the specification
 -----------------------------

@@ -84,10 +84,10 @@ The design is not yet released. The large build misses its clock by the layout e
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
 | Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) |
-| Line and branch coverage | 90% | 99.2% lines, 97.8% branches; 123 cover points hit, none missed | `make coverage` |
+| Line and branch coverage | 90% | 99.2% lines, 97.8% branches; 124 cover points hit, one missed (`cover_pin_extend_apart` of the translator) | `make coverage` |
 | Mutants | every one caught, at most two waived | 35 rows: 33 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 72 ps (the scheduler's table search); -297.2 ps under an ideal clock, information only; 2.92 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | all 1,285,920 nets routed, no router DRC violation, setup +169.7 ps (slow corner) and +345.7 ps (fast), hold +39.8 ps (slow) and +3.8 ps (fast); on the design before the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder, 1,167,647 cells | `make pnr`, `make pnr-report` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist of the last layout (the design before the early register release and the ALU timing pass); equivalence not shown in full: proved unit by unit, 18 module proofs pass (ten units and the eight lanes), the MAC array and the top are refused for undriven nets at inputs of their lanes and units, and the vector ALU gets no answer | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist; equivalence not shown in full: proved module by module for ten units, the four ALU lanes, the vector ALU, the MAC array and the top (units and lanes as boxes) and one of the four MAC lanes; rename gives no answer and three MAC lane copies did not finish; all on the design of the layout above | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
