@@ -90,4 +90,4 @@ The design is not yet released. The large build misses its clock by the layout e
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 72 ps (the scheduler's table search); -297.2 ps under an ideal clock, information only; 2.92 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | all 1,285,920 nets routed, no router DRC violation, setup +169.7 ps (slow corner) and +345.7 ps (fast), hold +39.8 ps (slow) and +3.8 ps (fast); on the design before the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder, 1,167,647 cells | `make pnr`, `make pnr-report` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist; equivalence not shown in full: proved module by module for ten units, the four ALU lanes, the vector ALU, the MAC array and the top (units and lanes as boxes) and one of the four MAC lanes; rename gives no answer and three MAC lane copies did not finish; all on the design of the layout above | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist; equivalence not shown in full: proved module by module for nine units, the four ALU lanes, the vector ALU, the MAC array and the top (units and lanes as boxes) and one of the four MAC lanes; rename gives no answer and three MAC lane copies did not finish; all on the design of the layout above | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
