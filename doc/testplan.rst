@@ -168,6 +168,9 @@ Random programs miss some cover points of the units, so each of these has a dire
    * - Full reorder buffer in the commit unit (``c_full``)
      - ``unit-commit``
      - After the random run, with the buffer empty and every ``cap_rob`` at 64, ALU and MAC words of every context in turn are offered until all 64 entries are taken, and the next word is held on the rename port. Every instruction except the head of each context then completes, and the buffer is held full for at least 16 cycles. While it is full no word may be taken, nothing may commit, ``rob_room`` must be low for every context and ``rob_empty`` low. The oldest instruction then completes. It must commit two cycles later, the held word must be taken in the cycle that commit is shown, and the rest of the oldest context must commit in order while the other contexts, whose heads are not complete, commit nothing. The test then completes everything and checks that the buffer drains.
+   * - Pin of the block after a miss, taken in a later lookup (``cover_pin_extend_apart``)
+     - ``unit-xlate``
+     - The case ``pin miss first`` of the translator testbench. A two-block gather misses on its first block, lookups of another context follow while the walk's data is held, and the second block then hits. Both entries must survive a full round of installs and be hit on the retry with no walk.
    * - Drain, MAC and ALU writes in one cycle (``cover_three_bank_writes``)
      - ``unit-vrf``
      - Random writes on the three write ports, with random groups and epochs. A cycle in which all three writes are taken writes three different banks. The testbench reads the three groups back in the next cycle on the ALU and MAC auxiliary read ports and compares the data with its model. The test fails unless such a cycle was seen and read back.

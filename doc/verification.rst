@@ -407,13 +407,14 @@ The gather unit testbench sets the same-cycle cases of the test plan itself afte
 
 The issue unit testbench starts with a directed case before its random words. Context 0 sends 140 MAC instructions between two ALU instructions and then 140 ALU instructions between two MAC instructions, with no flush meanwhile, so the instruction number on each port jumps by more than the eight bits the ports carry. The order assertions must hold across the jump, and the run fails if either jump is missing (``make unit-issue-large``, ``make unit-issue-small``).
 
-The translator testbench runs three directed pin cases before its random phases. Each sends one lookup at a time. The first two keep a second replacement model that leaves out the pin under test, and that model must lose the entry to the installs of the case, so a translator without the pin fails the retry.
+The translator testbench runs four directed pin cases before its random phases. Each sends one lookup at a time. The first three keep a second replacement model that leaves out the pin under test, and that model must lose the entry to the installs of the case, so a translator without the pin fails the retry.
 
 - In ``pin other gather`` the ``K`` gather of context 0 misses and stays parked after its walk's done. The ``V`` gather of the same context then hits the same block, and installs of context 1 follow until every entry that is not pinned has been replaced. The ``K`` retry must hit with the frame and scales of the table and start no walk.
 - In ``pin split gather`` the first block of a two-block gather hits, lookups of context 1 follow, and the second block misses on the next table line. Both entries must survive the installs until the retry, whose two lookups have another round of installs between them.
+- In ``pin miss first`` the line of block 8 is cached and hit once. The first block (7) of a two-block gather then misses, and its walk's data is held while lookups of context 1 follow, so the second block hits in a later lookup with others in between. The record then pins block 8 as the block after the miss. Both entries must survive the installs until the retry, and the retry of block 7 must not release them, because block 8 is the last pinned block. A second round of installs therefore comes between the two retry lookups, and the replacement model without any pin must lose block 8 in it. This case reaches ``cover_pin_extend_apart``.
 - In ``pin flush`` the ``K`` gather is parked as in the first case and its context is then flushed, which must release its pin.
 
-After each retry or flush, further installs must take the released entries where the replacement model takes them. The random phases check every retry of a parked gather against the pin rule, whatever other gathers of its context looked up meanwhile. The three cases and the random phases pass on seeds 1 to 8 of both builds (``make unit-xlate-large SEED=N``, ``make unit-xlate-small SEED=N``).
+After each retry or flush, further installs must take the released entries where the replacement model takes them. The random phases check every retry of a parked gather against the pin rule, whatever other gathers of its context looked up meanwhile. The four cases and the random phases pass on seeds 1 to 8 of both builds (``make unit-xlate-large SEED=N``, ``make unit-xlate-small SEED=N``).
 
 ``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` passes: its output is bit-exact, and the read-beat busy fraction is 0.920 against the target of 0.90 (``make top-large-attn_perf``).
 

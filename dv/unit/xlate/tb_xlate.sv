@@ -1315,6 +1315,79 @@ module tb_xlate;
     $display("test pin split gather %s", (errors == errors_before) ? "passed" : "failed");
   endtask
 
+  // TEST: THE FIRST BLOCK OF A GATHER MISSES AND THE NEXT HITS LATER
+  // Block 7 of a two-block gather misses and its walk is held while lookups of context 1 go
+  // between, then block 8 hits on the line cached before. The record pins block 8 as the block
+  // after the miss, and keeps both pins through the retry of block 7, because only a lookup of
+  // block 8 releases them.
+  task automatic test_pin_miss_first();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    longint unsigned walks;
+    int unsigned prefill;
+    int unsigned fill;
+    int unsigned refill;
+    int unsigned release_first;
+    int unsigned release_second;
+    pin_setup();
+    pin_fill_all(1, prefill);
+
+    // line of block 8 cached and hit once
+    pin_gather(CHECK_GATHER, 1, 8, 1, 0);
+    pin_lookup(CHECK_GATHER, status);
+    pin_wait_done(CHECK_GATHER);
+    pin_install(1, 8);
+    pin_lookup(CHECK_GATHER, status);
+    if (status != XL_HIT) fail("block 8 missed on its retry");
+
+    env.hold_r = 1;
+    pin_gather(SPLIT_GATHER, 1, 7, 2, 0);
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_MISS) fail("first block of the gather did not miss");
+    pin_other_context(3);
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_HIT) fail("second block of the gather did not hit");
+    if (env.gathers[SPLIT_GATHER].retry) fail("walk_done came before the second block");
+    pin_set(env.model, 1, 8, 1);
+    env.hold_r = 0;
+    pin_wait_done(SPLIT_GATHER);
+    pin_install(1, 7);
+    pin_set(env.model, 1, 7, 1);
+    pin_set(bare, 1, 7, 1);
+
+    pin_fill_all(1, fill);
+    if (bare.find(1, 8) >= 0) fail("the fill lines would keep block 8 without its pin");
+
+    walks = env.walks_issued;
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_HIT) fail("gather missed block 7 on its retry");
+
+    // A translator that released the record at block 7 would lose both entries here.
+    bare = new env.model;
+    pin_set(bare, 1, 7, 0);
+    pin_set(bare, 1, 8, 0);
+    pin_other_context(2);
+    pin_fill_all(1, refill);
+    if (bare.find(1, 8) >= 0) fail("the fill lines would keep block 8 without its pin");
+    walks += refill;
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_HIT) fail("gather missed block 8 on its retry");
+    env.run_cycles(20);
+    if (env.walks_issued != walks) fail("the gather's retry started a walk");
+    if (env.gathers[SPLIT_GATHER].active) fail("the gather did not finish on its retry");
+
+    pin_set(env.model, 1, 7, 0);
+    pin_set(env.model, 1, 8, 0);
+    if (errors == errors_before) begin
+      pin_released(1, 7, release_first);
+      pin_released(1, 8, release_second);
+    end
+    env.settle();
+    $display("test pin miss first: %0d, %0d, %0d and %0d fill lines", prefill, fill, refill,
+             release_first + release_second);
+    $display("test pin miss first %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
   // TEST: A FLUSH RELEASES THE PIN OF A PARKED GATHER
   task automatic test_pin_flush();
     int errors_before = errors;
@@ -1380,6 +1453,7 @@ module tb_xlate;
     test_partial_line();
     test_pin_other_gather();
     test_pin_split_gather();
+    test_pin_miss_first();
     test_pin_flush();
 
     for (int i = 0; i < NUM_RANDOM_SEQS; i++) begin
