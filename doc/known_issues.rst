@@ -30,7 +30,6 @@ Weaknesses and open points
 - The tag pipeline model does not hold the R beat in a register before the tag lookup, as the read-tag unit now does (see the protocol models document, What the models leave out).
 - A gather that leaves the gather unit while its pin record still holds an entry keeps that entry pinned until the next gather with the same number misses or looks the block up, or its context is flushed. This needs a fault before the gather's last pinned block. A gather of more than two blocks still has at most two entries pinned (the specification, Block-table translator).
 - The row monitor of the ``rows_*`` tests cannot tell which context took a step of the MAC array that reads no KV group when two contexts have such a step next. It leaves the step open and drops the row times involved, so some distances near a ``RESCALE``, ``ACCCLR`` or ``ACCRD`` of two contexts at once go uncounted. Seeds 1 to 5 left 333 to 1,312 open steps a run on the large build and up to 667 on the small one (``make top-large-rows_pv``, ``make top-large-rows_lane`` and the same on the small build), and the points the tests require were still reached on every seed.
-- The cover point ``cover_pin_extend_apart`` of the translator is missed (``make coverage``). It needs a gather whose first block misses and whose next block hits in a later lookup with others in between. The gather unit sends a gather's blocks back to back, and the translator's unit test sends the split gather's hit first, so neither reaches it.
 - A netlist run feeds the register monitor nothing, because the router leaves output bits that no unit reads without a driver (the number of a map commit among them). The smoke test on the netlist is therefore checked by its results against the model and by the AXI and lane-clock monitors, not by the register monitor.
 - The reference model does not model translator caching, and the exp2 and reciprocal tables are computed in floating point by both the model and the NumPy check.
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
