@@ -68,7 +68,7 @@ module elk_qos_table
 
   // CURRENT ENTRY OF EACH LEVEL
   logic [LEVELS-1:0]               cur_valid_q;
-  logic [LEVELS-1:0][   IDX_W-1:0] cur_index_q;
+  logic [LEVELS-1:0][ ENTRIES-1:0] cur_above_q;  // entries after the current one
   logic [LEVELS-1:0][ CLASS_W-1:0] cur_class_q;
   logic [LEVELS-1:0][REMAIN_W-1:0] cur_remain_q;
   logic [  HP_W-1:0]               hp_sent_q;
@@ -104,14 +104,18 @@ module elk_qos_table
 
   // NEXT ENTRY SEARCH
   // The search takes two cycles: the entries of eligible classes are registered first, and the
-  // next entry after the current index is found from them and registered in the second. A result
-  // is used only if the current index has not moved since it was started.
+  // next entry after the current one is found from them and registered in the second. A result
+  // is used only if the current entry has not moved since it was started. The current entry is
+  // held as the mask of the entries after it, to keep an index decode and its carry chain out of
+  // the search cycle. An empty mask stands for the last entry, so the search starts at entry 0.
   logic [LEVELS-1:0][ENTRIES-1:0] cand_d;
   logic [LEVELS-1:0][ENTRIES-1:0] cand_q;
   logic [LEVELS-1:0]              found;
   logic [LEVELS-1:0][  IDX_W-1:0] found_index;
+  logic [LEVELS-1:0][ENTRIES-1:0] found_above;
   logic [LEVELS-1:0]              next_found_q;
   logic [LEVELS-1:0][  IDX_W-1:0] next_index_q;
+  logic [LEVELS-1:0][ENTRIES-1:0] next_above_q;
   logic [LEVELS-1:0]              next_fresh_q;
 
   always_comb begin
@@ -124,21 +128,32 @@ module elk_qos_table
   end
 
   always_comb begin
-    logic [ENTRIES-1:0] above;
     logic [ENTRIES-1:0] upper;
+    logic [ENTRIES-1:0] reach_upper;
+    logic [ENTRIES-1:0] reach_all;
+    logic [ENTRIES-1:0] reach;
+    logic [ENTRIES-1:0] first;
     for (int unsigned l = 0; l < LEVELS; l++) begin
-      above = ~((ENTRIES'(2) << cur_index_q[l]) - ENTRIES'(1));
-      upper = cand_q[l] & above;
-      found[l] = |cand_q[l];
-      found_index[l] = '0;
-      for (int i = ENTRIES - 1; i >= 0; i--) begin
-        if (cand_q[l][i]) begin
-          found_index[l] = IDX_W'(i);
-        end
+      upper = cand_q[l] & cur_above_q[l];
+
+      // Fill upward from the lowest candidate
+      reach_upper = upper;
+      reach_all = cand_q[l];
+      for (int unsigned span = 1; span < ENTRIES; span <<= 1) begin
+        reach_upper |= reach_upper << span;
+        reach_all |= reach_all << span;
       end
-      for (int i = ENTRIES - 1; i >= 0; i--) begin
-        if (upper[i]) begin
-          found_index[l] = IDX_W'(i);
+
+      // Wrap to the lowest candidate
+      reach = reach_upper[ENTRIES-1] ? reach_upper : reach_all;
+      first = reach & ~(reach << 1);
+      found[l] = |cand_q[l];
+      found_above[l] = reach << 1;
+
+      found_index[l] = '0;
+      for (int unsigned i = 0; i < ENTRIES; i++) begin
+        if (first[i]) begin
+          found_index[l] |= IDX_W'(i);
         end
       end
     end
@@ -149,11 +164,13 @@ module elk_qos_table
       cand_q <= '0;
       next_found_q <= '0;
       next_index_q <= '0;
+      next_above_q <= '0;
       next_fresh_q <= '0;
     end else begin
       cand_q <= cand_d;
       next_found_q <= found;
       next_index_q <= found_index;
+      next_above_q <= found_above;
       next_fresh_q <= ~advance & {LEVELS{enable_i}};
     end
   end
@@ -175,7 +192,7 @@ module elk_qos_table
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cur_valid_q <= '0;
-      cur_index_q <= {LEVELS{IDX_W'(ENTRIES - 1)}};
+      cur_above_q <= '0;
       cur_class_q <= '0;
       cur_remain_q <= '0;
       hp_sent_q <= '0;
@@ -184,7 +201,7 @@ module elk_qos_table
       saved_hp_q <= '0;
     end else if (!enable_i) begin
       cur_valid_q <= '0;
-      cur_index_q <= {LEVELS{IDX_W'(ENTRIES - 1)}};
+      cur_above_q <= '0;
       hp_sent_q   <= '0;
     end else if (cancel_i) begin
       cur_remain_q[saved_level_q] <= saved_remain_q;
@@ -194,7 +211,7 @@ module elk_qos_table
         if (advance[l]) begin
           cur_valid_q[l] <= next_found_q[l];
           if (next_found_q[l]) begin
-            cur_index_q[l]  <= next_index_q[l];
+            cur_above_q[l]  <= next_above_q[l];
             cur_class_q[l]  <= class_q[l][next_index_q[l]];
             cur_remain_q[l] <= REMAIN_W'(weight_q[l][next_index_q[l]]) << 6;
           end
@@ -225,5 +242,10 @@ module elk_qos_table
   `ELK_COVER(cover_overdraw,
              enable_i && pick_i && level && (cur_remain_q[HIGH] < REMAIN_W'(pick_bytes_i)))
   `ELK_COVER(cover_cancel, enable_i && cancel_i)
+
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level_check
+    `ELK_ASSERT(above_is_upper_mask,
+                !cur_above_q[l][0] && ((cur_above_q[l] << 1) & ~cur_above_q[l]) == '0)
+  end
 
 endmodule
