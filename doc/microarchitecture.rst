@@ -784,7 +784,7 @@ The scheduler (``elk_qos``) decides which queued burst goes on AR next. Its regi
      - class (also one-hot, for the second-entry select), burst, whether it was live and picked in table mode, and the start tag and virtual times before the pick
    * - table mode
      - ``elk_qos_table``
-     - high and low tables of 64 entries, current entry and bytes left of each level, registered candidates and search result, high-priority byte count, and what the pick in flight charged
+     - high and low tables of 64 entries, the current entry of each level as a mask of the entries after it, with its class and bytes left, registered candidates and search result, high-priority byte count, and what the pick in flight charged
    * - AR buffer
      - ``elk_qos``
      - three entries of ``ARID``, ``ARADDR``, ``ARLEN`` and ``ARQOS``, of walks and granted bursts
@@ -801,7 +801,15 @@ A pick is made in the cycle its predecessor is granted, so a grant can come ever
 
 A cancel gives back the charge of its pick, which the pick in the same cycle has already built on. That pick is dropped, so the registered state holds at most one charge not yet granted and a cancel restores exactly what its pick took.
 
-The table search is split in two registered steps. The entries whose class is eligible are registered first as a 64-bit candidate vector per level, and the first candidate after the current index is found from it and registered in the second. A result is used only if the current index has not moved since, so a level moves at most every other cycle. A level can move in the cycle its pick is granted, but the table neither moves nor picks in the cycle of a cancel, so a cancelled pick always restores the entry it charged.
+The table search is split in two registered steps. The entries whose class is eligible are registered first as a 64-bit candidate vector per level, and the first candidate after the current entry is found from it and registered in the second. A result is used only if the current entry has not moved since, so a level moves at most every other cycle. A level can move in the cycle its pick is granted, but the table neither moves nor picks in the cycle of a cancel, so a cancelled pick always restores the entry it charged.
+
+The current entry of a level is held as the mask of the entries after it (``cur_above_q``), not as an index, so that the search cycle has no index decode and no carry chain. The second step works as follows:
+
+- The candidates under the mask, and all candidates, are each ORed upward in six shift steps, which sets every bit from the lowest candidate up.
+- The first result is used if it holds any candidate, and the second if not, which wraps the search round to the lowest entry.
+- The lowest set bit of the chosen result gives ``next_index_q``, and the result shifted up by one bit gives ``next_above_q``.
+
+A move loads ``next_above_q`` into the mask, and ``next_index_q`` only reads the new entry's class and weight. Out of reset and while table mode is off the mask is empty, which stands for index 63, so the first search of a level starts at entry 0. An assertion checks that the mask holds every entry above some entry and no other.
 
 What is seen late, and why it is safe:
 
@@ -2012,6 +2020,48 @@ The changes, in the order of the paths:
 
 The estimate's worst path on the large build is ``kv_addr_i`` to ``a_addr_o`` (+16.3 ps), which runs straight through the unit and has a fifth of the period here. In the block, ``kv_addr_i`` comes from the MAC array's issue register. On the small build the estimate is -0.1 ps, from the beat register to the input of a kept lane, and the synthesis run calls the clock met with 10 ps to spare. The small build's worst ideal slack was +49.1 ps before the last change, the following-beat lookahead, and is +13.1 ps after it. The slot's ``picked_q`` now also chooses between the two lookups of the following beat, and its larger load delays the pick to ``a_addr_o``.
 
+Scheduler table search
+~~~~~~~~~~~~~~~~~~~~~~
+
+The whole-block run (see Whole block) missed the clock by 72 ps on the scheduler's table search, from ``cur_index_q`` into ``next_index_q``. In one cycle that path decoded the current index into the mask of the entries above it, with a shift and a 64-bit subtract, and then found the first candidate under the mask. The current entry is now held as that mask (see Memory QoS scheduler, Pipeline), so the search starts from registers with an AND of the candidates and the mask. The table's rules and its timing at the ports are unchanged.
+
+We synthesized the scheduler alone for the large build before and after, with ``make synth-units-large UNITS=elk_qos``, and the table module alone with ``make synth-units-large UNITS=elk_qos_table``. The search is not among the latest paths that the estimate lists for the scheduler, so its ideal slack is taken from the paths into ``next_index_q`` and ``next_above_q``. Slacks are in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Before
+     - After
+   * - scheduler, estimate
+     - +18.0
+     - +14.0
+   * - scheduler, ideal
+     - -20.0
+     - -236.3
+   * - scheduler, worst path of the search, ideal
+     - +761.7
+     - +1,175.2
+   * - table alone, estimate
+     - +22
+     - +4
+   * - table alone, worst path of the search, estimate
+     - +686.6
+     - +1,172.1
+   * - scheduler, cells
+     - 57,570
+     - 58,018
+   * - scheduler, registers
+     - 12,267
+     - 12,507
+
+- The search arrives at ``next_index_q`` 435 ps earlier in the scheduler run (1,507 ps against 1,943 ps). Before, its worst path ran from ``cand_q`` through the priority chain, and paths from ``cur_index_q`` set eight of the twelve index bits.
+- The estimate's latest path in the scheduler ran from a queue's ``head_q`` into the table's ``hp_sent_q`` before, and from ``head_q`` to ``pick_burst_q`` after. The latest path into the table after the change is ``head_q`` into ``cur_remain_q`` (+19.9 ps). The table run alone is set by ``rd_index_i`` to ``rd_weight_o`` in both, a register read that passes straight through the module.
+- Under the ideal clock the scheduler's worst path after the change runs from ``head_q`` through the pick into the table's ``cur_remain_q`` (-236.3 ps). Of the 2,000 worst endpoints, 581 fail under the ideal clock after the change and one before. They start at ``cmt_i`` and ``flush_ctx_i``, the commit marking and flush removal of the queues, and at ``head_q``, the pick, none of which the change touches. The worst is within the unit target of -278 ps (see Gather unit and scheduler), and the estimate meets the clock in both runs.
+- The two masks of each level add 240 registers. Bit 0 of a mask is always 0 and is removed.
+
+The unit runs do not show the whole-block miss, because the search had over 680 ps to spare in both before the change. The whole block has not been synthesized since.
+
 Failing paths
 ~~~~~~~~~~~~~
 
@@ -2024,7 +2074,7 @@ Whole block
 
 ``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. The criterion for the clock is the layout estimate after repair, which synthesis gives in its closing note and ``make synth`` prints as the estimated slack. The slack under an ideal clock is information only. The small build's layout met setup by +230 ps at the slow corner with the same MAC accumulate stage that missed the ideal clock by 344 ps in its synthesis, and the present layout met it by +169.7 ps after an ideal-clock miss of 631 ps (see Layout of the small build), so repair closes far more than a tenth of the period.
 
-On the present design ``make synth`` gives 2,923,729 cells, 542,243 of them registers, 88 macros and 447,428 um2 of cell area, of which the sixteen MAC lanes take 1,875,360 cells and 329,680 registers and the sixteen ALU lanes 126,176 cells. The layout estimate misses the clock by 72 ps, on the table search of the scheduler (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). Under the ideal clock the worst slack is -297.2 ps, and all of the 2,000 worst endpoints are in the MAC array, the worst a lane's ``mid_q`` into ``acc_q``, the accumulate stage. The run took about 7 minutes on six threads and peaked at 9.0 GB.
+On the design before the change of the scheduler's table search, ``make synth`` gives 2,923,729 cells, 542,243 of them registers, 88 macros and 447,428 um2 of cell area, of which the sixteen MAC lanes take 1,875,360 cells and 329,680 registers and the sixteen ALU lanes 126,176 cells. The layout estimate misses the clock by 72 ps, on the table search of the scheduler (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). Under the ideal clock the worst slack is -297.2 ps, and all of the 2,000 worst endpoints are in the MAC array, the worst a lane's ``mid_q`` into ``acc_q``, the accumulate stage. The run took about 7 minutes on six threads and peaked at 9.0 GB.
 
 The latest path of the estimate moved between units from run to run as the design changed. We made four runs of the whole block in the course of the changes below, each on a design a few lines away from the one before.
 
@@ -2047,7 +2097,7 @@ The latest path of the estimate moved between units from run to run as the desig
      - -72
      - the scheduler's table search, ``cur_index_q`` into ``next_index_q``
 
-Each of the first three paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, and the translator's one-hot victim test, see Block-table translator), and the next run found another. The scheduler's table search is not yet changed.
+Each of the first three paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, and the translator's one-hot victim test, see Block-table translator), and the next run found another. The scheduler's table search has since been changed (see Scheduler table search), and the whole block has not been synthesized again.
 
 The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 92 ps by its estimate, from a front-end counter's low bit into its top bit, and by 631.0 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 
