@@ -21,6 +21,7 @@ rtl/frontend/elk_frontend.sv
 rtl/frontend/elk_frontend_fifo.sv
 rtl/frontend/elk_perf_counters.sv
 rtl/rename/elk_preg_free_list.sv
+rtl/rename/elk_rename_readers.sv
 rtl/rename/elk_rename.sv
 rtl/commit/elk_commit.sv
 rtl/issue/elk_issue.sv

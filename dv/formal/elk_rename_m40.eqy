@@ -1,11 +1,11 @@
 [gold]
-read_slang -DSYNTHESIS -I rtl rtl/elk_cfg_large_pkg.sv rtl/elk_pkg.sv rtl/rename/elk_preg_free_list.sv rtl/rename/elk_rename.sv --top elk_rename
+read_slang -DSYNTHESIS -I rtl rtl/elk_cfg_large_pkg.sv rtl/elk_pkg.sv rtl/rename/elk_preg_free_list.sv rtl/rename/elk_rename_readers.sv rtl/rename/elk_rename.sv --top elk_rename
 prep -top elk_rename
 memory_map
 opt_clean
 
 [gate]
-read_slang -DSYNTHESIS -I rtl rtl/elk_cfg_large_pkg.sv rtl/elk_pkg.sv rtl/rename/elk_preg_free_list.sv build/mutants/m40/rtl/rename/elk_rename.sv --top elk_rename
+read_slang -DSYNTHESIS -I rtl rtl/elk_cfg_large_pkg.sv rtl/elk_pkg.sv rtl/rename/elk_preg_free_list.sv rtl/rename/elk_rename_readers.sv build/mutants/m40/rtl/rename/elk_rename.sv --top elk_rename
 prep -top elk_rename
 memory_map
 opt_clean

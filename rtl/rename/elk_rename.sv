@@ -356,40 +356,23 @@ module elk_rename
   end
 
   for (genvar p = 0; p < NUM_PREGS; p++) begin : g_readers
-    logic [READERS_W-1:0] up;
-    logic [READERS_W-1:0] down;
-
-    always_comb begin
-      up   = '0;
-      down = '0;
-      for (int k = 0; k < MAX_SRCS; k++) begin
-        up = up + READERS_W'(count_new && new_srcs.valid[k] && (new_srcs.preg[k] == PREG_W'(p)));
-        for (int r = 0; r < READ_PORTS; r++) begin
-          down = down + READERS_W'(read_done_valid_i[r] && read_done_i[r].valid[k]
-                                   && (read_done_i[r].preg[k] == PREG_W'(p)));
-        end
-      end
-    end
-
     assign flushed_regs[p] = flush_valid_i && (owner[p] == flush_ctx_i);
     assign reading[p] = (readers_q[p] != '0);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        readers_q[p] <= '0;
-      end else if (flushed_regs[p]) begin
-        readers_q[p] <= up;
-      end else begin
-        readers_q[p] <= readers_q[p] + up - down;
-      end
-    end
-
-`ifndef SYNTHESIS
-    `ELK_ASSERT(a_readers_under,
-                flushed_regs[p] || ({1'b0, readers_q[p]} + {1'b0, up} >= {1'b0, down}))
-    `ELK_ASSERT(a_readers_over,
-                {1'b0, readers_q[p]} + {1'b0, up} <= (READERS_W + 1)'({READERS_W{1'b1}}))
-`endif
+    elk_rename_readers #(
+        .PREG      (p),
+        .READ_PORTS(READ_PORTS),
+        .READERS_W (READERS_W)
+    ) u_readers (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .count_new_i      (count_new),
+        .new_srcs_i       (new_srcs),
+        .read_done_valid_i(read_done_valid_i),
+        .read_done_i      (read_done_i),
+        .flush_i          (flushed_regs[p]),
+        .readers_o        (readers_q[p])
+    );
   end
 
   assign uncommitted_d = (uncommitted_q & ~cmt_regs & ~flushed_regs) | alloc_regs;

@@ -2,5 +2,6 @@
 rtl/elk_cfg_small_pkg.sv
 rtl/elk_pkg.sv
 rtl/rename/elk_preg_free_list.sv
+rtl/rename/elk_rename_readers.sv
 rtl/rename/elk_rename.sv
 dv/unit/rename/tb_rename.sv

@@ -1,0 +1,89 @@
+// Reader count of one physical register.
+module elk_rename_readers
+  import elk_pkg::*;
+#(
+    parameter  int unsigned PREG       = 0,
+    parameter  int unsigned READ_PORTS = 4,
+    parameter  int unsigned READERS_W  = 8,
+    localparam int unsigned DOWN_W     = $clog2(READ_PORTS * MAX_SRCS + 1)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // NEW READERS
+    input logic      count_new_i,
+    input elk_srcs_t new_srcs_i,
+
+    // FINISHED READERS
+    input logic      [READ_PORTS-1:0] read_done_valid_i,
+    input elk_srcs_t [READ_PORTS-1:0] read_done_i,
+
+    // FLUSH OF THE OWNER
+    input logic flush_i,
+
+    output logic [READERS_W-1:0] readers_o
+);
+
+  `include "elk_assert.svh"
+
+  logic [READERS_W-1:0] readers_q;
+  logic [   DOWN_W-1:0] down_q;  // finished readers of last cycle, not yet taken off
+  logic [READERS_W-1:0] up;
+  logic [   DOWN_W-1:0] down;
+
+  // SOURCE MATCHES
+  always_comb begin
+    up   = '0;
+    down = '0;
+    for (int k = 0; k < MAX_SRCS; k++) begin
+      if (count_new_i && new_srcs_i.valid[k] && (new_srcs_i.preg[k] == PREG_W'(PREG))) begin
+        up = up + 1'b1;
+      end
+      for (int r = 0; r < READ_PORTS; r++) begin
+        if (read_done_valid_i[r] && read_done_i[r].valid[k]
+            && (read_done_i[r].preg[k] == PREG_W'(PREG))) begin
+          down = down + 1'b1;
+        end
+      end
+    end
+  end
+
+  // COUNT
+  // Finished readers come off a cycle late, which keeps the port compares out of the count
+  // adder. The count is then never below the true number of readers, so a release can only be
+  // later. A flush drops the decrement in flight with the count it belonged to.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readers_q <= '0;
+      down_q    <= '0;
+    end else if (flush_i) begin
+      readers_q <= up;
+      down_q    <= '0;
+    end else begin
+      readers_q <= readers_q + up - READERS_W'(down_q);
+      down_q    <= down;
+    end
+  end
+
+  assign readers_o = readers_q;
+
+  // ASSERTIONS
+  // The checks see the count as it was before the late decrement, so a fault is caught in the
+  // cycle of its read_done.
+`ifndef SYNTHESIS
+  localparam int unsigned CHECK_W = READERS_W + 2;
+
+  logic [CHECK_W-1:0] offered;
+  logic [CHECK_W-1:0] taken;
+
+  assign offered = CHECK_W'(readers_q) + CHECK_W'(up);
+  assign taken   = CHECK_W'(down_q) + CHECK_W'(down);
+
+  `ELK_ASSERT(a_readers_under, flush_i || (offered >= taken))
+  `ELK_ASSERT(a_readers_over, offered <= CHECK_W'({READERS_W{1'b1}}) + CHECK_W'(down_q))
+  `ELK_ASSERT(a_down_covered, READERS_W'(down_q) <= readers_q)
+  `ELK_COVER(c_down_flushed, flush_i && (down_q != '0))
+  `ELK_COVER(c_down_up, (down_q != '0) && (up != '0))
+`endif
+
+endmodule
