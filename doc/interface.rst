@@ -878,7 +878,7 @@ Registers come free when their last use has ended, which is described under Regi
 - The context at the head of the line holds the claim. While a claim is held, decode takes no word that writes registers from any other context. Words that write none are taken from every context as usual.
 - When the holder leaves the line, the claim passes to the next context in line in the same cycle.
 
-While a context is in line, the other contexts together take at most ``4 * N`` registers, where ``N`` is the number of contexts (16 in the large build, 8 in the small). A word that writes ``k`` registers therefore gets them no later than when ``4 * N + k`` registers have come free after its context joined the line, as long as the context stays in line. Once its context holds the claim and the registers are free, the word is among the next ``N`` words that decode takes. A register that comes free can be taken from the third cycle after the last of the events that release it (see Register release). Note that the bound depends on the other contexts committing. A claim held by a context that stays in line stops the register allocations of the others for as long as registers do not come free.
+While a context is in line, the other contexts together take at most ``4 * N`` registers, where ``N`` is the number of contexts (16 in the large build, 8 in the small). A word that writes ``k`` registers therefore gets them no later than when ``4 * N + k`` registers have come free after its context joined the line, as long as the context stays in line. Once its context holds the claim and the registers are free, the word is among the next ``N`` words that decode takes. A register that comes free can be taken from the third cycle after the last of the events that release it (see Register release), and one cycle later where that event is the completion of its last reader. Note that the bound depends on the other contexts committing. A claim held by a context that stays in line stops the register allocations of the others for as long as registers do not come free.
 
 A cycle in which a word waits for another context's claim counts in ``CNT_STALL_PREG``, as one that waits for free registers or cap room does.
 

@@ -391,23 +391,27 @@ Reader counts
 Every physical register has an eight-bit reader count and an uncommitted bit.
 
 - The count rises in the cycle after an instruction that names the register as a source is taken into the rename register, once for each source field that names it, unless a flush of its context withdraws it in that cycle. The sources are read from the rename register, so the map lookup does not feed the counts. Instructions that complete at allocation are not counted.
-- Commit keeps the sources of each entry and sends them on ``read_done`` in the cycle after the entry completes, one port for each completion port. The count falls by each source that names the register. A completion implies that every read of the instruction has been granted, since a MAC or ALU instruction completes with its last write and a scatter once its data is in the store buffer.
+- Commit keeps the sources of each entry and sends them on ``read_done`` in the cycle after the entry completes, one port for each completion port. The count falls by each source that names the register, one cycle after ``read_done``. A completion implies that every read of the instruction has been granted, since a MAC or ALU instruction completes with its last write and a scatter once its data is in the store buffer.
 - The uncommitted bit is set when the register is taken and cleared by the commit event of the instruction that took it.
 
 The architecture counts pending MAC and ALU writes instead of the uncommitted bit. Those writes end before the completion and so before the commit, and holding the register to the commit also keeps a committed result in place until its commit event, which the testbench's commit monitor compares against the model. Decrementing at completion rather than after the last group of each source costs the few cycles from the last read to the completion.
 
 Each count compares its register number with the nine sources of the renamed instruction and the nine of each ``read_done`` port, 45 comparisons a register. The reorder buffer keeps 81 bits of sources in each entry of the large build.
 
+The matches of the four ``read_done`` ports are summed into a six-bit decrement register, and the count takes it off in the next cycle together with that cycle's increment. With the compares, the sum and the count update in one cycle, the path from ``read_done_valid_i`` into the counts missed the clock. Because the decrement is late and the increment is not, a count is never below the number of readers still running, so a register is never released early. It is released at most one cycle later than it would be with the same-cycle decrement. The hold is taken from the count register alone, which already includes any decrement in flight.
+
+The count of each register and its decrement register sit in a module of their own (``elk_rename_readers``), one instance a register, so that the equivalence check can pair them instance by instance.
+
 Flush
 ~~~~~
 
 A flush of context ``c`` copies its committed map, after any map commit of the same cycle, into its speculative map, releases its speculative registers, zeroes its count and withdraws its instruction from the rename register in the flush cycle. An instruction of ``c`` offered on ``dec`` in that cycle is not taken.
 
-The flush also zeroes the reader counts and uncommitted bits of every register whose recorded context is ``c``. Only instructions of ``c`` read or write the registers of ``c``, and after the flush none of them is running: a precise trap is taken when every older instruction has completed and every younger one is discarded, and a bus error discards every uncommitted instruction. A completion in the flush cycle is not reported on ``read_done``, so no count falls after it has been zeroed.
+The flush also zeroes the reader counts and uncommitted bits of every register whose recorded context is ``c``. Only instructions of ``c`` read or write the registers of ``c``, and after the flush none of them is running: a precise trap is taken when every older instruction has completed and every younger one is discarded, and a bus error discards every uncommitted instruction. A completion in the flush cycle is not reported on ``read_done``, so no count falls after it has been zeroed. The flush also drops the decrement in flight and the one decoded from ``read_done`` in the flush cycle, because the count they would come off is zeroed.
 
 Registers of ``c`` that were still uncommitted but whose mapping was committed are named by discarded instructions (only a bus error leaves such registers). Their written bits may be clear for good, and a reader after the restart would wait forever. Rename therefore sends the registers of ``c`` whose uncommitted bit was set on ``vrf_set`` one cycle after the flush, and the register file sets all four written bits of each. For speculative registers of ``c`` this does no harm, because they are released and the next producer clears the bits at its dispatch.
 
-The assertions of the unit state its invariants: no mapped register is free or deferred, the four sets are disjoint and together with ``32 * contexts`` committed mappings account for all physical registers, ``map_i.pold`` equals the committed entry it replaces and belongs to the same context, the per-context count equals the uncommitted registers the context owns, no free or newly taken register is held, a commit names only uncommitted registers, and no reader count falls below zero or past its maximum.
+The assertions of the unit state its invariants: no mapped register is free or deferred, the four sets are disjoint and together with ``32 * contexts`` committed mappings account for all physical registers, ``map_i.pold`` equals the committed entry it replaces and belongs to the same context, the per-context count equals the uncommitted registers the context owns, no free or newly taken register is held, a commit names only uncommitted registers, and no reader count falls below zero or past its maximum. The reader checks are taken on the count less the decrement in flight, so an underflow is caught in the cycle of its ``read_done``, and a decrement in flight never exceeds its count.
 
 Reorder buffer and commit
 -------------------------
@@ -1948,6 +1952,43 @@ We synthesized rename and commit of the large build alone after the early releas
      - +27
 
 Rename's first run failed by 52 ps under the ideal clock, from ``dec_i`` through the map lookup and the compare of every source to a reader count. The sources are now counted from the rename register a cycle later, and the uncommitted bits are set from the free list's allocation mask instead of a decode of their own, which had slowed the acceptance path into the cap flags to -118 ps. The worst path left is the free-list refill into ``free_q``. Commit's first run failed by 51 ps into the past bits, where each completion read the result of the slot entries before it, and the past bits are now set from one flat mask. Its worst path by the estimate runs from a map pointer through the entry fields into the map commit register. The before figures of rename are from the design before the early release, run in the same way, and those of commit from Rerun units.
+
+Late reader decrement
+~~~~~~~~~~~~~~~~~~~~~
+
+Synthesized alone for the large build, rename missed the layout estimate by 19.2 ps, from ``read_done_valid_i`` through the port compares and the sum of up to 36 matches into a reader count. We registered the decrement (see Rename, Reader counts) and ran the unit alone again with the settings of ``make synth-units-large``, and the small build in the same way for the equivalence check. Slacks are in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Ideal
+     - Estimate
+     - Latest path by the estimate
+   * - Large, before
+     - 55,641
+     - 5,004
+     - -112.3
+     - -19.2
+     - ``read_done_valid_i`` into a reader count
+   * - Large, after
+     - 60,142
+     - 5,964
+     - -134.0
+     - -0.1
+     - ``dec_i`` to ``preg_room_o``
+   * - Small, after
+     - 28,762
+     - 2,982
+     - +5.4
+     - +5
+     - ``dec_i`` to ``preg_room_o``
+
+The reader counts now meet the estimate with 15 ps to spare, on the path from ``flush_ctx_i`` through the owner compare into the count. The latest path of the large build is the room logic from ``dec_i`` to ``preg_room_o``, which this change does not touch and which stood at -1.4 ps before it. Under the ideal clock the worst path is also ``flush_ctx_i`` into the counts, because its fan-out to the 160 owner compares is not buffered before repair. The decrement registers add 960 registers in the large build.
+
+The late decrement lowered the read-beat busy fraction of ``make top-large-attn_perf`` from 0.920 to 0.916.
 
 Vector ALU timing pass
 ~~~~~~~~~~~~~~~~~~~~~~
