@@ -1988,6 +1988,8 @@ Synthesized alone for the large build, rename missed the layout estimate by 19.2
 
 The reader counts now meet the estimate with 15 ps to spare, on the path from ``flush_ctx_i`` through the owner compare into the count. The latest path of the large build is the room logic from ``dec_i`` to ``preg_room_o``, which this change does not touch and which stood at -1.4 ps before it. Under the ideal clock the worst path is also ``flush_ctx_i`` into the counts, because its fan-out to the 160 owner compares is not buffered before repair. The decrement registers add 960 registers in the large build.
 
+The synthesized small-build rename, run alone as above, was proved equal to its RTL by the equivalence check in the way of ``make signoff-equiv-units`` for one module, in 107 s and 1.4 GB. The routed netlist has not been checked since the change.
+
 The late decrement lowered the read-beat busy fraction of ``make top-large-attn_perf`` from 0.920 to 0.916.
 
 Vector ALU timing pass
