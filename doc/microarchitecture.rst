@@ -1956,7 +1956,7 @@ Rename's first run failed by 52 ps under the ideal clock, from ``dec_i`` through
 Late reader decrement
 ~~~~~~~~~~~~~~~~~~~~~
 
-Synthesized alone for the large build, rename missed the layout estimate by 19.2 ps, from ``read_done_valid_i`` through the port compares and the sum of up to 36 matches into a reader count. We registered the decrement (see Rename, Reader counts) and ran the unit alone again with the settings of ``make synth-units-large``, and the small build in the same way for the equivalence check. Slacks are in ps.
+Synthesized alone for the large build, rename missed the layout estimate by 19.2 ps, from ``read_done_valid_i`` through the port compares and the sum of up to 36 matches into a reader count. We registered the decrement (see Rename, Reader counts) and ran the unit alone again with the settings of ``make synth-units-large``, and the small build in the same way. Slacks are in ps.
 
 .. list-table::
    :header-rows: 1
@@ -1979,16 +1979,22 @@ Synthesized alone for the large build, rename missed the layout estimate by 19.2
      - -134.0
      - -0.1
      - ``dec_i`` to ``preg_room_o``
+   * - Small, before
+     - 26,328
+     - 2,502
+     - -16.7
+     - +0.6
+     - ``flush_ctx_i`` into a reader count
    * - Small, after
      - 28,762
      - 2,982
      - +5.4
-     - +5
+     - +5.1
      - ``dec_i`` to ``preg_room_o``
 
 The reader counts now meet the estimate with 15 ps to spare, on the path from ``flush_ctx_i`` through the owner compare into the count. The latest path of the large build is the room logic from ``dec_i`` to ``preg_room_o``, which this change does not touch and which stood at -1.4 ps before it. Under the ideal clock the worst path is also ``flush_ctx_i`` into the counts, because its fan-out to the 160 owner compares is not buffered before repair. The decrement registers add 960 registers in the large build.
 
-The synthesized small-build rename, run alone as above, was proved equal to its RTL by the equivalence check in the way of ``make signoff-equiv-units`` for one module, in 107 s and 1.4 GB. The routed netlist has not been checked since the change.
+The synthesized small-build rename, run alone as above, was proved equal to its RTL by the equivalence check in the way of ``make signoff-equiv-units`` for one module, in 107 s and 1.4 GB. The same check of the design before the change also passed, in 103 s. The synthesized netlist therefore does not show whether the change ends the missing answer on the routed netlist, and the routed netlist has not been checked since the change.
 
 The late decrement lowered the read-beat busy fraction of ``make top-large-attn_perf`` from 0.920 to 0.916.
 
