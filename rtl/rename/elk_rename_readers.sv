@@ -32,21 +32,39 @@ module elk_rename_readers
   logic [   DOWN_W-1:0] down;
 
   // SOURCE MATCHES
+  localparam int unsigned MATCHES = READ_PORTS * MAX_SRCS;
+
+  logic [MAX_SRCS-1:0] new_match;
+  logic [ MATCHES-1:0] done_match;
+
   always_comb begin
-    up   = '0;
-    down = '0;
     for (int k = 0; k < MAX_SRCS; k++) begin
-      if (count_new_i && new_srcs_i.valid[k] && (new_srcs_i.preg[k] == PREG_W'(PREG))) begin
-        up = up + 1'b1;
-      end
+      new_match[k] = count_new_i && new_srcs_i.valid[k] && (new_srcs_i.preg[k] == PREG_W'(PREG));
       for (int r = 0; r < READ_PORTS; r++) begin
-        if (read_done_valid_i[r] && read_done_i[r].valid[k]
-            && (read_done_i[r].preg[k] == PREG_W'(PREG))) begin
-          down = down + 1'b1;
-        end
+        done_match[r*MAX_SRCS+k] = read_done_valid_i[r] && read_done_i[r].valid[k]
+                                   && (read_done_i[r].preg[k] == PREG_W'(PREG));
       end
     end
   end
+
+  // MATCH COUNTS
+  // The matches are summed in pairs, level by level, because a chain of increments across the
+  // 36 finished sources was the latest path of the whole block.
+  function automatic logic [DOWN_W-1:0] count_matches(input logic [MATCHES-1:0] match);
+    logic [MATCHES-1:0][DOWN_W-1:0] sum;
+    for (int i = 0; i < MATCHES; i++) begin
+      sum[i] = DOWN_W'(match[i]);
+    end
+    for (int span = 1; span < MATCHES; span *= 2) begin
+      for (int i = 0; i + span < MATCHES; i += 2 * span) begin
+        sum[i] = sum[i] + sum[i+span];
+      end
+    end
+    return sum[0];
+  endfunction
+
+  assign up   = READERS_W'(count_matches(MATCHES'(new_match)));
+  assign down = count_matches(done_match);
 
   // COUNT
   // Finished readers come off a cycle late, which keeps the port compares out of the count
