@@ -49,18 +49,6 @@ module elk_preg_free_list
   logic [SLOT_COUNT_W-1:0]             cand_count_q;
 
   // HELPERS
-  function automatic logic [NUM_PREGS-1:0] lowest_set(input logic [NUM_PREGS-1:0] vec);
-    return vec & (~vec + 1'b1);
-  endfunction
-
-  function automatic logic [NUM_PREGS-1:0] reverse(input logic [NUM_PREGS-1:0] vec);
-    logic [NUM_PREGS-1:0] out;
-    for (int i = 0; i < NUM_PREGS; i++) begin
-      out[i] = vec[NUM_PREGS-1-i];
-    end
-    return out;
-  endfunction
-
   function automatic logic [PREG_W-1:0] encode(input logic [NUM_PREGS-1:0] onehot);
     logic [PREG_W-1:0] index;
     index = '0;
@@ -77,8 +65,14 @@ module elk_preg_free_list
   endfunction
 
   // REFILL PICKS
-  // Two registers are taken from each end of the free vector, so that four can be found
-  // with two find-first stages in series instead of four.
+  // Two registers are taken from each end of the free vector. A prefix scan from each end marks
+  // where the first and the second free register have been passed, so the picks and their
+  // counts come from log-depth ORs. Find-first carry chains here were the latest path of the
+  // whole block.
+  logic [NUM_PREGS-1:0]                low_one;  // a free register at or below
+  logic [NUM_PREGS-1:0]                low_two;  // two free registers at or below
+  logic [NUM_PREGS-1:0]                high_one;  // a free register at or above
+  logic [NUM_PREGS-1:0]                high_two;  // two free registers at or above
   logic [NUM_PREGS-1:0]                low_first;
   logic [NUM_PREGS-1:0]                low_second;
   logic [NUM_PREGS-1:0]                high_first;
@@ -87,10 +81,23 @@ module elk_preg_free_list
   logic [    SLOTS-1:0]                pick_valid;
   logic [    SLOTS-1:0][NUM_PREGS-1:0] pick_mask;
 
-  assign low_first = lowest_set(free_q);
-  assign low_second = lowest_set(free_q & ~low_first);
-  assign high_first = reverse(lowest_set(reverse(free_q)));
-  assign high_second = reverse(lowest_set(reverse(free_q & ~high_first)));
+  always_comb begin
+    low_one  = free_q;
+    low_two  = '0;
+    high_one = free_q;
+    high_two = '0;
+    for (int span = 1; span < NUM_PREGS; span *= 2) begin
+      low_two  = low_two | (low_two << span) | (low_one & (low_one << span));
+      low_one  = low_one | (low_one << span);
+      high_two = high_two | (high_two >> span) | (high_one & (high_one >> span));
+      high_one = high_one | (high_one >> span);
+    end
+  end
+
+  assign low_first   = low_one & ~(low_one << 1);
+  assign low_second  = low_two & ~(low_two << 1);
+  assign high_first  = high_one & ~(high_one >> 1);
+  assign high_second = high_two & ~(high_two >> 1);
 
   assign pick[0] = encode(low_first);
   assign pick[1] = encode(low_second);
@@ -98,11 +105,12 @@ module elk_preg_free_list
   assign pick[3] = encode(high_second);
   assign pick_mask = {high_second, high_first, low_second, low_first};
 
-  // The high picks count only above the second low pick, so the four never repeat.
-  assign pick_valid[0] = |low_first;
-  assign pick_valid[1] = |low_second;
-  assign pick_valid[2] = pick_valid[1] && (|high_first) && (pick[2] > pick[1]);
-  assign pick_valid[3] = pick_valid[1] && (|high_second) && (pick[3] > pick[1]);
+  // The high picks count only above the second low pick, so the four never repeat: the third
+  // needs three free registers and the fourth four.
+  assign pick_valid[0] = low_one[NUM_PREGS-1];
+  assign pick_valid[1] = low_two[NUM_PREGS-1];
+  assign pick_valid[2] = |(low_two & (high_one >> 1));
+  assign pick_valid[3] = |(low_two & (high_two >> 1));
 
   // CANDIDATE SLOTS
   logic [SLOT_COUNT_W-1:0]             keep;
@@ -248,6 +256,9 @@ module elk_preg_free_list
   end
 
   `ELK_ASSERT_INIT(a_enough_spare, NUM_PREGS >= MAPPED + SLOTS)
+  `ELK_ASSERT(a_pick_counts,
+              pick_valid == {$countones(free_q) >= 4, $countones(free_q) >= 3,
+                             $countones(free_q) >= 2, $countones(free_q) >= 1})
   `ELK_ASSERT(a_alloc_available, alloc_count_i <= cand_count_q)
   `ELK_ASSERT(a_count_range, cand_count_q <= SLOT_COUNT_W'(SLOTS))
   `ELK_ASSERT(a_states_disjoint,
