@@ -101,7 +101,9 @@ module elk_mac_score
   logic [  SBUF_W-1:0]                   scale_sbuf_q;
   logic [   TOK_W-1:0]                   scale_token_q;
   logic [   CTX_W-1:0]                   scale_ctx_q;
-  logic [  QHEADS-1:0][      31:0]       scaled_q;
+  logic                                  scale_int8_q;
+  mul_raw_t [QHEADS-1:0]                 scale_raw_q;  // INT8 score times the K scale
+  logic [  QHEADS-1:0][      31:0]       scale_plain_q;  // score of another format
 
   // The token's last sum left the chain in the cycle before, so chain_q holds it.
   assign token_done = token_slot_i.valid && token_slot_i.live && token_slot_i.kind == SLOT_QK &&
@@ -114,6 +116,7 @@ module elk_mac_score
       scale_sbuf_q  <= '0;
       scale_token_q <= '0;
       scale_ctx_q   <= '0;
+      scale_int8_q  <= 1'b0;
     end else begin
       scale_valid_q <= token_done && !(flush_valid_i && flush_ctx_i == token_slot_i.ctx);
       if (token_done) begin
@@ -121,15 +124,18 @@ module elk_mac_score
         scale_sbuf_q  <= token_slot_i.sbuf;
         scale_token_q <= token_slot_i.token;
         scale_ctx_q   <= token_slot_i.ctx;
+        scale_int8_q  <= token_slot_i.fmt == KV_INT8;
       end
     end
   end
 
+  // The product is rounded in the write cycle, because the whole multiply in one cycle was the
+  // latest path of the array.
   always_ff @(posedge clk_i) begin
     if (token_done) begin
       for (int h = 0; h < QHEADS; h++) begin
-        scaled_q[h] <= (token_slot_i.fmt == KV_INT8) ?
-            fp32_mul_bf16(chain_q[h], token_slot_i.kscale) : chain_q[h];
+        scale_raw_q[h]   <= fp32_mul_bf16_raw(chain_q[h], token_slot_i.kscale);
+        scale_plain_q[h] <= chain_q[h];
       end
     end
   end
@@ -137,7 +143,8 @@ module elk_mac_score
   always_ff @(posedge clk_i) begin
     if (scale_valid_q) begin
       for (int h = 0; h < QHEADS; h++) begin
-        score_q[scale_sbuf_q][32'(scale_token_q)*QHEADS+h] <= scaled_q[h];
+        score_q[scale_sbuf_q][32'(scale_token_q)*QHEADS+h] <=
+            scale_int8_q ? fp32_mul_round(scale_raw_q[h]) : scale_plain_q[h];
       end
     end
   end
