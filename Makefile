@@ -31,7 +31,7 @@ TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-
   top-large-attn_perf250 top-small-room_blocked_class
 
 # NUMERIC CHECKS AGAINST NUMPY, on what the top-level tests wrote
-PY_TESTS := py-formats py-attn
+PY_TESTS := py-formats py-attn py-quant
 
 # FORMAL PROPERTIES RUN IN THE SIMULATOR
 FV_TESTS := fv-qos fv-gather
@@ -71,6 +71,9 @@ top-%:
 
 py-formats: top-large-formats
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_formats.py $(TEST_DIR)/top-large-formats
+
+py-quant: top-large-formats
+	@dv/run_test.sh $@ $(PYTHON) dv/py/check_quant.py $(TEST_DIR)/top-large-formats dv/tests/cases/quant_special.txt
 
 py-attn: $(filter %attn_bf16_1ctx %attn_4ctx,$(TOP_TESTS))
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_attn.py \

@@ -361,3 +361,97 @@ function automatic f32_t qk_group_sum(bf16_t q[], bf16_t k[]);
   if (sum < 0) return f32_round(1'b1, 128'(-sum), big_x - 14);
   return f32_round(1'b0, 128'(sum), big_x - 14);
 endfunction
+
+// QUANTIZE ON WRITE
+// One output byte of QSCATTER from a BF16 source element and the BF16 multiplier. The exact
+// product is rounded once, and saturated is set for a NaN or infinite product or a rounded
+// value beyond the format's largest in magnitude.
+function automatic bit [7:0] quantize(bf16_t a, bf16_t m, int fmt, output bit saturated);
+  bit sign = a[15] ^ m[15];
+  bit a_zero = a[14:7] == 0;
+  bit m_zero = m[14:7] == 0;
+  bit a_inf = a[14:7] == 8'hff && a[6:0] == 0;
+  bit m_inf = m[14:7] == 8'hff && m[6:0] == 0;
+  bit a_nan = a[14:7] == 8'hff && a[6:0] != 0;
+  bit m_nan = m[14:7] == 8'hff && m[6:0] != 0;
+  longint mag;
+  int e;  // weight of the product's LSB
+  saturated = 0;
+
+  // Special operands
+  if (a_nan || m_nan || (a_inf && m_zero) || (m_inf && a_zero)) begin
+    saturated = 1;
+    return (fmt == KV_INT8) ? 8'h00 : 8'h7f;
+  end
+  if (a_inf || m_inf) begin
+    saturated = 1;
+    if (fmt == KV_INT8) return sign ? 8'h81 : 8'h7f;
+    return {sign, 7'h7e};
+  end
+  if (a_zero || m_zero) return (fmt == KV_INT8) ? 8'h00 : {sign, 7'h00};
+
+  mag = longint'({1'b1, a[6:0]}) * longint'({1'b1, m[6:0]});
+  e   = int'(a[14:7]) + int'(m[14:7]) - 268;
+  if (fmt == KV_INT8) return quantize_int8(sign, mag, e, saturated);
+  return quantize_e4m3(sign, mag, e, saturated);
+endfunction
+
+// Rounds mag * 2^-shift to an integer, nearest even.
+function automatic longint round_shift(longint mag, int shift);
+  longint whole;
+  longint rest;
+  longint half;
+  if (shift <= 0) return mag <<< (-shift);
+  if (shift > 40) return 0;
+  whole = mag >>> shift;
+  rest  = mag & ((longint'(1) <<< shift) - 1);
+  half  = longint'(1) <<< (shift - 1);
+  if (rest > half || (rest == half && whole[0])) whole++;
+  return whole;
+endfunction
+
+function automatic bit [7:0] quantize_int8(bit sign, longint mag, int e, output bit saturated);
+  longint value;
+  saturated = 0;
+
+  // The significand product is at least 2^14, so from 2^-7 up the value is past 127.
+  if (e >= -7) begin
+    saturated = 1;
+    return sign ? 8'h81 : 8'h7f;
+  end
+  value = round_shift(mag, -e);
+  if (value > 127) begin
+    saturated = 1;
+    value = 127;
+  end
+  return sign ? 8'(-value) : 8'(value);
+endfunction
+
+function automatic bit [7:0] quantize_e4m3(bit sign, longint mag, int e, output bit saturated);
+  int msb = 15;
+  int top;
+  int quantum;
+  longint steps;
+  saturated = 0;
+  while (!mag[msb]) msb--;
+  top = msb + e;  // exponent of the leading bit
+
+  // Subnormal results are steps of 2^-9, and a step count of 8 is the smallest normal
+  if (top < -6) begin
+    steps = round_shift(mag, -9 - e);
+    return {sign, 7'(steps)};
+  end
+
+  // Normal results keep four significant bits
+  quantum = top - 3;
+  steps = round_shift(mag, quantum - e);
+  if (steps == 16) begin
+    steps = 8;
+    top++;
+  end
+  if (top > 8 || (top == 8 && steps > 14)) begin
+    saturated = 1;
+    return {sign, 7'h7e};
+  end
+  return {sign, 4'(top + 7), 3'(steps - 8)};
+endfunction

@@ -1,4 +1,6 @@
 class elk_test_formats extends elk_test;
+  int quant_formats[2] = '{KV_INT8, KV_FP8};
+
   function new(elk_env env);
     super.new(env, "formats");
   endfunction
@@ -98,7 +100,65 @@ class elk_test_formats extends elk_test;
     fd = open_file("fmt_rows.txt");
     row_instructions(fd);
     $fclose(fd);
+
+    // QSCATTER conversion on the special cases and on random pairs
+    fd = open_file("fmt_quant.txt");
+    quant_cases(fd);
+    for (int i = 0; i < 20000; i++) quant_line(fd, random_source(i), random_multiplier(i));
+    $fclose(fd);
   endtask
+
+  function void quant_line(int fd, bf16_t source, bf16_t multiplier);
+    bit saturated;
+    bit [7:0] code;
+    foreach (quant_formats[f]) begin
+      code = quantize(source, multiplier, quant_formats[f], saturated);
+      $fdisplay(fd, "%0d %04h %04h %02h %0d", quant_formats[f], source, multiplier, code, saturated);
+    end
+  endfunction
+
+  // The special cases are pairs of BF16 codes, one a line, followed by a note.
+  function void quant_cases(int fd);
+    string path = "dv/tests/cases/quant_special.txt";
+    string line;
+    int source;
+    int multiplier;
+    int count = 0;
+    int cases;
+    void'($value$plusargs("quant_cases=%s", path));
+    cases = $fopen(path, "r");
+    if (cases == 0) begin
+      env.fail($sformatf("cannot read %s", path));
+      return;
+    end
+    while ($fgets(line, cases) > 0) begin
+      if ($sscanf(line, "%h %h", source, multiplier) != 2) continue;
+      quant_line(fd, 16'(source), 16'(multiplier));
+      count++;
+    end
+    $fclose(cases);
+    $display("formats: %0d special QSCATTER cases from %s", count, path);
+    if (count == 0) env.fail($sformatf("no cases in %s", path));
+  endfunction
+
+  // Sources cover the INT8 range after a multiplier near 64 and the E4M3 range after one near 1.
+  static function bf16_t random_source(int i);
+    case (i % 5)
+      0: return 16'($urandom);
+      1: return {1'($urandom), 8'($urandom_range(140, 110)), 7'($urandom)};
+      2: return random_bf16(2.0);
+      default: return random_bf16(500.0);
+    endcase
+  endfunction
+
+  static function bf16_t random_multiplier(int i);
+    case (i % 5)
+      0: return ($urandom_range(3) == 0) ? 16'($urandom) : 16'h3f80;
+      1: return {1'($urandom), 8'($urandom_range(130, 120)), 7'($urandom)};
+      2: return f32_to_bf16(real_to_f32(random_real(32.0, 128.0)));
+      default: return ($urandom_range(1) == 0) ? 16'h3f80 : random_bf16(4.0);
+    endcase
+  endfunction
 
   // One line per instruction: operation, n, vl, vd, immediate, trap cause, the row register,
   // the source group and the written group, as bytes in hex.
