@@ -411,6 +411,9 @@ Memory
    * - 0x0d
      - ``FENCE``
      - none
+   * - 0x0e
+     - ``QSCATTER``
+     - ``vs1`` (one register, BF16 elements), ring in 35:34, destination format ``qf`` in 33:32 (1 FP8 E4M3, 2 INT8; 0 and 3 are illegal), BF16 multiplier ``qm`` in 15:0
 
 A token is one KV head's vector of 128 elements: 256 B in BF16 and 128 B in FP8 and INT8. The token capacity of a group is ``T = n * RB / token_bytes``, which must be a whole number of at least one, otherwise the instruction is illegal. In the small build a BF16 gather therefore needs ``n = 4`` and an INT8 or FP8 gather ``n`` of 2 or 4.
 
@@ -428,6 +431,15 @@ where ``frame(b)`` is the frame number of logical block ``b`` in the block table
 ``LOAD`` reads ``n * RB`` bytes from a 64-byte aligned address into the group.
 
 ``SCATTER`` writes the first ``vl * 2^es`` bytes of ``vs1`` to the ring. Byte ``k`` goes to ``base + ((wptr + k) mod size)``, and the write pointer then advances by ``vl * 2^es`` modulo ``size``. ``vl = 0`` or ``vl * 2^es > RB`` is illegal. The scatter traps with a ring misalignment, before anything is written, if the ring's base or size is not a multiple of 64, the size is zero or less than ``vl * 2^es``, the write pointer is not below the size, or the write pointer is not a multiple of ``2^es``.
+
+``QSCATTER`` quantizes the first ``vl`` BF16 elements of ``vs1`` and writes them to the ring as ``vl`` bytes, one for each element. Byte ``k`` is element ``k`` multiplied by ``qm`` and converted to the format ``qf`` as Quantization defines. It goes to ``base + ((wptr + k) mod size)``, and the write pointer then advances by ``vl`` modulo ``size``. The instruction is illegal if ``vl = 0``, ``2 * vl > RB`` (``vl`` above 128 in the large build or 32 in the small one) or ``qf`` is 0 or 3. The ring misalignment check is that of ``SCATTER`` with ``es = 0``: the base or size is not a multiple of 64, the size is zero or less than ``vl``, or the write pointer is not below the size. The context's ``fmt`` plays no part.
+
+``QSCATTER`` is a store wherever this document speaks of stores. It completes, commits, takes store-data entries, enters the combining lines at commit and is ordered against gathers and ``FENCE`` exactly as ``SCATTER`` is.
+
+The format of a KV page decides what software puts in ``qm``:
+
+- INT8 pages are read with the per-page scale of the block table. Software chooses the scale of the page, writes it into the block-table entry and puts its inverse, rounded to BF16, into ``qm``. The block never divides and never reads the block table for a ``QSCATTER``.
+- FP8 pages are read without a scale. ``qm`` is then a plain pre-scale, and software normally sets it to 1.0 (0x3F80). Any other value changes the values that a later ``GATHER`` and ``QK`` or ``PV`` see by that factor.
 
 ``FENCE`` completes when every older read and write of its context has finished, its data written to registers or acknowledged on B.
 
@@ -563,6 +575,75 @@ For one head ``h`` and one element group ``g`` of a token, let ``E = GB / elemen
 The group sum is the integer ``S = sum A_i``, converted once to FP32 as ``S * 2^(X - 14)``, with the rounding and flushing above. All products zero gives +0.
 
 The token's dot product is the group sums added in group order, ``((G_0 + G_1) + G_2) + ...``, each addition rounded. In INT8 it is then multiplied by the K scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded.
+
+Quantization
+~~~~~~~~~~~~
+
+``QSCATTER`` forms each output byte from a BF16 element ``x`` and the multiplier ``qm``. Both are read with subnormals taken as zero of the same sign. The product ``p = x * qm`` is exact (a 16-bit significand with an exponent range wider than BF16), with the IEEE rules for zero, infinity and NaN, so infinity times zero is NaN. ``p`` is rounded once, to nearest with ties to even, into the destination format. It is never rounded to BF16 first.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Product ``p``
+     - INT8
+     - FP8 E4M3
+   * - NaN
+     - 0x00
+     - 0x7F, whatever the signs of the operands
+   * - ``+inf``, ``-inf``
+     - 127 (0x7F), -127 (0x81)
+     - 448 (0x7E), -448 (0xFE)
+   * - finite
+     - ``r = p`` rounded to an integer, then limited to -127..127
+     - ``r = p`` rounded to 3 fraction bits with an unbounded exponent above and the E4M3 subnormal step of ``2^-9`` below ``2^-6``, then limited to -448..448
+   * - zero, or a value that rounds to zero
+     - 0x00
+     - zero with the sign of ``p`` (0x00 or 0x80)
+
+INT8 is written in two's complement, and -128 is never written. E4M3 is the format of Numerics (bias 7, no infinity). The sign of ``p`` is the exclusive or of the operands' signs, so ``-0 * 1.0``, a negative subnormal times 1.0 and ``-2^-11 * 1.0`` all give 0x80, as a float64 cast does. Some values at the edges, which the reference model and the format check must reproduce:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``p``
+     - INT8
+     - FP8 E4M3
+     - Counted
+   * - 2.5, 2.75
+     - 2, 3
+     - 0x42 (2.5), 0x43 (2.75)
+     - no
+   * - 126.5, 127.5, -127.5
+     - 126, 127, -127
+     - 0x70 (128), 0x70, 0xF0
+     - INT8 for 127.5 and -127.5
+   * - 448, 464, 472
+     - 127, 127, 127
+     - 0x7E, 0x7E, 0x7E
+     - INT8 for all, E4M3 only for 472
+   * - ``2^-10``, ``1.5 * 2^-10``
+     - 0, 0
+     - 0x00, 0x01
+     - no
+
+An element saturates when its product is NaN or infinite, or when its rounded value ``r``, taken before the limit, exceeds 127 in magnitude for INT8 or 448 for E4M3. 464 rounds to 448 and does not saturate. The ``QSCATTER`` adds the number of its saturated elements among the first ``vl`` to ``CNT_QSAT`` when it commits (see Counters and targets).
+
+Software that checks this with NumPy and ml-dtypes must form the product in float64, set subnormal inputs to zero first, map NaN products explicitly, and round INT8 values with ``rint`` before it limits and casts them. For E4M3 it limits the product to -448..448 before the cast, because values above 464 would otherwise become NaN.
+
+Attention computed by the block from ``QSCATTER``-written tokens is also compared with float64 attention of the unquantized tokens. We take the relative L2 error of every head's output (the norm of the difference over the norm of the float64 output), with tokens whose elements have unit variance, queries that give scores of order one, and for INT8 a page scale of the page's largest magnitude divided by 127. It must stay within:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Bound
+   * - FP8 E4M3
+     - ``2 * 2^-4 + 2^-7``, about 0.133
+   * - INT8
+     - ``2 * 2^-5 + 2^-7``, about 0.070
+
+The bounds come from the step sizes. E4M3 keeps 3 fraction bits, so rounding moves a normal value by at most ``2^-4`` of itself. An INT8 step is 1/127 of the page's largest magnitude, and with that magnitude at most eight times the RMS of the page the half step is at most ``2^-5`` of the RMS. Rounding V moves the output by at most that fraction, and rounding K moves scores of order one by about the same fraction, which the softmax passes on to the output, hence the factor 2. The block's own BF16 arithmetic adds the ``2^-7`` that is allowed for BF16 KV.
 
 PV
 ~~
@@ -821,6 +902,11 @@ The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, ac
      - RO
      - cycles in which the MAC array's KV read was not granted
      - 0
+   * - 0x01e0
+     - ``CNT_QSAT``
+     - RO
+     - saturated elements of committed ``QSCATTER`` instructions
+     - 0
    * - 0x0400 to 0x13ff
      - QoS scheduler
      - RW
@@ -860,7 +946,7 @@ Decode takes a context's next word only when the context can get as many free ph
    * - Registers
      - Opcodes
    * - none
-     - ``QLOAD``, ``PV``, ``RESCALE``, ``ACCCLR``, ``SCATTER``, ``FENCE``, every configuration instruction and every opcode that is not listed
+     - ``QLOAD``, ``PV``, ``RESCALE``, ``ACCCLR``, ``SCATTER``, ``QSCATTER``, ``FENCE``, every configuration instruction and every opcode that is not listed
    * - 1
      - ``QK``, ``SGATHER``, ``RMAX``, ``RSUM``, ``RSUMB``
    * - ``n``
@@ -920,6 +1006,7 @@ Every counter counts from reset or from the last write of ``CTRL`` bit 0. Events
 - ``CNT_RBUSY`` counts cycles with ``RVALID`` high, for any ``RID``.
 - ``CNT_MACS`` grows by ``1024 * T`` for every ``QK`` and ``PV``, where ``T`` is the token capacity of the KV group.
 - ``CNT_COMMITS[c]`` counts committed instructions of context ``c``, configuration instructions included and discarded words excluded.
+- ``CNT_QSAT`` grows by the saturated elements of each ``QSCATTER`` (see Quantization), counted as an event of the cycle after the commit. A ``QSCATTER`` that is discarded counts nothing, and one restarted after a trap counts once, when it commits. A commit in the cycle just before a write of ``CTRL`` bit 0 is therefore not counted, and one in the cycle of the write is.
 - ``CNT_KV_CONFLICT`` must stay 0, because the ALU never reads a bank that the MAC array's KV read uses in the same cycle.
 
 Of the others, ``CNT_TAGS_USED / CNT_CYCLES`` is the mean number of read tags in use. The three decode stall counters count cycles in which no word left decode while a context with a word ready to decode lacked room in that pool. A cycle with more than one cause counts in each of them.

@@ -90,6 +90,7 @@ package elk_pkg;
     OP_LOAD      = 6'h0a,
     OP_SCATTER   = 6'h0c,
     OP_FENCE     = 6'h0d,
+    OP_QSCATTER  = 6'h0e,
     OP_QLOAD     = 6'h10,
     OP_QK        = 6'h11,
     OP_PV        = 6'h12,
@@ -225,6 +226,14 @@ package elk_pkg;
   // After rename the register numbers of the source groups are no longer needed, and word bits
   // above 37 have been decoded into other fields.
   localparam int unsigned WORD_KEPT_W = 38;
+
+  // QSCATTER fields, all inside the word bits kept after rename
+  function automatic elk_kv_fmt_e word_qfmt(input logic [WORD_KEPT_W-1:0] w);
+    return elk_kv_fmt_e'(w[33:32]);
+  endfunction
+  function automatic logic [15:0] word_qmul(input logic [WORD_KEPT_W-1:0] w);
+    return w[15:0];
+  endfunction
 
   typedef struct packed {
     logic       valid;
@@ -613,6 +622,7 @@ package elk_pkg;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_PREG = 16'h01c8;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_IQ = 16'h01d0;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_KV_CONFLICT = 16'h01d8;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_QSAT = 16'h01e0;
   localparam logic [APB_ADDR_W-1:0] APB_QOS_BASE = 16'h0400;  // 4 KiB forwarded to the scheduler
 
   // Scheduler registers, offsets inside APB_QOS_BASE.

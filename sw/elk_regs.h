@@ -39,6 +39,7 @@
 #define ELK_CNT_STALL_PREG      0x01c8u
 #define ELK_CNT_STALL_IQ        0x01d0u
 #define ELK_CNT_KV_CONFLICT     0x01d8u
+#define ELK_CNT_QSAT            0x01e0u
 
 #define ELK_QOS_BASE            0x0400u
 #define ELK_QOS_WEIGHT(k)       (ELK_QOS_BASE + 0x000u + 4u * (uint32_t)(k))
@@ -126,6 +127,7 @@ static inline uint64_t elk_bt_entry(uint32_t frame, uint16_t k_scale, uint16_t v
 #define ELK_OP_LOAD      0x0au
 #define ELK_OP_SCATTER   0x0cu
 #define ELK_OP_FENCE     0x0du
+#define ELK_OP_QSCATTER  0x0eu
 #define ELK_OP_QLOAD     0x10u
 #define ELK_OP_QK        0x11u
 #define ELK_OP_PV        0x12u
@@ -190,6 +192,8 @@ static inline uint64_t elk_bt_entry(uint32_t frame, uint16_t k_scale, uint16_t v
 #define ELK_F_ADDR_MASK       0x3ffffffffull
 #define ELK_F_RING_SHIFT      34u
 #define ELK_F_ES_SHIFT        32u
+#define ELK_F_QF_SHIFT        32u
+#define ELK_F_QM_MASK         0xffffull
 #define ELK_F_PO_SHIFT        8u
 #define ELK_F_SO_MASK         0x7full
 
@@ -275,6 +279,14 @@ static inline uint64_t elk_scatter(uint32_t vs1, uint32_t ring, uint32_t es)
 {
     return elk_word(ELK_OP_SCATTER, 0, vs1, 0, 0, 1) | ((uint64_t)(ring & 3u) << ELK_F_RING_SHIFT) |
            ((uint64_t)(es & 3u) << ELK_F_ES_SHIFT);
+}
+
+/* qf is ELK_FMT_FP8 or ELK_FMT_INT8, qm the BF16 multiplier. */
+static inline uint64_t elk_qscatter(uint32_t vs1, uint32_t ring, uint32_t qf, uint32_t qm)
+{
+    return elk_word(ELK_OP_QSCATTER, 0, vs1, 0, 0, 1) |
+           ((uint64_t)(ring & 3u) << ELK_F_RING_SHIFT) | ((uint64_t)(qf & 3u) << ELK_F_QF_SHIFT) |
+           ((uint64_t)qm & ELK_F_QM_MASK);
 }
 
 static inline uint64_t elk_fence(void)

@@ -11,6 +11,7 @@ package elk_scatter_pkg;
   localparam int unsigned LINE_BEATS = LINE_BYTES / GROUP_BYTES;
   localparam int unsigned RING_W = $clog2(NUM_RINGS);
   localparam int unsigned IDLE_CLOSE = 64;  // cycles an open line waits for more bytes
+  localparam int unsigned QSAT_W = $clog2(REG_BYTES / 2 + 1);  // saturated elements of one store
 
   typedef struct packed {
     logic [CTX_W-1:0]                             ctx;
@@ -24,6 +25,10 @@ package elk_scatter_pkg;
     logic [2:0]                                   groups;
     logic [GROUPS_PER_REG-1:0][STORE_ENTRY_W-1:0] entry;
     logic [STORE_ENTRIES-1:0]                     entry_mask;
+    logic                                         quant;       // QSCATTER
+    elk_kv_fmt_e                                  qfmt;
+    logic [15:0]                                  qmul;        // BF16 multiplier
+    logic [QSAT_W-1:0]                            qsat;        // saturated elements, added at commit
   } elk_store_t;
 
   // Bytes of one store for one combining line.
