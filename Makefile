@@ -26,12 +26,12 @@ TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_or
   streams_flush_drain rob_full store_strict flush_every_tag fault_mid_gather large_tables \
   room_bound room_at_cap room_bus_error rows_pv rows_lane r22_committed_write_pending \
   r23_squash_read_source r24_trap_after_committed_alu r25_qchannel_committed_work \
-  r27_bus_error_restart rand_release
+  r27_bus_error_restart rand_release qscatter_int8 qscatter_fp8 qscatter_flush qscatter_sat qscatter_ring
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf \
   top-large-attn_perf250 top-small-room_blocked_class
 
 # NUMERIC CHECKS AGAINST NUMPY, on what the top-level tests wrote
-PY_TESTS := py-formats py-attn py-quant
+PY_TESTS := py-formats py-attn py-quant py-qattn
 
 # FORMAL PROPERTIES RUN IN THE SIMULATOR
 FV_TESTS := fv-qos fv-gather
@@ -74,6 +74,10 @@ py-formats: top-large-formats
 
 py-quant: top-large-formats
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_quant.py $(TEST_DIR)/top-large-formats dv/tests/cases/quant_special.txt
+
+py-qattn: $(filter %qscatter_int8 %qscatter_fp8,$(TOP_TESTS))
+	@dv/run_test.sh $@ $(PYTHON) dv/py/check_attn.py \
+	  $(wildcard $(TEST_DIR)/top-*-qscatter_int8/*_step*.txt $(TEST_DIR)/top-*-qscatter_fp8/*_step*.txt)
 
 py-attn: $(filter %attn_bf16_1ctx %attn_4ctx,$(TOP_TESTS))
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_attn.py \

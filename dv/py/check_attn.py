@@ -9,6 +9,8 @@ HEAD_DIM = 128
 QUERY_HEADS = 8
 LIMIT = 2.0**-7
 FORMATS = {0: "BF16", 1: "FP8 E4M3", 2: "INT8"}
+# Tokens written by QSCATTER, against float64 of the tokens before quantization, worst head
+QUANTIZED_LIMIT = {1: 2 * 2.0**-4 + 2.0**-7, 2: 2 * 2.0**-5 + 2.0**-7}
 
 
 def bf16_to_float(codes):
@@ -31,11 +33,13 @@ def reference(query, keys, values):
 def check(path):
     query, keys, values, output = [], [], [], []
     header = None
+    quantized = False
     for line in path.read_text().split("\n"):
         fields = line.split()
         if not fields:
             continue
-        if fields[0] == "attn":
+        if fields[0] in ("attn", "qattn"):
+            quantized = fields[0] == "qattn"
             header = [int(field) for field in fields[1:]]
         elif fields[0] == "q":
             query.append(int(fields[1], 16))
@@ -49,10 +53,18 @@ def check(path):
     query = bf16_to_float(query).reshape(QUERY_HEADS, HEAD_DIM)
     expected = reference(query, np.array(keys), np.array(values))
     seen = f32_to_float(output).reshape(QUERY_HEADS, HEAD_DIM)
-    error = np.linalg.norm(seen - expected) / np.linalg.norm(expected)
-    passed = bool(np.isfinite(error) and error < LIMIT)
+    if quantized:
+        limit = QUANTIZED_LIMIT[kv_format]
+        error = max(np.linalg.norm(seen[h] - expected[h]) / np.linalg.norm(expected[h])
+                    for h in range(QUERY_HEADS))
+        kind = "worst head's relative L2 error against the unquantized tokens"
+    else:
+        limit = LIMIT
+        error = np.linalg.norm(seen - expected) / np.linalg.norm(expected)
+        kind = "relative L2 error"
+    passed = bool(np.isfinite(error) and error < limit)
     print(f"{path.name}: context {context}, {FORMATS[kv_format]}, {tokens} tokens, "
-          f"relative L2 error {error:.3e} (limit {LIMIT:.3e}) {'ok' if passed else 'too large'}")
+          f"{kind} {error:.3e} (limit {limit:.3e}) {'ok' if passed else 'too large'}")
     return passed
 
 

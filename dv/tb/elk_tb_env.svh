@@ -200,6 +200,10 @@ class elk_env;
       if (value != axi.class_beats[k])
         fail($sformatf("CNT_CLASS[%0d] %0d, slave counted %0d", k, value, axi.class_beats[k]));
     end
+    if (model.qscatters != 0) begin
+      apb.read64(APB_CNT_QSAT, value);
+      if (value != model.qsat) fail($sformatf("CNT_QSAT %0d, model %0d", value, model.qsat));
+    end
     if (!model.any_trap) begin
       apb.read64(APB_CNT_MACS, value);
       if (value != model.macs) fail($sformatf("CNT_MACS %0d, model %0d", value, model.macs));

@@ -39,6 +39,10 @@ function automatic bit [63:0] enc_scatter(int vs1, int ring, int es);
   return encode(OP_SCATTER, .vs1(vs1), .fields((36'(ring) << 34) | (36'(es) << 32)));
 endfunction
 
+function automatic bit [63:0] enc_qscatter(int vs1, int ring, int qf, bf16_t qm);
+  return encode(OP_QSCATTER, .vs1(vs1), .fields((36'(ring) << 34) | (36'(qf) << 32) | 36'(qm)));
+endfunction
+
 function automatic string op_name(bit [63:0] word);
   elk_op_e op = elk_op_e'(word[63:58]);
   string   name = op.name();
@@ -100,6 +104,9 @@ class elk_model;
   longint unsigned bt_fault_lines[$];  // block-table lines whose walk gets an AXI error
   longint unsigned writer[longint unsigned];  // per byte: context and number of the last scatter
   bit any_trap;
+  longint unsigned qsat;  // CNT_QSAT
+  longint unsigned qscatters;  // executed, for the tests that read CNT_QSAT
+  int qsat_of[longint unsigned];  // by context and instruction number, until a bus error rewinds
 
   function new(elk_mem image);
     mem = image;
@@ -223,6 +230,11 @@ class elk_model;
     ctx[c].trap.inum = oldest;
     ctx[c].trap.info = addr;
     ctx[c].commits -= ctx[c].inum - oldest;
+    foreach (qsat_of[key])
+    if (key >> 32 == c) begin
+      if (key[31:0] >= oldest) qsat -= qsat_of[key];
+      qsat_of.delete(key);
+    end
     ctx[c].inum = oldest;
   endfunction
 
@@ -330,6 +342,41 @@ class elk_model;
           writer[addr] = (longint'(c) << 32) | s.inum;
         end
         s.ring_wptr[ring] = (s.ring_wptr[ring] + bytes) % s.ring_size[ring];
+      end
+      OP_QSCATTER: begin
+        int ring = w[35:34];
+        int qf = w[33:32];
+        bf16_t qm = w[15:0];
+        int saturated_count = 0;
+        if (s.vl == 0 || 2 * s.vl > REG_BYTES || !(qf inside {KV_FP8, KV_INT8}))
+          return TRAP_ILLEGAL;
+        if (s.ring_base[ring] % 64 != 0 || s.ring_size[ring] % 64 != 0 || s.ring_size[ring] == 0 ||
+            s.ring_size[ring] < s.vl || s.ring_wptr[ring] >= s.ring_size[ring]) begin
+          info = ring;
+          return TRAP_RING;
+        end
+        if (verbose)
+          $display(
+              "model: ctx %0d inum %0d qscatter of v%0d to 0x%0h, %0d bytes, format %0d, multiplier %04h",
+              c,
+              s.inum,
+              vs1,
+              s.ring_base[ring] + s.ring_wptr[ring],
+              s.vl,
+              qf,
+              qm
+          );
+        for (int k = 0; k < s.vl; k++) begin
+          longint unsigned addr = s.ring_base[ring] + (s.ring_wptr[ring] + k) % s.ring_size[ring];
+          bit saturated;
+          mem.write_byte(addr, quantize(get_bf16(s.vreg[vs1], k), qm, qf, saturated));
+          writer[addr] = (longint'(c) << 32) | s.inum;
+          saturated_count += saturated;
+        end
+        s.ring_wptr[ring] = (s.ring_wptr[ring] + s.vl) % s.ring_size[ring];
+        qsat += saturated_count;
+        qscatters++;
+        if (saturated_count != 0) qsat_of[(longint'(c) << 32) | s.inum] = saturated_count;
       end
       OP_FENCE: ;
 

@@ -45,6 +45,7 @@ package elk_tb_pkg;
   `include "elk_test_room.svh"
   `include "elk_test_rows.svh"
   `include "elk_test_release.svh"
+  `include "elk_test_qscatter.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -157,6 +158,10 @@ package elk_tb_pkg;
       "r22_committed_write_pending", "r23_squash_read_source", "r24_trap_after_committed_alu",
           "r25_qchannel_committed_work", "r27_bus_error_restart": begin
         elk_test_release test = new(env, name);
+        return test;
+      end
+      "qscatter_int8", "qscatter_fp8", "qscatter_flush", "qscatter_sat", "qscatter_ring": begin
+        elk_test_qscatter test = new(env, name);
         return test;
       end
       "rand_release": begin

@@ -32,6 +32,7 @@ class elk_rand_prog;
   int w_sgather = 3;
   int w_load = 5;
   int w_scatter = 10;
+  int w_qscatter = 0;
   int w_alu = 26;
   int w_mac = 10;
   int w_fence = 2;
@@ -217,6 +218,24 @@ class elk_rand_prog;
     void'(send(enc_scatter($urandom_range(NUM_AREGS - 1), ring, es)));
   endfunction
 
+  // Any length that fits the ring, either format, and a multiplier that is usually moderate.
+  function void qscatter();
+    int ring = $urandom_range(NUM_RINGS - 1);
+    int size = state().ring_size[ring];
+    int most = (size < REG_BYTES / 2) ? size : REG_BYTES / 2;
+    bf16_t qm;
+    case ($urandom_range(9))
+      0, 1, 2, 3: qm = 16'h3f80;
+      4, 5, 6: qm = f32_to_bf16(real_to_f32(random_real(1.0, 127.0)));
+      7: qm = random_bf16(4.0);
+      8: qm = f32_to_bf16(random_f32_special(1000.0));
+      default: qm = 16'($urandom);
+    endcase
+    set_vl(($urandom_range(3) == 0) ? most : $urandom_range(most, 1));
+    void'(send(enc_qscatter($urandom_range(NUM_AREGS - 1), ring, $urandom_range(1) ? KV_INT8 : KV_FP8,
+                            qm)));
+  endfunction
+
   function void alu();
     elk_op_e ops[] = '{OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR, OP_VADDI,
                        OP_VMULI, OP_VMAXI, OP_EXP2, OP_RECIP, OP_CEIL, OP_VMOV, OP_RMAX,
@@ -334,9 +353,16 @@ class elk_rand_prog;
       end
       TRAP_PLAN_RING: begin
         int ring = $urandom_range(NUM_RINGS - 1);
-        void'(send(enc_cfg_rsize(ring, state().ring_size[ring], 2)));
-        set_vl(4);
-        void'(send(enc_scatter($urandom_range(NUM_AREGS - 1), ring, 2)));
+        // With QSCATTER in the mix, half the ring traps are a QSCATTER whose pointer is at the size
+        if (w_qscatter != 0 && $urandom_range(1)) begin
+          void'(send(enc_cfg_rsize(ring, state().ring_size[ring], state().ring_size[ring])));
+          set_vl(4);
+          void'(send(enc_qscatter($urandom_range(NUM_AREGS - 1), ring, KV_INT8, 16'h3f80)));
+        end else begin
+          void'(send(enc_cfg_rsize(ring, state().ring_size[ring], 2)));
+          set_vl(4);
+          void'(send(enc_scatter($urandom_range(NUM_AREGS - 1), ring, 2)));
+        end
       end
       default: ;
     endcase
@@ -344,7 +370,8 @@ class elk_rand_prog;
 
   // One phase of random work, with a trap at a random point if asked.
   function void phase(int count);
-    int total = w_gather + w_sgather + w_load + w_scatter + w_alu + w_mac + w_fence + w_config;
+    int total = w_gather + w_sgather + w_load + w_scatter + w_qscatter + w_alu + w_mac + w_fence +
+        w_config;
     int trap_at = (planned != TRAP_PLAN_NONE) ? $urandom_range(count - 1) : -1;
     words.delete();
     for (int i = 0; i < count && !trapped(); i++) begin
@@ -357,6 +384,7 @@ class elk_rand_prog;
       else if ((pick -= w_sgather) < 0) sgather();
       else if ((pick -= w_load) < 0) load();
       else if ((pick -= w_scatter) < 0) scatter();
+      else if ((pick -= w_qscatter) < 0) qscatter();
       else if ((pick -= w_alu) < 0) alu();
       else if ((pick -= w_mac) < 0) mac();
       else if ((pick -= w_fence) < 0) void'(send(encode(OP_FENCE)));
@@ -382,7 +410,8 @@ class elk_rand_prog;
 
   function void fix_rings();
     for (int r = 0; r < NUM_RINGS; r++)
-    if (state().ring_wptr[r] % 4 != 0)
-      void'(send(enc_cfg_rsize(r, state().ring_size[r], state().ring_wptr[r] & ~3)));
+    if (state().ring_wptr[r] % 4 != 0 || state().ring_wptr[r] >= state().ring_size[r])
+      void'(send(enc_cfg_rsize(r, state().ring_size[r],
+                               (state().ring_wptr[r] & ~3) % state().ring_size[r])));
   endfunction
 endclass

@@ -97,24 +97,32 @@ module elk_tb_commit_tap
   end
 
   // CORNER CASES AT COMMIT
-  // A scatter whose bytes run past the ring end, and a gather of the last token of a
-  // sequence that leaves one token on its last page.
+  // A scatter whose bytes run past the ring end, a QSCATTER that wraps inside an output group,
+  // and a gather of the last token of a sequence that leaves one token on its last page.
   logic [NUM_CTX-1:0][NUM_ROB-1:0] wraps_q;
   logic [NUM_CTX-1:0][NUM_ROB-1:0] tail_q;
+  logic [NUM_CTX-1:0][NUM_ROB-1:0] qwraps_q;
   logic [RING_SIZE_W+VL_W+2:0] scatter_end;
   logic [TOKEN_W:0] gather_end;
+  logic [RING_SIZE_W+VL_W+2:0] qscatter_end;
 
   assign scatter_end = (RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.ring.wptr) +
       ((RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.vl) << dsp_o.word[33:32]);
+  assign qscatter_end = (RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.ring.wptr) +
+      (RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.vl);
   assign gather_end = (TOKEN_W + 1)'(dsp_o.word[15:0]) + (TOKEN_W + 1)'(dsp_o.word[23:16]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wraps_q <= '0;
-      tail_q  <= '0;
+      wraps_q  <= '0;
+      tail_q   <= '0;
+      qwraps_q <= '0;
     end else if (dsp_valid_o && dsp_ready_i) begin
       wraps_q[dsp_o.ctx][dsp_o.rob] <= dsp_o.op == OP_SCATTER &&
           scatter_end > (RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.ring.size);
+      qwraps_q[dsp_o.ctx][dsp_o.rob] <= dsp_o.op == OP_QSCATTER &&
+          qscatter_end > (RING_SIZE_W + VL_W + 3)'(dsp_o.cfg.ring.size) &&
+          dsp_o.cfg.ring.wptr[$clog2(GROUP_BYTES)-1:0] != '0;
       tail_q[dsp_o.ctx][dsp_o.rob] <= dsp_o.op == OP_GATHER &&
           dsp_o.cfg.seq.len[3:0] == 4'd1 && gather_end == (TOKEN_W + 1)'(dsp_o.cfg.seq.len);
     end
@@ -122,6 +130,8 @@ module elk_tb_commit_tap
 
   `ELK_COVER(cover_ring_wrap_in_burst,
              cmt_valid_o && cmt_o.op == OP_SCATTER && wraps_q[cmt_o.ctx][cmt_o.rob])
+  `ELK_COVER(cover_qscatter_wrap_in_group,
+             cmt_valid_o && cmt_o.op == OP_QSCATTER && qwraps_q[cmt_o.ctx][cmt_o.rob])
   `ELK_COVER(cover_tail_page_one_token,
              cmt_valid_o && cmt_o.op == OP_GATHER && tail_q[cmt_o.ctx][cmt_o.rob])
 endmodule
