@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, and a review of the register, lane-state and translator revision rows R22 to R27. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, a review of the register, lane-state and translator revision rows R22 to R27, and a review of quantize-on-write rows R28 to R31. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -175,3 +175,23 @@ The plan was reviewed against the requirements before design work started, by wo
        * rename unit test, ``early_test``: a flush keeps the committed mappings and sets the written bits of their discarded results
        * register-file unit test: written bits set without a write, then read back
        * ``traps`` (imprecise bus error and restart) and ``regmon``
+   * - R28
+     - A flushed ``QSCATTER`` left half an output group in the packer. Context 0's ``QSCATTER`` had converted source group 0 and waited for group 1 when an older gather of context 0 faulted. The flush freed its store-data entry, context 1's ``QSCATTER`` took it, and context 1's group 0 was packed with context 0's half, so bytes of one context went to the other's ring. With no group to follow, the packer hung.
+     - high
+     - Every group in the converter and the packer carries its store record and its context's flush epoch. A flush clears the packer of its context and kills that context's groups in the converter, and the store-data write drops a group whose record is no longer live.
+     - ``qscatter_flush``, context 0's load stepped two cycles a round across a late faulting walk while context 1's ``QSCATTER`` waits to take the freed entries, with ``rand_release``
+   * - R29
+     - FP8 pages are read without a scale, so a ``QSCATTER`` to FP8 with the inverse page scale as its multiplier wrote values some 64 times too large, and attention over them was wrong by that factor. A check against the model alone passed it.
+     - high
+     - The specification states that FP8 is read unscaled and that the FP8 multiplier is a plain pre-scale, normally 1.0. It gives a bound on attention over quantized tokens against float64 of the unquantized ones.
+     - ``qscatter_fp8`` and ``qscatter_int8``, a decode loop bit-exact against the model, with every step's worst head held to the bound by ``py-qattn``
+   * - R30
+     - The special cases had more than one reading. NumPy's cast truncates 2.75 to 2 where rounding gives 3, a negative NaN could keep its sign, a subnormal input could be a value or zero, and a product rounded to BF16 first has ties that the exact product does not.
+     - medium
+     - Subnormal inputs are zero, every NaN product writes 0x7F in E4M3 and 0 in INT8, and the exact product is rounded once. The specification gives the NumPy recipe and a table of edge values.
+     - ``py-quant``, the model's conversion on 20,000 random pairs and a table of special cases (dv/tests/cases/quant_special.txt) against float64 and ml-dtypes
+   * - R31
+     - The saturation counter had no exact rule and counted elements of squashed work.
+     - low
+     - An element counts when its product is NaN or infinite or its value rounded with unbounded range exceeds 127 or 448 in magnitude. The count travels with the store and is added at commit.
+     - ``qscatter_sat``, elements that round to exactly 127 and 448, 464, ties that saturate, NaN and infinity, elements past ``vl``, and ``QSCATTER`` squashed behind a faulting walk and sent again, with ``CNT_QSAT`` read after each

@@ -127,6 +127,9 @@ Each corner case of the requirements is a cover property of the top-level testbe
    * - Ring wrap inside one burst
      - ``cover_ring_wrap_in_burst``
      - a scatter commits whose write pointer plus ``vl * 2^es`` runs past the ring size, so its data is split into a write at the end and a write at the base
+   * - Ring wrap inside one ``QSCATTER`` output group
+     - ``cover_qscatter_wrap_in_group``
+     - a ``QSCATTER`` commits whose write pointer plus ``vl`` runs past the ring size and whose pointer is not a multiple of ``GB``, so the wrap falls inside an output group
    * - Tail page of one token
      - ``cover_tail_page_one_token``
      - a ``GATHER`` commits whose last token is the last of a sequence whose length leaves one token on its last page
@@ -246,6 +249,32 @@ These tests follow the Register release section of the specification and review 
      - MAC and ALU instructions enter their slots at random after dispatch. Map commits must come in program order, only for entries at or behind which every entry is past its trap point, and before or with the commit of the same entry. Every completion must be reported on ``read_done`` with the entry's sources in the next cycle, unless its context is flushed in the completion cycle.
    * - ``unit-vrf``
      - Written bits are set without a write for registers that hold data, and the groups are then read back.
+
+Quantize-on-write
+-----------------
+
+These tests follow the specification's ``QSCATTER`` and Quantization sections and review rows R28 to R31. The reference model quantizes every element itself, and its conversion is checked apart from the design by ``py-quant``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Program and check
+   * - ``qscatter_int8``
+     - R29. A decode loop on every context. Twelve tokens are written by ``QSCATTER`` from BF16 of unit variance, then seven steps each write one more token's K and V into its page slot and run attention over every token so far, so the sequence crosses a page in the loop. Rings 1 and 2 run over the K and V slots of the current page, and their pointers advance by ``vl`` from token to token. Each page's scale is its largest magnitude over 127, written into the block table, and ``qm`` is its inverse rounded to BF16. Each step's output goes to its own place in ring 0 and must be bit-exact against the model. Every step is dumped with the unquantized tokens, and ``py-qattn`` holds each head to the specification's bound against float64 (``2 * 2^-5 + 2^-7``).
+   * - ``qscatter_fp8``
+     - As ``qscatter_int8`` in FP8 E4M3 with ``qm`` 1.0 and the bound ``2 * 2^-4 + 2^-7``. A multiplier of the INT8 kind makes the output some 64 times too large, which the bound catches and the model does not.
+   * - ``qscatter_flush``
+     - R28. Thirty-two rounds. Context 0 has a gather on a block whose table line answers after 700 cycles with the entry invalid, then a load of four registers and four ``QSCATTER`` of them in both formats. The load's latency steps by two cycles a round from 32 cycles before the walk to 30 after it, so the flush meets ``QSCATTER`` groups at every point in the converter and packer, and some rounds have an odd ``vl``. Context 1 has a load that returns just before, just after or well after the walk, then twenty ``QSCATTER`` that wait for store room and take the entries the flush frees. The record is the block-table fault, context 0's ring is untouched, context 1's ring matches the model byte for byte, ``CNT_QSAT`` counts context 1's elements only, and no round hangs.
+   * - ``qscatter_sat``
+     - R31. One register a case, quantized and followed by a read of ``CNT_QSAT`` against the model: INT8 127, -127, 126.5, 127.5, -127.5, 128, 1000, NaN and infinity with ``qm`` 1.0, 63.5 and 63.75 with ``qm`` 2.0, E4M3 448, 464, 466, 472, 480, NaN, infinity and subnormal results, infinity times zero, saturating elements past ``vl``, and a whole register of saturating products. Then two saturating ``QSCATTER`` behind a gather whose walk takes 1,500 cycles and faults must count nothing, and count once when sent again after ``RESUME``.
+   * - ``qscatter_ring``
+     - The ring wrap at every byte offset from 1 to ``2 * GB + 1`` before the ring end with ``vl = RB / 2``, odd lengths running round a ring of 64 bytes with ``SCATTER`` between, and a ring laid over a page whose slots a younger ``GATHER`` reads back. Traps, each with a younger ``QSCATTER`` that must not run: ``vl = 0``, ``vl = RB / 2 + 1``, ``qf`` 0 and 3 (illegal), base or size not a multiple of 64, size 0, pointer equal to the size and, in the large build, size below ``vl`` (ring misalignment naming the ring). An odd write pointer must not trap.
+   * - ``rand_release``
+     - ``QSCATTER`` of random length, format and multiplier beside ``SCATTER``, ``GATHER`` and ``FENCE``, with half the planned ring traps taken by a ``QSCATTER`` whose pointer equals the ring size.
+
+The end-of-program checks compare ``CNT_QSAT`` with the model in every test in which the model has run a ``QSCATTER``.
 
 Random programs
 ---------------

@@ -120,7 +120,7 @@ The body mixes gathers and scatter gathers over random tokens, loads, scatters, 
 
 While a phase runs, a second thread writes ``XLATE_INV`` for live sequences, lowers ``CAPS`` fields, changes weights and credits, blocks a class for 2,200 to 4,000 cycles, and runs a spell in table mode with every class listed, reading back each scheduler register it writes. The last phase ends with an error response on one context's last store or on the read of its last gather. The AXI slave's latency range and the backpressure on AR, AW, W, R and B are drawn per run. The tests ``rand1``, ``rand2`` and ``rand3`` run eight phases of 120 words a context, each on its own seed derived from the simulator's seed. ``large_tables`` runs four phases of 150 words, weighted toward gathers, on sequences of ``160 / contexts`` pages a context, which is more than twice the translator's 64 entries over all contexts.
 
-``rand_release`` aims the generator at the release of physical registers. ALU results go to v0 to v9, so they overwrite each other while their sources are drawn from every register, one random page of each context answers after 1,000 to 2,500 cycles, and a trap is planned for each context in half the phases on average. Each phase also ends one context without a planned trap with a tail: a ``FENCE``, a gather that gets an error response after 1,500 to 2,500 cycles on a token no other gather of the phase reads, and four to twelve ALU instructions that read the gathered register or old ones and write the crowded registers. The tail holds no store and no configuration word, so the model needs no rewinding. The record must name an instruction of the tail, or the number after it, and after ``RESUME`` every register the tail names is loaded again.
+``rand_release`` aims the generator at the release of physical registers. ALU results go to v0 to v9, so they overwrite each other while their sources are drawn from every register, one random page of each context answers after 1,000 to 2,500 cycles, and a trap is planned for each context in half the phases on average. Each phase also ends one context without a planned trap with a tail: a ``FENCE``, a gather that gets an error response after 1,500 to 2,500 cycles on a token no other gather of the phase reads, and four to twelve ALU instructions that read the gathered register or old ones and write the crowded registers. The tail holds no store and no configuration word, so the model needs no rewinding. The generator also draws ``QSCATTER`` here, of random length, format and multiplier, and half the planned ring traps are then a ``QSCATTER`` whose write pointer equals the ring size. A ``QSCATTER`` leaves the pointer at any byte, and ``SCATTER`` picks its element size from the pointer as before. The record must name an instruction of the tail, or the number after it, and after ``RESUME`` every register the tail names is loaded again.
 
 Start state
 -----------
@@ -137,6 +137,7 @@ The model follows the interface specification instruction by instruction. Notes 
 - exp2 and the reciprocal run the specification's integer steps, with their tables computed from the formulas at run time.
 - Gathers translate through the block table in the model's memory. Caching is not modelled, since software must write ``XLATE_INV`` after changing a table. A walk that is to see an AXI error is given to the model as a faulting line.
 - Bursts, tags and splits are not modelled. The model reads a token's bytes at the address formula when it runs the gather.
+- ``QSCATTER`` quantizes in integer code: the 16-bit significand product of the element and ``qm``, rounded once at the INT8 unit or the E4M3 step, with the saturation flag taken from the value before the limit. The model adds the saturated elements to its copy of ``CNT_QSAT`` when it runs the instruction and takes them off again when a bus error rewinds it. The end-of-program checks compare ``CNT_QSAT`` with that copy once the model has run a ``QSCATTER``, so tests without one never read the register.
 - A trap writes the record and discards every word of the context until ``RESUME``, and the instruction number restarts at the trapping instruction. An imprecise record is entered by the test, with the oldest uncommitted instruction that the program implies.
 
 Attention kernel
@@ -163,7 +164,11 @@ The ``formats`` test writes the model's conversions and function values to the f
 - exp2 and the reciprocal against float64. exp2 reads its argument to 2^-16, so it is compared with the exact power of that argument.
 - 20,000 each of FP32 add, multiply, max and round up, and 4,000 QK group sums of 32 or 64 products, recomputed in exact rational arithmetic from the Numerics section.
 
+The ``formats`` test also writes the model's ``QSCATTER`` conversion, in both formats, for every pair of the special-case table dv/tests/cases/quant_special.txt and for 20,000 random pairs of element and multiplier (``fmt_quant.txt``). dv/py/check_quant.py recomputes each byte and saturation flag with the specification's recipe: the product in float64 after subnormal inputs are set to zero, NaN mapped explicitly, ``rint`` then the limit and the cast for INT8, and the limit to 448 before the ml-dtypes cast for E4M3. The E4M3 flag comes from the product rounded to four significant bits with an unbounded exponent. The check fails if any row of the table is missing from the dump. The table holds ties, 126.5 and 127.5 and their negatives, the 448 and 464 boundaries, products whose BF16 rounding would make a tie, subnormal inputs and results, NaN, infinity and zero signs. We edited one INT8 byte of a dump (2.75 written as 2) and one E4M3 flag (464 counted) by hand, and the check failed on each.
+
 Every attention test writes one dump per context (query, K and V as BF16 with their scales, output as FP32). dv/py/check_attn.py computes softmax(qK^T / sqrt(128)) V in float64 and requires a relative L2 error below 2^-7. ml-dtypes comes from PyPI (``pip install ml-dtypes``).
+
+The ``QSCATTER`` decode loops write one dump per context and step, headed ``qattn``, with the unquantized BF16 tokens in place of the stored ones, and one more with the model's output. check_attn.py then takes the relative L2 error of each head and requires the worst head to stay within the specification's bound for the format.
 
 Running a test
 --------------
@@ -187,7 +192,11 @@ The file lists dv/tb/tb_large.f and dv/tb/tb_small.f include the build's RTL lis
    * - ``+stall_limit=N``, ``+cycle_limit=N``
      - watchdog bounds
    * - ``+rounds=N``
-     - rounds of the release tests, 4 by default (``r22_committed_write_pending`` runs twice as many)
+     - rounds of the release tests, 4 by default (``r22_committed_write_pending`` runs twice as many), and of ``qscatter_flush``, 32 by default
+   * - ``+prefill=N``, ``+steps=N``
+     - tokens written before the decode loop of ``qscatter_int8`` and ``qscatter_fp8`` (12 by default) and steps of the loop (7 by default)
+   * - ``+quant_cases=FILE``
+     - special-case table of the ``formats`` test, dv/tests/cases/quant_special.txt by default
    * - ``+release_at_commit=1``
      - has the sharing monitor move the committed map at commit events instead of map commit events
    * - ``+model_verbose=1``
@@ -197,6 +206,7 @@ A run prints one ``PASS NAME`` or ``FAIL NAME`` line. The simulator's exit statu
 
    python3 dv/py/check_attn.py DIR/attn_bf16_1ctx_ctx0.txt
    python3 dv/py/check_formats.py DIR
+   python3 dv/py/check_quant.py DIR dv/tests/cases/quant_special.txt
 
 The testbench also builds with Verilator 5.052 for coverage. Verilator stops at the first failed assertion unless it is given a larger error limit::
 
@@ -295,7 +305,15 @@ Each test runs on fixed seeds, the large build first and then the small one.
    * - ``r27_bus_error_restart``
      - Review row R27. An error response on a gather after younger ALU results have committed, with a reader and overwrites waiting behind it. The registers that no instruction at or after the record names must hold their committed values, and the program then runs again
    * - ``rand_release``
-     - Random programs with ALU results crowded onto ten registers, slow KV pages and a bus error in every phase behind younger ALU work
+     - Random programs with ALU results crowded onto ten registers, slow KV pages and a bus error in every phase behind younger ALU work, with ``QSCATTER`` beside ``SCATTER``
+   * - ``qscatter_int8``, ``qscatter_fp8``
+     - Review row R29. A decode loop in which every token is written by ``QSCATTER`` and each step's attention is bit-exact against the model and, through ``py-qattn``, within the specification's bound of float64 over the unquantized tokens
+   * - ``qscatter_flush``
+     - Review row R28. A flush that meets context 0's ``QSCATTER`` groups at every point of the converter while context 1's ``QSCATTER`` takes the freed store-data entries
+   * - ``qscatter_sat``
+     - Review row R31. ``CNT_QSAT`` after each of the edge values, and nothing counted for a squashed ``QSCATTER``
+   * - ``qscatter_ring``
+     - Ring wraps inside an output group at every offset, odd lengths and pointers, a read back by ``GATHER``, the illegal ``vl`` and format values and every ring misalignment
 
 Status
 ------
