@@ -45,6 +45,7 @@ package elk_pkg;
   localparam int unsigned STORE_ENTRIES = 16;  // store-data entries of one group
   localparam int unsigned STORE_ENTRY_W = $clog2(STORE_ENTRIES);
   localparam int unsigned NUM_RINGS = 4;
+  localparam int unsigned QSAT_W = $clog2(REG_BYTES / 2 + 1);  // saturated elements of a QSCATTER
 
   localparam int unsigned ADDR_W = 40;
   localparam int unsigned AXI_ID_W = 7;

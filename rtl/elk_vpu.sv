@@ -256,6 +256,7 @@ module elk_vpu
   logic                          cnt_mac_busy;
   logic                          cnt_mac_wait;
   logic                          cnt_kv_conflict;
+  logic [QSAT_W-1:0]             cnt_qsat;
   logic                          cnt_alu_busy;
   logic                          cnt_alu_wait;
   logic                          reads_idle;
@@ -372,6 +373,7 @@ module elk_vpu
     .cnt_alu_busy_i     (cnt_alu_busy),
     .cnt_alu_wait_i     (cnt_alu_wait),
     .cnt_kv_conflict_i  (cnt_kv_conflict),
+    .cnt_qsat_i         (cnt_qsat),
     .cmdq_empty_o       (cmdq_empty)
   );
 
@@ -655,6 +657,7 @@ module elk_vpu
     .ord_o              (ord_s2g),
     .cap_store_i        (cap_store),
     .store_data_room_o  (store_data_room),
+    .qsat_o             (cnt_qsat),
     .quiesce_i          (quiesce),
     .idle_o             (stores_idle)
   );

@@ -41,6 +41,8 @@ rtl/scatter/elk_scatter_axi.sv
 rtl/scatter/elk_scatter_lines.sv
 rtl/scatter/elk_scatter_merge.sv
 rtl/scatter/elk_scatter_order.sv
+rtl/scatter/elk_scatter_quant.sv
+rtl/scatter/elk_scatter_pack.sv
 rtl/scatter/elk_scatter_store.sv
 rtl/vrf/elk_vrf.sv
 rtl/mac/elk_mac.sv

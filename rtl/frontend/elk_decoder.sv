@@ -75,6 +75,8 @@ module elk_decoder
   logic                       prob_off_bad;
   logic [SCATTER_BYTES_W-1:0] scatter_bytes;
   logic                       scatter_bad;
+  logic                       qscatter_bad;
+  logic [                1:0] ring_es;
   logic                       ring_bad;
 
   assign nt_bad = !tokens_whole || (nt == '0) || (nt > 8'(tokens));
@@ -93,12 +95,16 @@ module elk_decoder
                         && ((9'(scale_off) + 9'(tokens)) > 9'(REG_BYTES / 2));
   assign prob_off_bad = (6'(prob_off) + 6'(tokens)) > 6'(REG_BYTES / 16);
 
-  assign scatter_bytes = SCATTER_BYTES_W'(cfg_i.vl) << es;
+  // A QSCATTER writes one byte for each element, so its ring is checked as with es = 0.
+  assign ring_es = (op == OP_QSCATTER) ? 2'd0 : es;
+  assign scatter_bytes = SCATTER_BYTES_W'(cfg_i.vl) << ring_es;
   assign scatter_bad     = (es == 2'd3) || (cfg_i.vl == '0)
                         || (scatter_bytes > SCATTER_BYTES_W'(REG_BYTES));
+  assign qscatter_bad    = (es == 2'd0) || (es == 2'd3) || (cfg_i.vl == '0)
+                        || (cfg_i.vl > VL_W'(REG_BYTES / 2));
   assign ring_bad        = (ring.base[5:0] != '0) || (ring.size[5:0] != '0) || (ring.size == '0)
                         || (ring.size < RING_SIZE_W'(scatter_bytes)) || (ring.wptr >= ring.size)
-                        || ((ring.wptr[1:0] & ~(2'b11 << es)) != '0);
+                        || ((ring.wptr[1:0] & ~(2'b11 << ring_es)) != '0);
 
   // OPERAND FIELDS BY OPCODE
   logic known;
@@ -137,6 +143,11 @@ module elk_decoder
       OP_SCATTER: begin
         vs1_one    = 1'b1;
         limit_bad  = scatter_bad;
+        ring_check = 1'b1;
+      end
+      OP_QSCATTER: begin
+        vs1_one    = 1'b1;
+        limit_bad  = qscatter_bad;
         ring_check = 1'b1;
       end
       OP_QLOAD: begin

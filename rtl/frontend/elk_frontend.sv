@@ -82,6 +82,7 @@ module elk_frontend
     input logic               cnt_alu_busy_i,
     input logic               cnt_alu_wait_i,
     input logic               cnt_kv_conflict_i,
+    input logic [ QSAT_W-1:0] cnt_qsat_i,
 
     output logic cmdq_empty_o
 );
@@ -220,7 +221,7 @@ module elk_frontend
     always_comb begin
       case (head_queue)
         Q_LOAD:  queue_room = load_room_i[c];
-        Q_STORE: queue_room = store_room_i[c] && ((head_op != OP_SCATTER) || store_data_room_i[c]);
+        Q_STORE: queue_room = store_room_i[c] && ((head_op == OP_FENCE) || store_data_room_i[c]);
         Q_ARITH: queue_room = arith_room_i[c];
         default: queue_room = 1'b1;
       endcase
@@ -419,6 +420,7 @@ module elk_frontend
       .stall_preg_i (stall_preg),
       .stall_iq_i   (stall_iq),
       .kv_conflict_i(cnt_kv_conflict_i),
+      .qsat_i       (cnt_qsat_i),
       .count_o      (count)
   );
 

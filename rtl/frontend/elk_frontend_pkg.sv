@@ -11,7 +11,7 @@ package elk_frontend_pkg;
   localparam int unsigned ACC_BYTES = 4 * HEAD_DIM * QHEADS;
 
   // Counter slots, 8 bytes each from APB_CNT_CYCLES. Slots of contexts that the build does not
-  // have, and the last four, hold no counter.
+  // have, and the last three, hold no counter.
   localparam int unsigned COUNTER_SLOTS = 32;
   localparam int unsigned CNT_CYCLES = 0;
   localparam int unsigned CNT_RBEATS = 1;
@@ -31,10 +31,11 @@ package elk_frontend_pkg;
   localparam int unsigned CNT_STALL_PREG = 25;
   localparam int unsigned CNT_STALL_IQ = 26;
   localparam int unsigned CNT_KV_CONFLICT = 27;
+  localparam int unsigned CNT_QSAT = 28;
 
   function automatic logic counter_mapped(input int unsigned slot);
     if (slot >= CNT_COMMITS && slot < CNT_COMMITS + 4) return slot < CNT_COMMITS + NUM_CTX;
-    return slot <= CNT_KV_CONFLICT;
+    return slot <= CNT_QSAT;
   endfunction
 
   // Speculative or committed configuration of one context.
@@ -61,6 +62,7 @@ package elk_frontend_pkg;
     case (op)
       OP_CFG_VL, OP_CFG_SEQ, OP_CFG_GEOM, OP_CFG_RBASE, OP_CFG_RSIZE, OP_CFG_QOS, OP_SCATTER:
       return 1'b1;
+      OP_QSCATTER: return 1'b1;
       default: return 1'b0;
     endcase
   endfunction
@@ -69,7 +71,7 @@ package elk_frontend_pkg;
   function automatic elk_queue_e op_queue(input elk_op_e op);
     case (op)
       OP_GATHER, OP_SGATHER, OP_LOAD: return Q_LOAD;
-      OP_SCATTER, OP_FENCE: return Q_STORE;
+      OP_SCATTER, OP_QSCATTER, OP_FENCE: return Q_STORE;
       OP_QLOAD, OP_QK, OP_PV, OP_RESCALE, OP_ACCRD, OP_ACCCLR: return Q_ARITH;
       OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR, OP_VADDI, OP_VMULI, OP_VMAXI:
       return Q_ARITH;
@@ -128,8 +130,10 @@ package elk_frontend_pkg;
     elk_ctx_cfg_t next;
     logic [RING_W-1:0] ring;
     logic [SCATTER_BYTES_W-1:0] bytes;
+    logic [1:0] es;
     next  = cfg;
-    bytes = SCATTER_BYTES_W'(cfg.vl) << word[33:32];
+    es    = (op == OP_QSCATTER) ? 2'd0 : word[33:32];
+    bytes = SCATTER_BYTES_W'(cfg.vl) << es;
     case (op)
       OP_CFG_VL: begin
         next.vl  = word[15:0];
@@ -156,7 +160,7 @@ package elk_frontend_pkg;
         next.rings[ring].wptr = word[23:0];
       end
       OP_CFG_QOS: next.qos_class = word[CLASS_W-1:0];
-      OP_SCATTER: begin
+      OP_SCATTER, OP_QSCATTER: begin
         ring = word[35:34];
         next.rings[ring].wptr = ring_advance(cfg.rings[ring].wptr, cfg.rings[ring].size, bytes);
       end

@@ -129,7 +129,7 @@ module elk_issue
       for (int c = 0; c < NUM_CTX; c++) begin
         if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
           store_seen_q[c] <= 1'b0;
-        end else if (store_ins && (dsp_i.dec.op inside {OP_SCATTER, OP_FENCE}) && (dsp_ctx == CTX_W'(c))) begin
+        end else if (store_ins && (dsp_i.dec.op inside {OP_SCATTER, OP_QSCATTER, OP_FENCE}) && (dsp_ctx == CTX_W'(c))) begin
           store_seen_q[c] <= 1'b1;
           store_num_q[c]  <= dsp_i.dec.inum;
         end

@@ -58,6 +58,7 @@ module elk_scatter
     input  logic [NUM_CTX-1:0][7:0] cap_store_i,
     output logic [NUM_CTX-1:0]      store_data_room_o,
     input  logic                    quiesce_i,
+    output logic [ QSAT_W-1:0]      qsat_o,
     output logic                    idle_o
 );
 
@@ -83,7 +84,7 @@ module elk_scatter
 
   assign is_fence   = (si_i.dec.op == OP_FENCE);
   assign si_ready_o = run_q && si_valid_i && (is_fence ? fence_ready : store_ready);
-  assign cmt_store  = cmt_valid_i && (cmt_i.op == OP_SCATTER);
+  assign cmt_store  = cmt_valid_i && (cmt_i.op inside {OP_SCATTER, OP_QSCATTER});
 
   // STORE BUFFER
   logic                           store_cpl_valid;
@@ -133,6 +134,7 @@ module elk_scatter
       .m_rdata_o        (m_rdata),
       .merged_i         (merged),
       .merge_busy_o     (ord_o.merge_busy),
+      .qsat_o           (qsat_o),
       .idle_o           (store_idle)
   );
 

@@ -11,7 +11,8 @@ package elk_scatter_pkg;
   localparam int unsigned LINE_BEATS = LINE_BYTES / GROUP_BYTES;
   localparam int unsigned RING_W = $clog2(NUM_RINGS);
   localparam int unsigned IDLE_CLOSE = 64;  // cycles an open line waits for more bytes
-  localparam int unsigned QSAT_W = $clog2(REG_BYTES / 2 + 1);  // saturated elements of one store
+  localparam int unsigned QELEMS = GROUP_BYTES / 2;  // BF16 elements of a source group
+  localparam int unsigned QELEM_W = $clog2(QELEMS + 1);
 
   typedef struct packed {
     logic [CTX_W-1:0]                             ctx;
@@ -30,6 +31,17 @@ package elk_scatter_pkg;
     logic [15:0]                                  qmul;        // BF16 multiplier
     logic [QSAT_W-1:0]                            qsat;        // saturated elements, added at commit
   } elk_store_t;
+
+  // Source group of a QSCATTER on its way through the converter and the packer.
+  typedef struct packed {
+    logic [SID_W-1:0]         sid;
+    logic [CTX_W-1:0]         ctx;
+    logic [EPOCH_W-1:0]       epoch;  // flush epoch of the context when the data returned
+    logic [STORE_ENTRY_W-1:0] entry;
+    logic                     half;   // upper half of the output group
+    logic                     last;   // last source group of the store
+    logic [QELEM_W-1:0]       elems;  // elements below vl
+  } elk_quant_tag_t;
 
   // Bytes of one store for one combining line.
   typedef struct packed {

@@ -45,6 +45,7 @@ module elk_scatter_store
     input  logic                           merged_i,
 
     output logic [NUM_CTX-1:0] merge_busy_o,
+    output logic [ QSAT_W-1:0] qsat_o,
     output logic               idle_o
 );
 
@@ -81,10 +82,23 @@ module elk_scatter_store
     end
   end
 
+  // FLUSH EPOCHS
+  logic [NUM_CTX-1:0][EPOCH_W-1:0] epoch_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      epoch_q <= '0;
+    end else if (flush_valid_i) begin
+      epoch_q[flush_ctx_i] <= epoch_q[flush_ctx_i] + EPOCH_W'(1);
+    end
+  end
+
   // INTAKE
   logic       [         CTX_W-1:0]                    in_ctx;
+  logic                                               in_quant;
   logic       [       BYTES_W-1:0]                    in_bytes;
   logic       [               2:0]                    in_groups;
+  logic       [               2:0]                    in_reads;  // source groups
   logic                                               rec_found;
   logic       [         SID_W-1:0]                    rec_free;
   logic       [GROUPS_PER_REG-1:0][STORE_ENTRY_W-1:0] in_entry;
@@ -94,9 +108,13 @@ module elk_scatter_store
   logic                                               accept;
   elk_store_t                                         in_store;
 
-  assign in_ctx    = si_i.dec.ctx;
-  assign in_bytes  = BYTES_W'(si_i.dec.cfg.vl) << si_i.dec.word[33:32];
+  assign in_ctx = si_i.dec.ctx;
+  assign in_quant = (si_i.dec.op == OP_QSCATTER);
+  assign in_bytes = in_quant ? BYTES_W'(si_i.dec.cfg.vl) :
+                               BYTES_W'(si_i.dec.cfg.vl) << si_i.dec.word[33:32];
   assign in_groups = 3'((in_bytes + BYTES_W'(GROUP_BYTES - 1)) >> GB_SHIFT);
+  assign in_reads = in_quant ? 3'(({1'b0, in_bytes} + (BYTES_W + 1)'(GROUP_BYTES / 2 - 1)) >>
+                                  (GB_SHIFT - 1)) : in_groups;
 
   always_comb begin
     logic [STORE_ENTRIES-1:0] left;
@@ -163,25 +181,37 @@ module elk_scatter_store
     in_store.groups     = in_groups;
     in_store.entry      = in_entry;
     in_store.entry_mask = in_mask;
+    in_store.quant      = in_quant;
+    in_store.qfmt       = word_qfmt(si_i.dec.word[WORD_KEPT_W-1:0]);
+    in_store.qmul       = word_qmul(si_i.dec.word[WORD_KEPT_W-1:0]);
   end
 
   // READ QUEUE
   // Scatters are read in the order they were accepted. Entries of a flushed context are skipped.
-  logic [NUM_STORES-1:0][SID_W-1:0] rq_sid_q;
-  logic [NUM_STORES-1:0][CTX_W-1:0] rq_ctx_q;
-  logic [NUM_STORES-1:0]            rq_kill_q;
-  logic [     SID_W-1:0]            rq_head_q;
-  logic [     SID_W-1:0]            rq_tail_q;
-  logic [       SID_W:0]            rq_count_q;
-  logic [           1:0]            rd_grp_q;
-  logic [     SID_W-1:0]            rd_sid;
-  logic                             rd_last;
-  logic                             rd_issue;
-  logic                             rq_pop;
+  logic [   NUM_STORES-1:0][SID_W-1:0] rq_sid_q;
+  logic [   NUM_STORES-1:0][CTX_W-1:0] rq_ctx_q;
+  logic [   NUM_STORES-1:0]            rq_kill_q;
+  logic [   NUM_STORES-1:0][      2:0] rq_reads_q;
+  logic [        SID_W-1:0]            rq_head_q;
+  logic [        SID_W-1:0]            rq_tail_q;
+  logic [          SID_W:0]            rq_count_q;
+  logic [              1:0]            rd_grp_q;
+  logic [        SID_W-1:0]            rd_sid;
+  logic                                rd_last;
+  logic                                rd_issue;
+  logic                                rq_pop;
+  logic                                rd_quant;
+  logic [STORE_ENTRY_W-1:0]            rd_entry;
+  logic [      BYTES_W-1:0]            rd_left;
+  logic [      QELEM_W-1:0]            rd_elems;
 
   assign rq_room = (rq_count_q != (SID_W + 1)'(NUM_STORES));
-  assign rd_sid  = rq_sid_q[rq_head_q];
-  assign rd_last = (3'(rd_grp_q) + 3'd1) == store_q[rd_sid].groups;
+  assign rd_sid = rq_sid_q[rq_head_q];
+  assign rd_last = (3'(rd_grp_q) + 3'd1) == rq_reads_q[rq_head_q];
+  assign rd_quant = store_q[rd_sid].quant;
+  assign rd_entry = rd_quant ? store_q[rd_sid].entry[rd_grp_q[1]] : store_q[rd_sid].entry[rd_grp_q];
+  assign rd_left = store_q[rd_sid].bytes - (BYTES_W'(rd_grp_q) << (GB_SHIFT - 1));
+  assign rd_elems = (rd_left > BYTES_W'(QELEMS)) ? QELEM_W'(QELEMS) : QELEM_W'(rd_left);
 
   // RETURN QUEUE
   logic [RET_DEPTH-1:0][        SID_W-1:0] ret_sid_q;
@@ -189,6 +219,10 @@ module elk_scatter_store
   logic [RET_DEPTH-1:0][        CTX_W-1:0] ret_ctx_q;
   logic [RET_DEPTH-1:0]                    ret_last_q;
   logic [RET_DEPTH-1:0]                    ret_kill_q;
+  logic [RET_DEPTH-1:0]                    ret_quant_q;
+  logic [RET_DEPTH-1:0]                    ret_half_q;
+  logic [RET_DEPTH-1:0][      QELEM_W-1:0] ret_elems_q;
+  logic [      RET_W:0]                    ret_quant_count_q;
   logic [    RET_W-1:0]                    ret_head_q;
   logic [    RET_W-1:0]                    ret_tail_q;
   logic [      RET_W:0]                    ret_count_q;
@@ -196,11 +230,17 @@ module elk_scatter_store
 
   assign ret_room = (ret_count_q < (RET_W + 1)'(RET_DEPTH - 1));
 
+  // A SCATTER waits until no QSCATTER group is left before the entry write, because it writes
+  // at the data return and would meet the converted groups at the single write port.
   logic rq_head_live;
+  logic quant_busy;
+  logic conv_busy;
+  logic pack_busy;
 
+  assign quant_busy = (ret_quant_count_q != '0) || conv_busy || pack_busy;
   assign rq_head_live   = (rq_count_q != '0) && !rq_kill_q[rq_head_q] &&
                           !(flush_valid_i && flush_ctx_i == rq_ctx_q[rq_head_q]);
-  assign vrf_rd_valid_o = rq_head_live && ret_room;
+  assign vrf_rd_valid_o = rq_head_live && ret_room && (rd_quant || !quant_busy);
   assign vrf_rd_addr_o = '{preg: src_q[rd_sid], group: rd_grp_q};
   assign rd_issue = vrf_rd_valid_o && vrf_rd_ready_i;
   assign rq_pop = (rq_count_q != '0) && (rq_kill_q[rq_head_q] || (rd_issue && rd_last));
@@ -210,6 +250,7 @@ module elk_scatter_store
       rq_sid_q    <= '0;
       rq_ctx_q    <= '0;
       rq_kill_q   <= '0;
+      rq_reads_q  <= '0;
       rq_head_q   <= '0;
       rq_tail_q   <= '0;
       rq_count_q  <= '0;
@@ -219,6 +260,10 @@ module elk_scatter_store
       ret_ctx_q   <= '0;
       ret_last_q  <= '0;
       ret_kill_q  <= '0;
+      ret_quant_q <= '0;
+      ret_half_q  <= '0;
+      ret_elems_q <= '0;
+      ret_quant_count_q <= '0;
       ret_head_q  <= '0;
       ret_tail_q  <= '0;
       ret_count_q <= '0;
@@ -233,10 +278,11 @@ module elk_scatter_store
         end
       end
       if (accept) begin
-        rq_sid_q[rq_tail_q]  <= rec_free;
-        rq_ctx_q[rq_tail_q]  <= in_ctx;
-        rq_kill_q[rq_tail_q] <= 1'b0;
-        rq_tail_q            <= rq_tail_q + SID_W'(1);
+        rq_sid_q[rq_tail_q]   <= rec_free;
+        rq_ctx_q[rq_tail_q]   <= in_ctx;
+        rq_kill_q[rq_tail_q]  <= 1'b0;
+        rq_reads_q[rq_tail_q] <= in_reads;
+        rq_tail_q             <= rq_tail_q + SID_W'(1);
       end
       if (rq_pop) begin
         rq_head_q <= rq_head_q + SID_W'(1);
@@ -254,27 +300,104 @@ module elk_scatter_store
       end
       if (rd_issue) begin
         ret_sid_q[ret_tail_q]   <= rd_sid;
-        ret_entry_q[ret_tail_q] <= store_q[rd_sid].entry[rd_grp_q];
+        ret_entry_q[ret_tail_q] <= rd_entry;
         ret_ctx_q[ret_tail_q]   <= rq_ctx_q[rq_head_q];
         ret_last_q[ret_tail_q]  <= rd_last;
         ret_kill_q[ret_tail_q]  <= 1'b0;
+        ret_quant_q[ret_tail_q] <= rd_quant;
+        ret_half_q[ret_tail_q]  <= rd_grp_q[0];
+        ret_elems_q[ret_tail_q] <= rd_elems;
         ret_tail_q              <= ret_tail_q + RET_W'(1);
       end
       if (vrf_rd_rvalid_i) begin
         ret_head_q <= ret_head_q + RET_W'(1);
       end
       ret_count_q <= ret_count_q + (RET_W + 1)'(rd_issue) - (RET_W + 1)'(vrf_rd_rvalid_i);
+      ret_quant_count_q <= ret_quant_count_q + (RET_W + 1)'(rd_issue && rd_quant) -
+                           (RET_W + 1)'(vrf_rd_rvalid_i && ret_quant_q[ret_head_q]);
     end
   end
 
   // DATA RETURN
   logic ret_keep;
   logic ret_done;
+  logic ret_copy;
 
   assign ret_keep = vrf_rd_rvalid_i && !ret_kill_q[ret_head_q] &&
                     !(flush_valid_i && flush_ctx_i == ret_ctx_q[ret_head_q]);
-  assign ret_done = ret_keep && ret_last_q[ret_head_q];
+  assign ret_copy = ret_keep && !ret_quant_q[ret_head_q];
+  assign ret_done = ret_copy && ret_last_q[ret_head_q];
 
+  // CONVERTER
+  elk_quant_tag_t                conv_tag;
+  logic                          conv_valid;
+  logic           [8*QELEMS-1:0] conv_data;
+  logic           [  QELEMS-1:0] conv_sat;
+  elk_quant_tag_t                conv_out_tag;
+
+  always_comb begin
+    conv_tag       = '0;
+    conv_tag.sid   = ret_sid_q[ret_head_q];
+    conv_tag.ctx   = ret_ctx_q[ret_head_q];
+    conv_tag.epoch = epoch_q[ret_ctx_q[ret_head_q]];
+    conv_tag.entry = ret_entry_q[ret_head_q];
+    conv_tag.half  = ret_half_q[ret_head_q];
+    conv_tag.last  = ret_last_q[ret_head_q];
+    conv_tag.elems = ret_elems_q[ret_head_q];
+  end
+
+  elk_scatter_quant u_quant (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (ret_keep && ret_quant_q[ret_head_q]),
+      .in_data_i    (vrf_rd_rdata_i),
+      .in_fmt_i     (store_q[ret_sid_q[ret_head_q]].qfmt),
+      .in_qmul_i    (store_q[ret_sid_q[ret_head_q]].qmul),
+      .in_tag_i     (conv_tag),
+      .flush_valid_i(flush_valid_i),
+      .flush_ctx_i  (flush_ctx_i),
+      .out_valid_o  (conv_valid),
+      .out_data_o   (conv_data),
+      .out_sat_o    (conv_sat),
+      .out_tag_o    (conv_out_tag),
+      .busy_o       (conv_busy)
+  );
+
+  // PACKER
+  logic                         pack_valid;
+  logic           [GROUP_W-1:0] pack_data;
+  logic           [  QELEM_W:0] pack_sat;
+  // The half and the element count are used up in the packer.
+  /* verilator lint_off UNUSEDSIGNAL */
+  elk_quant_tag_t               pack_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                         pack_live;
+  logic                         pack_done;
+
+  elk_scatter_pack u_pack (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .in_valid_i   (conv_valid),
+      .in_data_i    (conv_data),
+      .in_sat_i     (conv_sat),
+      .in_tag_i     (conv_out_tag),
+      .flush_valid_i(flush_valid_i),
+      .flush_ctx_i  (flush_ctx_i),
+      .wr_valid_o   (pack_valid),
+      .wr_data_o    (pack_data),
+      .wr_sat_o     (pack_sat),
+      .wr_tag_o     (pack_tag),
+      .busy_o       (pack_busy)
+  );
+
+  // The entry write drops a group whose record was freed or taken again since its data returned.
+  assign pack_live = pack_valid && valid_q[pack_tag.sid] && !committed_q[pack_tag.sid] &&
+                     (store_q[pack_tag.sid].ctx == pack_tag.ctx) &&
+                     (epoch_q[pack_tag.ctx] == pack_tag.epoch) &&
+                     !(flush_valid_i && flush_ctx_i == pack_tag.ctx);
+  assign pack_done = pack_live && pack_tag.last;
+
+  // STORE DATA
   elk_ram_1r1w #(
       .DEPTH(STORE_ENTRIES),
       .WIDTH(GROUP_W)
@@ -283,9 +406,9 @@ module elk_scatter_store
       .re_i   (m_re_i),
       .raddr_i(m_raddr_i),
       .rdata_o(m_rdata_o),
-      .we_i   (ret_keep),
-      .waddr_i(ret_entry_q[ret_head_q]),
-      .wdata_i(vrf_rd_rdata_i)
+      .we_i   (ret_copy || pack_live),
+      .waddr_i(pack_live ? pack_tag.entry : ret_entry_q[ret_head_q]),
+      .wdata_i(pack_live ? pack_data : vrf_rd_rdata_i)
   );
 
   // COMMIT AND MERGE QUEUE
@@ -336,6 +459,12 @@ module elk_scatter_store
       if (ret_done) begin
         done_q[ret_sid_q[ret_head_q]] <= 1'b1;
       end
+      if (pack_done) begin
+        done_q[pack_tag.sid] <= 1'b1;
+      end
+      if (pack_live) begin
+        store_q[pack_tag.sid].qsat <= store_q[pack_tag.sid].qsat + QSAT_W'(pack_sat);
+      end
       if (cmt_found) begin
         committed_q[cmt_sid] <= 1'b1;
         gen_q[cmt_sid]       <= cmt_gen_i;
@@ -380,23 +509,35 @@ module elk_scatter_store
   end
 
   // COMPLETION
-  logic     cpl_q;
-  elk_cpl_t cpl_rec_q;
+  logic                 cpl_q;
+  elk_cpl_t             cpl_rec_q;
+  logic     [SID_W-1:0] cpl_sid;
+
+  assign cpl_sid = pack_done ? pack_tag.sid : ret_sid_q[ret_head_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cpl_q     <= 1'b0;
       cpl_rec_q <= '0;
     end else begin
-      cpl_q <= ret_done;
-      if (ret_done) begin
+      cpl_q <= ret_done || pack_done;
+      if (ret_done || pack_done) begin
         cpl_rec_q <= '{
-            ctx: store_q[ret_sid_q[ret_head_q]].ctx,
-            rob: store_q[ret_sid_q[ret_head_q]].rob,
+            ctx: store_q[cpl_sid].ctx,
+            rob: store_q[cpl_sid].rob,
             trap: TRAP_NONE,
             info: '0
         };
       end
+    end
+  end
+
+  // SATURATION COUNT AT COMMIT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      qsat_o <= '0;
+    end else begin
+      qsat_o <= (cmt_found && store_q[cmt_sid].quant) ? store_q[cmt_sid].qsat : '0;
     end
   end
 
@@ -432,6 +573,11 @@ module elk_scatter_store
   `ELK_ASSERT(MergeQueueNoOverflow, cmt_found |-> mq_count_q != (SID_W + 1)'(NUM_STORES))
   `ELK_ASSERT(EntriesFree, accept |-> (ebusy_q & in_mask) == '0)
   `ELK_ASSERT_HS(VrfReadHs, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_addr_o)
+  `ELK_ASSERT(OneEntryWriter, !(ret_copy && pack_valid))
+  `ELK_ASSERT(OneCompletion, !(ret_done && pack_done))
+  `ELK_ASSERT(QuantCountInRange, ret_quant_count_q <= ret_count_q)
+  `ELK_COVER(CoverQuantDropped, pack_valid && !pack_live)
+  `ELK_COVER(CoverScatterWaits, rq_head_live && ret_room && !rd_quant && quant_busy)
   `ELK_ASSERT_KNOWN(SiReadyKnown, si_ready_o)
   `ELK_COVER(CoverCapReached, si_valid_i && rec_found && !in_fits)
 

@@ -67,6 +67,7 @@ module tb_scatter;
   logic                           quiesce = 1'b0;
   logic          [ NUM_PREGS-1:0] preg_pending;
   logic                           s_idle;
+  logic          [    QSAT_W-1:0] s_qsat;
 
   /* verilator lint_off PINCONNECTEMPTY */
   elk_gather u_gather (
@@ -166,6 +167,7 @@ module tb_scatter;
       .cap_store_i      ({NUM_CTX{8'd8}}),
       .store_data_room_o(),
       .quiesce_i        (quiesce),
+      .qsat_o           (s_qsat),
       .idle_o           (s_idle)
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -193,8 +195,12 @@ module tb_scatter;
   endfunction
 
   // REGISTER FILE MODEL
+  // The quantize-on-write cases load registers of their own, which take precedence.
+  logic [GROUP_W-1:0] qreg[int][int];
+
   function automatic logic [GROUP_W-1:0] reg_group(int preg, int group);
     logic [GROUP_W-1:0] data;
+    if (qreg.exists(preg) && qreg[preg].exists(group)) return qreg[preg][group];
     for (int b = 0; b < GB; b++) data[8*b+:8] = 8'(preg * 7 + group * GB + b + 1);
     return data;
   endfunction
@@ -204,6 +210,7 @@ module tb_scatter;
   int                             vrf_cnt        [ NUM_PREGS];
   logic          [VRF_RD_LAT-1:0] rd_pipe_v;
   elk_vrf_addr_t                  rd_pipe_a      [VRF_RD_LAT];
+  logic          [   GROUP_W-1:0] rd_data;
 
   always @(posedge clk) begin
     if (vrf_wr_valid) begin
@@ -214,10 +221,12 @@ module tb_scatter;
     rd_pipe_v <= {rd_pipe_v[VRF_RD_LAT-2:0], vrf_rd_valid};
     rd_pipe_a[0] <= vrf_rd_addr;
     for (int i = 1; i < VRF_RD_LAT; i++) rd_pipe_a[i] <= rd_pipe_a[i-1];
+    rd_data <= reg_group(rd_pipe_a[VRF_RD_LAT-2].preg, rd_pipe_a[VRF_RD_LAT-2].group);
   end
 
+  // The data is read at the clock edge, because a continuous call would miss changes of qreg.
   assign vrf_rd_rvalid = rd_pipe_v[VRF_RD_LAT-1];
-  assign vrf_rd_rdata  = reg_group(rd_pipe_a[VRF_RD_LAT-1].preg, rd_pipe_a[VRF_RD_LAT-1].group);
+  assign vrf_rd_rdata  = rd_data;
 
   // SCHEDULER AND READ MODEL
   elk_burst_t sched_q            [$];
@@ -518,6 +527,132 @@ module tb_scatter;
       want = reg_group(preg, k / GB) [8*(k%GB)+:8];
       if (mem_byte(addr) != want) begin
         fail($sformatf("ring byte %0d at %h holds %h, expected %h", k, addr, mem_byte(addr), want));
+        break;
+      end
+    end
+  endfunction
+
+  // QUANTIZE-ON-WRITE REFERENCE
+  // Worked in real arithmetic from the format definitions, independently of the converter. A
+  // product of two BF16 values is exact in a double.
+  int qsat_total = 0;
+
+  always @(posedge clk) qsat_total <= qsat_total + int'(s_qsat);
+
+  function automatic real bf16_real(logic [15:0] h);
+    real v;
+    v = (1.0 + real'(h[6:0]) / 128.0) * (2.0 ** (int'(h[14:7]) - 127));
+    return h[15] ? -v : v;
+  endfunction
+
+  function automatic real fp8_real(logic [6:0] c);
+    if (c[6:3] == 4'd0) return real'(c[2:0]) * (2.0 ** -9);
+    return (1.0 + real'(c[2:0]) / 8.0) * (2.0 ** (int'(c[6:3]) - 7));
+  endfunction
+
+  function automatic real round_even(real y);
+    real f;
+    f = $floor(y);
+    if (y - f > 0.5) return f + 1.0;
+    if (y - f < 0.5) return f;
+    return ($floor(f / 2.0) * 2.0 == f) ? f : f + 1.0;
+  endfunction
+
+  function automatic void ref_quant(input logic [15:0] x, input logic [15:0] qm, input bit int8,
+                                    output logic [7:0] q, output bit sat);
+    bit  x_nan;
+    bit  x_inf;
+    bit  x_zero;
+    bit  m_nan;
+    bit  m_inf;
+    bit  m_zero;
+    bit  sign;
+    real p;
+    real r;
+    int  e;
+    x_nan  = (x[14:7] == 8'hff) && (x[6:0] != 0);
+    x_inf  = (x[14:7] == 8'hff) && (x[6:0] == 0);
+    x_zero = (x[14:7] == 8'h00);
+    m_nan  = (qm[14:7] == 8'hff) && (qm[6:0] != 0);
+    m_inf  = (qm[14:7] == 8'hff) && (qm[6:0] == 0);
+    m_zero = (qm[14:7] == 8'h00);
+    sign   = x[15] ^ qm[15];
+    if (x_nan || m_nan || (x_inf && m_zero) || (x_zero && m_inf)) begin
+      q   = int8 ? 8'h00 : 8'h7f;
+      sat = 1'b1;
+      return;
+    end
+    if (x_inf || m_inf) begin
+      q   = int8 ? (sign ? 8'h81 : 8'h7f) : {sign, 7'h7e};
+      sat = 1'b1;
+      return;
+    end
+    if (x_zero || m_zero) begin
+      q   = int8 ? 8'h00 : {sign, 7'h00};
+      sat = 1'b0;
+      return;
+    end
+    p = bf16_real({1'b0, x[14:0]}) * bf16_real({1'b0, qm[14:0]});
+    if (int8) begin
+      r   = round_even(p);
+      sat = r > 127.0;
+      if (sat) r = 127.0;
+      q = sign ? 8'(-int'(r)) : 8'(int'(r));
+      return;
+    end
+    e = 0;
+    while (p >= 2.0 ** (e + 1)) e++;
+    while (p < 2.0 ** e) e--;
+    if (e < -6) e = -6;
+    r   = round_even(p / (2.0 ** (e - 3))) * (2.0 ** (e - 3));
+    sat = r > 448.0;
+    if (sat) r = 448.0;
+    q = {sign, 7'h00};
+    for (int c = 1; c < 127; c++) begin
+      if (fp8_real(7'(c)) == r) q = {sign, 7'(c)};
+    end
+  endfunction
+
+  // Issue a QSCATTER and commit it once it has completed. Returns the saturations it should
+  // count, and writes the expected bytes into ref_mem.
+  task automatic do_qstore(input int ring, input logic [ADDR_W-1:0] base, input int size,
+                           input int wptr, input int vl, input int preg, input bit int8,
+                           input logic [15:0] qm, output int sat_count, input int ctx = 0);
+    int my_rob;
+    int my_inum;
+    elk_uop_t u;
+    my_rob = new_rob();
+    my_inum = inum[ctx];
+    u = make_uop(ctx, OP_QSCATTER, {28'd0, 2'(ring), int8 ? 2'd2 : 2'd1, 16'd0, qm}, 1, preg,
+                 my_rob);
+    u.dec.cfg.vl = VL_W'(vl);
+    u.dec.cfg.ring.base = base;
+    u.dec.cfg.ring.size = RING_SIZE_W'(size);
+    u.dec.cfg.ring.wptr = RING_SIZE_W'(wptr);
+    inum[ctx]++;
+    sat_count = 0;
+    for (int k = 0; k < vl; k++) begin
+      logic [7:0] q;
+      bit         sat;
+      ref_quant(reg_group(preg, k / (GB / 2))[16*(k%(GB/2))+:16], qm, int8, q, sat);
+      ref_mem[base+ADDR_W'((wptr+k)%size)] = q;
+      sat_count += int'(sat);
+    end
+    issue_si(u);
+    while (!(s_cpl_valid && s_cpl.rob == ROB_W'(my_rob) && s_cpl.ctx == CTX_W'(ctx))) begin
+      @(posedge clk);
+    end
+    commit(ctx, OP_QSCATTER, my_rob, my_inum);
+  endtask
+
+  function automatic void expect_ref_ring(logic [ADDR_W-1:0] base, int size, int wptr, int count,
+                                          string what);
+    for (int k = 0; k < count; k++) begin
+      logic [ADDR_W-1:0] addr;
+      addr = base + ADDR_W'((wptr + k) % size);
+      if (mem_byte(addr) != ref_byte(addr)) begin
+        fail($sformatf("%s: byte %0d at %h holds %h, expected %h", what, k, addr, mem_byte(addr),
+                       ref_byte(addr)));
         break;
       end
     end
@@ -856,6 +991,117 @@ module tb_scatter;
       $display("store-data cap: second store taken at %0d, first commit at %0d, third taken at %0d",
                taken_at[1], first_commit, taken_at[2]);
     end
+
+    // QUANTIZE-ON-WRITE
+    // Edge values of both formats with a multiplier of 1.0, then random elements and
+    // multipliers, a short vl that wraps the ring, and a QSCATTER followed at once by a SCATTER
+    // of another context. Bytes and the saturation count come from ref_quant.
+    begin
+      logic [ADDR_W-1:0] base;
+      logic [    15:0] edge_values [$];
+      int              sat_want;
+      int              sat_one;
+      int              sat_start;
+      int              fmt_int8;
+      base = 40'h80000;
+      edge_values = '{
+          16'h4020, 16'h4030, 16'h42fd, 16'h42ff, 16'hc2ff, 16'h43e0, 16'h43e8, 16'h43ec,
+          16'h3a80, 16'h3ac0, 16'hba00, 16'h8000, 16'h0000, 16'h7fc0, 16'hffc1, 16'h7f80,
+          16'hff80, 16'h0001, 16'h8040, 16'h3f00, 16'h3fc0, 16'hc020, 16'h0080, 16'h3b00,
+          16'hc300, 16'h42fe, 16'h4300, 16'hc2fd, 16'h43f0, 16'h3c00, 16'hbb40, 16'h4400
+      };
+      for (int g = 0; g < 4; g++) begin
+        for (int e = 0; e < GB / 2; e++) begin
+          int k;
+          k = g * GB / 2 + e;
+          qreg[90][g][16*e+:16] = (k < edge_values.size()) ? edge_values[k] :
+                                  16'($urandom_range(0, 16'hffff));
+          qreg[91][g][16*e+:16] = {1'($urandom_range(0, 1)), 8'($urandom_range(115, 140)),
+                                   7'($urandom)};
+        end
+      end
+      sat_start = qsat_total;
+      sat_want  = 0;
+      for (fmt_int8 = 0; fmt_int8 < 2; fmt_int8++) begin
+        logic [15:0] qm;
+        do_qstore(0, base, 4 * RB, fmt_int8 * RB, RB / 2, 90, fmt_int8[0], 16'h3f80, sat_one);
+        sat_want += sat_one;
+        qm = {1'b0, 8'($urandom_range(122, 134)), 7'($urandom)};
+        do_qstore(1, base + 40'h1000, 4 * RB, fmt_int8 * RB, RB / 2, 91, fmt_int8[0], qm, sat_one);
+        sat_want += sat_one;
+      end
+      do_qstore(2, base + 40'h2000, 192, 176, RB / 2 - 5, 91, 1'b1, 16'h4100, sat_one);
+      sat_want += sat_one;
+      do_fence(fence_done);
+      expect_ref_ring(base, 4 * RB, 0, RB / 2, "QSCATTER to FP8, edge values");
+      expect_ref_ring(base, 4 * RB, RB, RB / 2, "QSCATTER to INT8, edge values");
+      expect_ref_ring(base + 40'h1000, 4 * RB, 0, RB / 2, "QSCATTER to FP8, random");
+      expect_ref_ring(base + 40'h1000, 4 * RB, RB, RB / 2, "QSCATTER to INT8, random");
+      expect_ref_ring(base + 40'h2000, 192, 176, RB / 2 - 5, "QSCATTER with a ring wrap");
+      repeat (4) @(posedge clk);
+      if (qsat_total - sat_start != sat_want) begin
+        fail($sformatf("saturation count %0d, expected %0d", qsat_total - sat_start, sat_want));
+      end
+      $display("quantize-on-write: %0d saturated elements counted", qsat_total - sat_start);
+
+      fork
+        do_qstore(3, base + 40'h3000, 4 * RB, 0, RB / 2, 91, 1'b0, 16'h3f80, sat_one, 0);
+        begin
+          do_store(3, base + 40'h4000, 4 * RB, 0, RB, 92, 1);
+          for (int b = 0; b < RB; b++) begin
+            ref_mem[base+40'h4000+ADDR_W'(b)] = reg_group(92, b / GB) [8*(b%GB)+:8];
+          end
+        end
+      join
+      do_fence(fence_done, 0);
+      do_fence(fence_done, 1);
+      expect_ref_ring(base + 40'h3000, 4 * RB, 0, RB / 2, "QSCATTER beside a SCATTER");
+      expect_ref_ring(base + 40'h4000, 4 * RB, 0, RB, "SCATTER beside a QSCATTER");
+    end
+
+    // FLUSH OF A HALF-PACKED QSCATTER
+    // Context 0's QSCATTER is flushed a few cycles after its first source read, with groups in
+    // the converter or a lower half in the packer. Context 1's QSCATTER, offered at once, takes
+    // the freed record and entries and must be written whole, and context 0's ring stays empty.
+    for (int delay = 0; delay < 10; delay++) begin
+      logic [ADDR_W-1:0] base_a;
+      logic [ADDR_W-1:0] base_b;
+      int my_rob;
+      int my_inum;
+      int sat_one;
+      int sat_start;
+      elk_uop_t u;
+      base_a = 40'h90000 + ADDR_W'(delay) * 40'h1000;
+      base_b = 40'ha0000 + ADDR_W'(delay) * 40'h1000;
+      my_rob = new_rob();
+      my_inum = inum[0];
+      u = make_uop(0, OP_QSCATTER, {28'd0, 2'd0, 2'd2, 16'd0, 16'h3f80}, 1, 90, my_rob);
+      u.dec.cfg.vl = VL_W'(RB / 2);
+      u.dec.cfg.ring.base = base_a;
+      u.dec.cfg.ring.size = RING_SIZE_W'(4 * RB);
+      u.dec.cfg.ring.wptr = '0;
+      sat_start = qsat_total;
+      issue_si(u);
+      while (!(vrf_rd_valid && vrf_rd_addr.preg == PREG_W'(90))) @(posedge clk);
+      repeat (delay) @(posedge clk);
+      do_flush(0);
+      inum[0] = my_inum;
+      do_qstore(0, base_b, 4 * RB, 0, RB / 2, 91, 1'b0, 16'h3f80, sat_one, 1);
+      do_fence(fence_done, 1);
+      expect_ref_ring(base_b, 4 * RB, 0, RB / 2, "QSCATTER after a flushed one");
+      for (int b = 0; b < 4 * RB; b++) begin
+        if (mem.exists(base_a + ADDR_W'(b))) begin
+          fail($sformatf("bytes of a flushed QSCATTER reached memory (delay %0d)", delay));
+          break;
+        end
+      end
+      repeat (4) @(posedge clk);
+      if (qsat_total - sat_start != sat_one) begin
+        fail($sformatf("flushed QSCATTER counted: %0d saturations, expected %0d",
+                       qsat_total - sat_start, sat_one));
+      end
+    end
+    qreg.delete();
 
     // RANDOM PHASE
     for (int p = 0; p < NUM_PREGS; p++) vrf_cnt[p] = 0;
