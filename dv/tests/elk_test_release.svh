@@ -608,6 +608,7 @@ class elk_test_rand_release extends elk_test_rand;
         progs[c].w_sgather = 2;
         progs[c].w_load = 4;
         progs[c].w_scatter = 8;
+        progs[c].w_qscatter = 6;
         progs[c].w_alu = 34;
         progs[c].w_mac = 6;
         progs[c].w_fence = 1;
