@@ -192,7 +192,7 @@ The file lists dv/tb/tb_large.f and dv/tb/tb_small.f include the build's RTL lis
    * - ``+stall_limit=N``, ``+cycle_limit=N``
      - watchdog bounds
    * - ``+rounds=N``
-     - rounds of the release tests, 4 by default (``r22_committed_write_pending`` runs twice as many), and of ``qscatter_flush``, 32 by default
+     - rounds of the release tests, 4 by default (``r22_committed_write_pending`` runs twice as many), and of ``qscatter_flush``, 48 by default
    * - ``+prefill=N``, ``+steps=N``
      - tokens written before the decode loop of ``qscatter_int8`` and ``qscatter_fp8`` (12 by default) and steps of the loop (7 by default)
    * - ``+quant_cases=FILE``

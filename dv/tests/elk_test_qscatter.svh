@@ -3,7 +3,7 @@ class elk_test_qscatter extends elk_test_directed;
   localparam bf16_t ONE = 16'h3f80;
   int steps   = 7;
   int prefill = 12;
-  int rounds  = 32;
+  int rounds  = 48;
 
   function new(elk_env env, string name);
     super.new(env, name);
@@ -182,7 +182,7 @@ class elk_test_qscatter extends elk_test_directed;
 
   // FLUSH OF A HALF-PACKED QSCATTER
   // Context 0 has a gather whose walk answers late with an invalid entry, then QSCATTERs of a
-  // register group that a load fills. The load's latency moves by two cycles a round across
+  // register group that a load fills. The load's latency moves by one cycle a round across
   // the walk's, so that the flush meets the converter at every point of the QSCATTERs. Context
   // 1's QSCATTERs wait on a load that returns just before, just after or well after the walk,
   // and take the store-data entries that the flush frees.
@@ -193,6 +193,8 @@ class elk_test_qscatter extends elk_test_directed;
     int contexts = (NUM_CTX < 2) ? NUM_CTX : 2;
     int fault_block = 2;
     longint unsigned table_line;
+    int earliest = 0;  // interrupt less the load's last beat, over the rounds
+    int latest = 0;
     for (int c = 0; c < contexts; c++) begin
       bit [63:0] words[$];
       kernel[c] = new(c, KV_INT8, 64);
@@ -209,7 +211,11 @@ class elk_test_qscatter extends elk_test_directed;
 
     for (int round = 0; round < rounds; round++) begin
       bit [63:0] words[$];
-      int offset = 2 * round - rounds;
+      elk_port_event found[$];
+      longint unsigned start = log.cycle;
+      longint unsigned irq_cycle;
+      longint unsigned beat_cycle = 0;
+      int offset = round - rounds + 8;
       int vl = (round % 4 == 3) ? REG_BYTES / 2 - GROUP_BYTES / 4 - 3 : REG_BYTES / 2;
       longint unsigned line[2];
       for (int c = 0; c < contexts; c++) begin
@@ -241,17 +247,37 @@ class elk_test_qscatter extends elk_test_directed;
         env.issue_all(1, words);
       end
 
+      wait_irq(20000);
+      irq_cycle = log.cycle;
       finish();
       if (env.model.ctx[0].trap.cause != TRAP_BT_FAULT)
         env.fail($sformatf(
                  "%s: round %0d, model record %s", name, round, env.model.ctx[0].trap.show()));
+      log.reads_over(line[0], line[0] + 4 * REG_BYTES, start, found);
+      foreach (found[i]) if (found[i].done_cycle > beat_cycle) beat_cycle = found[i].done_cycle;
       $display(
-          "%s: round %0d, load of context 0 at %0d cycles against the walk's %0d, done at cycle %0d",
-          name, round, WALK_LATENCY + offset, WALK_LATENCY, log.cycle);
+          "%s: round %0d, load of context 0 at %0d cycles against the walk's %0d, last beat at cycle %0d, interrupt at %0d",
+          name, round, WALK_LATENCY + offset, WALK_LATENCY, beat_cycle, irq_cycle);
+      if (beat_cycle != 0) begin
+        int distance = int'(irq_cycle) - int'(beat_cycle);
+        if (round == 0 || distance < earliest) earliest = distance;
+        if (round == 0 || distance > latest) latest = distance;
+      end
       env.resume(0);
       env.axi.slow_regions.pop_back();
       if (contexts > 1) env.axi.slow_regions.pop_back();
     end
+
+    // The sweep must take the interrupt from before the load's data to after it
+    $display("%s: interrupt from %0d to %0d cycles after the load's last beat", name, earliest,
+             latest);
+    if (earliest >= 0 || latest <= 0)
+      env.fail($sformatf(
+               "%s: the interrupt never crossed the load's last beat (%0d to %0d cycles)",
+               name,
+               earliest,
+               latest
+               ));
   endtask
 
   // Lines of BF16 elements for a load of n registers, some of them saturating.
