@@ -266,7 +266,7 @@ These tests follow the specification's ``QSCATTER`` and Quantization sections an
    * - ``qscatter_fp8``
      - As ``qscatter_int8`` in FP8 E4M3 with ``qm`` 1.0 and the bound ``2 * 2^-4 + 2^-7``. A multiplier of the INT8 kind makes the output some 64 times too large, which the bound catches and the model does not.
    * - ``qscatter_flush``
-     - R28. Forty-eight rounds. Context 0 has a gather on a block whose table line answers after 700 cycles with the entry invalid, then a load of four registers and four ``QSCATTER`` of them in both formats. The load's latency steps by one cycle a round from 40 cycles before the walk to 7 after it, so the flush meets ``QSCATTER`` groups at every point in the converter and packer, and some rounds have an odd ``vl``. The test prints the cycle of the interrupt against the load's last R beat in every round, and fails unless the interrupt comes before that beat in some rounds and after it in others. Context 1 has a load that returns just before, just after or well after the walk, then twenty ``QSCATTER`` that wait for store room and take the entries the flush frees. The record is the block-table fault, context 0's ring is untouched, context 1's ring matches the model byte for byte, ``CNT_QSAT`` counts context 1's elements only, and no round hangs.
+     - R28. Forty-eight rounds. Context 0 has a gather on a block whose table line answers after 700 cycles with the entry invalid, then a load of four registers and four ``QSCATTER`` of them in both formats. The load's latency steps by one cycle a round from 40 cycles before the walk to 7 after it, so the flush meets ``QSCATTER`` groups at every point in the converter and packer, and some rounds have an odd ``vl``. The test prints the cycle of the interrupt against the load's last R beat in every round, and fails unless the interrupt comes before that beat in some rounds and after it in others. Context 1 has a load that returns just before, just after or well after the walk, then twenty ``QSCATTER``, which take store-data entries as the flush frees them. The record is the block-table fault, context 0's ring is untouched, context 1's ring matches the model byte for byte, ``CNT_QSAT`` counts context 1's elements only, and no round hangs.
    * - ``qscatter_sat``
      - R31. One register a case, quantized and followed by a read of ``CNT_QSAT`` against the model: INT8 127, -127, 126.5, 127.5, -127.5, 128, 1000, NaN and infinity with ``qm`` 1.0, 63.5 and 63.75 with ``qm`` 2.0, E4M3 448, 464, 466, 472, 480, NaN, infinity and subnormal results, infinity times zero, saturating elements past ``vl``, and a whole register of saturating products. Then two saturating ``QSCATTER`` behind a gather whose walk takes 1,500 cycles and faults must count nothing, and count once when sent again after ``RESUME``.
    * - ``qscatter_ring``
