@@ -816,7 +816,7 @@ No grant and no ``walk_ready_o`` depends on ``ARREADY`` in the same cycle, becau
 Scatter unit
 ------------
 
-The scatter unit (``elk_scatter``) is built from the store buffer (``elk_scatter_store``), the ring address generator (``elk_scatter_merge``), the combining lines (``elk_scatter_lines``), the AXI write channels (``elk_scatter_axi``) and the order block for store generations, fences and completions (``elk_scatter_order``).
+The scatter unit (``elk_scatter``) is built from the store buffer (``elk_scatter_store``) with the converter and packer of ``QSCATTER`` (``elk_scatter_quant``, ``elk_scatter_pack``), the ring address generator (``elk_scatter_merge``), the combining lines (``elk_scatter_lines``), the AXI write channels (``elk_scatter_axi``) and the order block for store generations, fences and completions (``elk_scatter_order``).
 
 Store buffer
 ~~~~~~~~~~~~
@@ -826,7 +826,44 @@ The store data sits in a RAM of 16 entries of one element group (``STORE_ENTRIES
 - ``si_ready_o`` is low in reset and in the first cycle after it. ``SCATTER`` is taken when a store record is free, the pool has at least four free entries, and the context holds at most ``CAPS[c]`` bits 31:24 minus four entries, or none. Room is judged for a whole register from a registered copy of the cap, so that the ready does not depend on the offered scatter's size and stays off the critical path. A context with no entries can always take one scatter whatever its cap.
 - A scatter then takes ``ceil(vl * 2^es / GB)`` entries, lowest first. ``store_data_room_o[c]`` is high when both the pool and the context's cap leave at least four entries.
 - Source groups are read on the ``vrf_sc`` port in intake order, one read a cycle, and the data goes to the store-data RAM when it returns. The store completes in the cycle after its last group is written.
-- A commit of ``OP_SCATTER`` marks the store committed and queues it for the merge, in commit order. A flush frees the uncommitted stores of the context, and register reads of theirs still in flight are dropped when they return.
+- A commit of ``OP_SCATTER`` or ``OP_QSCATTER`` marks the store committed and queues it for the merge, in commit order. A flush frees the uncommitted stores of the context, and register reads of theirs still in flight are dropped when they return.
+
+Quantize-on-write
+~~~~~~~~~~~~~~~~~
+
+A ``QSCATTER`` uses the store buffer as a ``SCATTER`` does, with a store record, store-data entries, commit and merge. Only the path from the register read to the entries differs. The record keeps the destination format, the BF16 multiplier and a saturation count, and its byte count is ``vl``, so the merge sees an ordinary store of ``vl`` bytes in ``ceil(vl / GB)`` entries. The read queue entry holds the number of source groups, ``ceil(2 * vl / GB)``, which are read one a cycle as for a ``SCATTER``.
+
+The converter (``elk_scatter_quant``) takes one source group a cycle, ``GB / 2`` BF16 elements (32 in the large build, 8 in the small), and has no back-pressure. It has a fixed latency of three cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Stage
+     - Work
+   * - Input
+     - register of the returned group, its format, multiplier and tag
+   * - Product
+     - special cases (NaN, infinity, zero), 8-by-8-bit significand product and exponent sum, for every element
+   * - Rounding
+     - normalization, right shift with sticky bit, round to nearest even, saturation and encoding, then the output register with one saturation bit for each element below ``vl``
+
+Both formats share one shifter. The significand is shifted so that the kept bits land in one 8-bit field, which holds the integer for INT8 and the hidden bit with three fraction bits for E4M3. An E4M3 result below ``2^-6`` only adds to the shift. The E4M3 code is formed as the biased exponent and the fraction plus the rounding increment, so the carry of a rounding moves into the exponent by itself and saturation is a comparison of the code with 0x7E.
+
+The packer (``elk_scatter_pack``) holds the lower half of an output group (an even source group) in one register until the upper half arrives, and then writes the entry whole, because the store-data RAM has no write mask. An odd last group is written alone. One register is enough because the groups of one store are read back to back, so the halves of two stores never interleave. The saturation count of the entry is added to the record at the write, and the store completes in the cycle after its last entry write. At commit the record's count is registered and goes to ``CNT_QSAT`` as an event of the next cycle.
+
+A ``SCATTER`` writes its entries when its data returns, so it would meet a converted group at the single write port and in the completion register. We therefore hold a ``SCATTER`` read while a ``QSCATTER`` group is in the return queue, the converter or the packer. A ``QSCATTER`` never waits for a ``SCATTER``, and a ``SCATTER`` right after a ``QSCATTER`` loses the few cycles that its last groups take to drain.
+
+Flush of a QSCATTER
+^^^^^^^^^^^^^^^^^^^
+
+The converter and the packer lie after the point where a ``SCATTER`` drops the groups of a flushed store, so they handle a flush themselves.
+
+- Every group carries its record number, context, entry and half, and the flush epoch of its context when its data returned. The store buffer keeps a two-bit epoch for each context, which a flush of the context advances.
+- A flush removes its context's groups from every converter stage and clears the packer's held half if it belongs to the context, in the flush cycle.
+- The entry write drops a group whose record is no longer valid, is committed, belongs to another context, or whose epoch has moved on. After the clear above no such group should remain, and the check keeps a missed one from writing into an entry that has been taken again.
+
+A flush frees the record and entries at once, and another context's ``QSCATTER`` can take them in the next cycle. Its first group finds the packer empty, so it never pairs with a half of the flushed store, and the packer never waits for a group that will not come. The unit testbench flushes a ``QSCATTER`` from 0 to 9 cycles after its first source read, with another context's ``QSCATTER`` offered at once, and checks both rings.
 
 Ring addresses and combining lines
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
