@@ -31,7 +31,8 @@ package elk_issue_pkg;
     logic [CTX_W-1:0]   ctx;
     logic [INUM_W-1:0]  inum;
     elk_op_e            op;
-    logic [3:0]         word;       // bits 35:32, ring and element size
+    logic [3:0]         word;       // bits 35:32, ring and element size or format
+    logic [15:0]        qmul;       // bits 15:0, BF16 multiplier of a QSCATTER
     logic [VL_W-1:0]    vl;
     logic [CLASS_W-1:0] qos_class;
     elk_ring_t          ring;
@@ -104,6 +105,7 @@ package elk_issue_pkg;
     entry.inum      = uop.dec.inum;
     entry.op        = uop.dec.op;
     entry.word      = uop.dec.word[35:32];
+    entry.qmul      = uop.dec.word[15:0];
     entry.vl        = uop.dec.cfg.vl;
     entry.qos_class = uop.dec.cfg.qos_class;
     entry.ring      = uop.dec.cfg.ring;
@@ -121,6 +123,7 @@ package elk_issue_pkg;
     uop.dec.op            = entry.op;
     uop.dec.queue         = Q_STORE;
     uop.dec.word[35:32]   = entry.word;
+    uop.dec.word[15:0]    = entry.qmul;
     uop.dec.cfg.vl        = entry.vl;
     uop.dec.cfg.qos_class = entry.qos_class;
     uop.dec.cfg.ring      = entry.ring;

@@ -201,6 +201,7 @@ module tb_issue;
       P_SI: begin
         v.dec.inum = u.dec.inum;
         v.dec.word[35:32] = u.dec.word[35:32];
+        v.dec.word[15:0] = u.dec.word[15:0];
         v.dec.cfg.vl = u.dec.cfg.vl;
         v.dec.cfg.qos_class = u.dec.cfg.qos_class;
         v.dec.cfg.ring = u.dec.cfg.ring;
@@ -271,7 +272,7 @@ module tb_issue;
       if ($urandom_range(0, 4) == 0) begin
         u.dec.op = OP_FENCE;
       end else begin
-        u.dec.op = OP_SCATTER;
+        u.dec.op = ($urandom_range(0, 3) == 0) ? OP_QSCATTER : OP_SCATTER;
         u.dec.src_a = group(1);
       end
     end else if (r < 67) begin
@@ -401,7 +402,7 @@ module tb_issue;
       if (!class_ok_prev[x.uop.dec.cfg.qos_class]) return 0;
       if ((scatter_cmt_cycle[c] == prev) || (scatter_cmt_cycle[c] == prev - 1)) return 0;
       for (int j = 0; j < i; j++) begin
-        if (rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) return 0;
+        if (rob[c][j].uop.dec.op inside {OP_SCATTER, OP_QSCATTER, OP_FENCE}) return 0;
       end
     end
     return 1;
@@ -453,7 +454,7 @@ module tb_issue;
       if (!class_ok_hist[pick_cycle(cycle)][x.uop.dec.cfg.qos_class])
         fail($sformatf("ctx %0d inum %0d issued without class room", c, x.uop.dec.inum));
       for (int j = 0; j < i; j++) begin
-        if ((rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) && rob[c][j].uop.dec.queue == Q_STORE)
+        if ((rob[c][j].uop.dec.op inside {OP_SCATTER, OP_QSCATTER, OP_FENCE}) && rob[c][j].uop.dec.queue == Q_STORE)
           fail($sformatf(
                "ctx %0d read inum %0d before store inum %0d committed",
                c,
@@ -571,7 +572,7 @@ module tb_issue;
         end
         if ((dsp.dec.queue == Q_LOAD) && read_op(dsp.dec.op)) begin
           for (int j = 0; j < rob[c].size() - 1; j++) begin
-            if (rob[c][j].uop.dec.op inside {OP_SCATTER, OP_FENCE}) n_read_waits++;
+            if (rob[c][j].uop.dec.op inside {OP_SCATTER, OP_QSCATTER, OP_FENCE}) n_read_waits++;
           end
         end
       end
@@ -740,7 +741,7 @@ module tb_issue;
         inst_t x;
         x = rob[cc].pop_front();
         release_regs(x.uop, 1'b1);
-        if (x.uop.dec.op inside {OP_SCATTER, OP_FENCE}) scatter_cmt_cycle[cc] = cycle;
+        if (x.uop.dec.op inside {OP_SCATTER, OP_QSCATTER, OP_FENCE}) scatter_cmt_cycle[cc] = cycle;
         committed[cc]++;
         break;
       end

@@ -2,6 +2,7 @@ module tb_scatter;
 
   import elk_pkg::*;
   import elk_mem_pkg::*;
+  import elk_scatter_pkg::*;
 
   localparam int unsigned WATCHDOG = 200_000;
   localparam int unsigned GB = GROUP_BYTES;
@@ -658,6 +659,102 @@ module tb_scatter;
     end
   endfunction
 
+  // CONVERTER ALONE
+  // Random groups of both formats go straight into a second converter, one a cycle, and every
+  // byte and saturation bit is compared with ref_quant.
+  localparam int unsigned CONV_GROUPS = 3000;
+
+  logic                          qc_valid = 1'b0;
+  logic           [ GROUP_W-1:0] qc_data = '0;
+  elk_kv_fmt_e                   qc_fmt = KV_INT8;
+  logic           [        15:0] qc_qmul = '0;
+  elk_quant_tag_t                qc_tag = '0;
+  logic                          qc_out_valid;
+  logic           [8*QELEMS-1:0] qc_out;
+  logic           [  QELEMS-1:0] qc_sat;
+  elk_quant_tag_t                qc_out_tag;
+  logic           [8*QELEMS-1:0] qc_want_bytes[$];
+  logic           [  QELEMS-1:0] qc_want_sat  [$];
+  int                            qc_checked = 0;
+  bit                            qc_done = 1'b0;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  elk_scatter_quant u_quant_alone (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .in_valid_i   (qc_valid),
+      .in_data_i    (qc_data),
+      .in_fmt_i     (qc_fmt),
+      .in_qmul_i    (qc_qmul),
+      .in_tag_i     (qc_tag),
+      .flush_valid_i(1'b0),
+      .flush_ctx_i  ('0),
+      .out_valid_o  (qc_out_valid),
+      .out_data_o   (qc_out),
+      .out_sat_o    (qc_sat),
+      .out_tag_o    (qc_out_tag),
+      .busy_o       ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  function automatic logic [15:0] random_bf16(int low, int high);
+    if ($urandom_range(0, 9) == 0) return 16'($urandom);
+    return {1'($urandom), 8'($urandom_range(low, high)), 7'($urandom)};
+  endfunction
+
+  initial begin
+    wait (rst_n);
+    repeat (3) @(posedge clk);
+    for (int n = 0; n < CONV_GROUPS; n++) begin
+      logic [8*QELEMS-1:0] want_bytes;
+      logic [  QELEMS-1:0] want_sat;
+      @(negedge clk);
+      qc_valid       <= 1'b1;
+      qc_fmt         <= (n % 2 == 0) ? KV_FP8 : KV_INT8;
+      qc_qmul        <= random_bf16(117, 137);
+      qc_tag         <= '0;
+      qc_tag.elems   <= QELEM_W'($urandom_range(1, QELEMS));
+      qc_tag.sid     <= SID_W'(n);
+      for (int e = 0; e < QELEMS; e++) qc_data[16*e+:16] <= random_bf16(110, 140);
+      @(posedge clk);
+      want_sat = '0;
+      for (int e = 0; e < QELEMS; e++) begin
+        bit sat;
+        ref_quant(qc_data[16*e+:16], qc_qmul, qc_fmt == KV_INT8, want_bytes[8*e+:8], sat);
+        if (e < int'(qc_tag.elems)) want_sat[e] = sat;
+      end
+      qc_want_bytes.push_back(want_bytes);
+      qc_want_sat.push_back(want_sat);
+    end
+    @(negedge clk);
+    qc_valid <= 1'b0;
+    repeat (6) @(posedge clk);
+    if (qc_checked != CONV_GROUPS) fail($sformatf("converter gave %0d of %0d groups", qc_checked,
+                                                  CONV_GROUPS));
+    $display("converter alone: %0d groups checked", qc_checked);
+    qc_done = 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (qc_out_valid) begin
+      logic [8*QELEMS-1:0] want_bytes;
+      logic [  QELEMS-1:0] want_sat;
+      want_bytes = qc_want_bytes.pop_front();
+      want_sat   = qc_want_sat.pop_front();
+      for (int e = 0; e < QELEMS; e++) begin
+        if (e < int'(qc_out_tag.elems) && qc_out[8*e+:8] !== want_bytes[8*e+:8]) begin
+          fail($sformatf("converter group %0d element %0d: %h, expected %h", qc_checked, e,
+                         qc_out[8*e+:8], want_bytes[8*e+:8]));
+        end
+      end
+      if (qc_sat !== want_sat) begin
+        fail($sformatf("converter group %0d saturation %h, expected %h", qc_checked, qc_sat,
+                       want_sat));
+      end
+      qc_checked <= qc_checked + 1;
+    end
+  end
+
   // RANDOM TRAFFIC
   // Every context stores to its own rings and loads lines of them, one instruction at a time.
   // Loads check against a reference memory updated in program order at each store's commit.
@@ -1112,6 +1209,7 @@ module tb_scatter;
       join_none
     end
     wait fork;
+    wait (qc_done);
     $display("random phase done at cycle %0d, %0d instructions squashed", cycle, n_squashed);
 
     repeat (20) @(posedge clk);
