@@ -120,7 +120,7 @@ The body mixes gathers and scatter gathers over random tokens, loads, scatters, 
 
 While a phase runs, a second thread writes ``XLATE_INV`` for live sequences, lowers ``CAPS`` fields, changes weights and credits, blocks a class for 2,200 to 4,000 cycles, and runs a spell in table mode with every class listed, reading back each scheduler register it writes. The last phase ends with an error response on one context's last store or on the read of its last gather. The AXI slave's latency range and the backpressure on AR, AW, W, R and B are drawn per run. The tests ``rand1``, ``rand2`` and ``rand3`` run eight phases of 120 words a context, each on its own seed derived from the simulator's seed. ``large_tables`` runs four phases of 150 words, weighted toward gathers, on sequences of ``160 / contexts`` pages a context, which is more than twice the translator's 64 entries over all contexts.
 
-``rand_release`` aims the generator at the release of physical registers. ALU results go to v0 to v9, so they overwrite each other while their sources are drawn from every register, one random page of each context answers after 1,000 to 2,500 cycles, and a trap is planned for each context in half the phases on average. Each phase also ends one context without a planned trap with a tail: a ``FENCE``, a gather that gets an error response after 1,500 to 2,500 cycles on a token no other gather of the phase reads, and four to twelve ALU instructions that read the gathered register or old ones and write the crowded registers. The tail holds no store and no configuration word, so the model needs no rewinding. The generator also draws ``QSCATTER`` here, of random length, format and multiplier, and half the planned ring traps are then a ``QSCATTER`` whose write pointer equals the ring size. A ``QSCATTER`` leaves the pointer at any byte, and ``SCATTER`` picks its element size from the pointer as before. The record must name an instruction of the tail, or the number after it, and after ``RESUME`` every register the tail names is loaded again.
+``rand_release`` aims the generator at the release of physical registers. ALU results go to v0 to v9, so they overwrite each other while their sources are drawn from every register, one random page of each context answers after 1,000 to 2,500 cycles, and a trap is planned for each context in half the phases on average. Each phase also ends one context without a planned trap with a tail: a ``FENCE``, a gather that gets an error response after 1,500 to 2,500 cycles on a token no other gather of the phase reads, and four to twelve ALU instructions that read the gathered register or old ones and write the crowded registers. The tail holds no store and no configuration word, so the model needs no rewinding. The record must name an instruction of the tail, or the number after it, and after ``RESUME`` every register the tail names is loaded again. The generator also draws ``QSCATTER`` here, of random length, format and multiplier, and half the planned ring traps are then a ``QSCATTER`` whose write pointer equals the ring size. A ``QSCATTER`` leaves the pointer at any byte, and ``SCATTER`` picks its element size from the pointer as before. The run fails if the model ran no ``QSCATTER``.
 
 Start state
 -----------
@@ -420,6 +420,18 @@ The model and the NumPy checks were first brought up against a stand-in for the 
    * - ``rand_release``
      - pass
      - On seeds 1 to 3 each run took 6 to 8 tails with a bus error and renamed 3,099 to 5,937 registers, all checked by the sharing monitor, which saw 37 to 69 registers of discarded instructions stay in the committed map (``make top-large-rand_release SEED=N``, ``make top-small-rand_release SEED=N``)
+   * - ``qscatter_int8``, ``qscatter_fp8``
+     - pass
+     - On seeds 1 to 3 of both builds every step is bit-exact against the model. The worst head over all steps and contexts was 1.6e-2 to 2.2e-2 from float64 in INT8 (bound 7.0e-2) and 4.9e-2 to 6.1e-2 in E4M3 (bound 0.133), by ``make py-qattn``. The first RTL wrote every finite product as zero, because the multiplier was lost on the way to the converter, and these tests and ``qscatter_sat`` found it
+   * - ``qscatter_flush``
+     - pass
+     - On seeds 1 to 3 of both builds the interrupt fell from about 30 cycles before the load's last beat to between 33 and 42 cycles after it, over the 48 rounds
+   * - ``qscatter_sat``, ``qscatter_ring``
+     - pass
+     - Seeds 1 to 3 of both builds. ``CNT_QSAT`` matched the model after every case, and the squashed ``QSCATTER`` counted nothing. Whether ``cover_qscatter_wrap_in_group`` is hit is read from a coverage run, which we have not made
+   * - ``rand_release`` with ``QSCATTER``
+     - pass
+     - On seeds 1 to 3 the model ran 209 to 261 ``QSCATTER`` in the large build and 81 to 122 in the small one, and ``CNT_QSAT`` matched it at the end of every phase
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
 

@@ -622,5 +622,8 @@ class elk_test_rand_release extends elk_test_rand;
     super.run();
     if (tails == 0) env.fail($sformatf("%s: no phase ran a tail with a bus error", name));
     else $display("%s: %0d tails with a bus error", name, tails);
+    $display("%s: %0d QSCATTER run by the model, CNT_QSAT %0d", name, env.model.qscatters,
+             env.model.qsat);
+    if (env.model.qscatters == 0) env.fail($sformatf("%s: no QSCATTER ran", name));
   endtask
 endclass
