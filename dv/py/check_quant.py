@@ -22,7 +22,7 @@ def bf16_values(codes):
     return np.where(subnormal, np.copysign(0.0, values), values)
 
 
-# Exact product of two BF16 values; float64 holds it without rounding.
+# Exact product of two BF16 values, which float64 holds without rounding.
 def products(sources, multipliers):
     return bf16_values(sources) * bf16_values(multipliers)
 
@@ -35,8 +35,8 @@ def expected_int8(product):
     return codes, saturated
 
 
-# E4M3 value of each product with an unbounded exponent: four significant bits for normal
-# results, steps of 2^-9 below 2^-6.
+# E4M3 value of each product with an unbounded exponent, four significant bits from 2^-6 up
+# and steps of 2^-9 below.
 def unbounded_e4m3(product):
     magnitude = np.abs(np.where(np.isfinite(product), product, 0.0))
     _, exponent = np.frexp(magnitude)
