@@ -844,11 +844,11 @@ The converter (``elk_scatter_quant``) takes one source group a cycle, ``GB / 2``
    * - Input
      - register of the returned group, its format, multiplier and tag
    * - Product
-     - special cases (NaN, infinity, zero), 8-by-8-bit significand product and exponent sum, for every element
+     - special cases (NaN, infinity, zero) and the 8-by-8-bit significand product of every element, and beside the multiplier, from the exponents alone, the shift, the overflow and the E4M3 exponent field for both values of the product's top bit
    * - Rounding
-     - normalization, right shift with sticky bit, round to nearest even, saturation and encoding, then the output register with one saturation bit for each element below ``vl``
+     - selection by the product's top bit, right shift with sticky bit, round to nearest even, saturation and encoding, then the output register with one saturation bit for each element below ``vl``
 
-Both formats share one shifter. The significand is shifted so that the kept bits land in one 8-bit field, which holds the integer for INT8 and the hidden bit with three fraction bits for E4M3. An E4M3 result below ``2^-6`` only adds to the shift. The E4M3 code is formed as the biased exponent and the fraction plus the rounding increment, so the carry of a rounding moves into the exponent by itself and saturation is a comparison of the code with 0x7E.
+Both formats share one shifter. The product is shifted so that the kept bits land in one 8-bit field, which holds the integer for INT8 and the hidden bit with three fraction bits for E4M3. An E4M3 result below ``2^-6`` only adds to the shift. The product is never normalized, because the shift chosen by its top bit absorbs the one-bit difference, and this keeps every exponent addition out of the rounding stage. The rounding stage had 63 ps of slack in synthesis with the exponent arithmetic in it, and none of its paths is now among the worst of the unit. The E4M3 code is formed as the biased exponent and the fraction plus the rounding increment, so the carry of a rounding moves into the exponent by itself and saturation is a comparison of the code with 0x7E.
 
 The packer (``elk_scatter_pack``) holds the lower half of an output group (an even source group) in one register until the upper half arrives, and then writes the entry whole, because the store-data RAM has no write mask. An odd last group is written alone. One register is enough because the groups of one store are read back to back, so the halves of two stores never interleave. The saturation count of the entry is added to the record at the write, and the store completes in the cycle after its last entry write. At commit the record's count is registered and goes to ``CNT_QSAT`` as an event of the next cycle.
 

@@ -24,7 +24,8 @@ module elk_scatter_quant
 
   `include "elk_assert.svh"
 
-  localparam int unsigned EXP_W = 10;  // signed exponent of the exact product, as in the literals
+  localparam int unsigned EXP_W = 10;  // signed exponent of the exact product, as the 10-bit literals
+  localparam int unsigned SHIFT_W = 5;
 
   // INPUT STAGE
   logic                         in_valid_q;
@@ -62,24 +63,22 @@ module elk_scatter_quant
   assign mul_sig  = {1'b1, in_qmul_q[6:0]};
 
   // PRODUCT STAGE
-  logic           [QELEMS-1:0]            prod_sign;
-  logic           [QELEMS-1:0]            prod_nan;
-  logic           [QELEMS-1:0]            prod_inf;
-  logic           [QELEMS-1:0]            prod_zero;
-  logic           [QELEMS-1:0][     15:0] prod_sig;
-  logic           [QELEMS-1:0][EXP_W-1:0] prod_exp;  // exponent of bit 14 of the significand
-  logic           [QELEMS-1:0]            prod_live;  // below vl
+  logic           [QELEMS-1:0]       prod_sign;
+  logic           [QELEMS-1:0]       prod_nan;
+  logic           [QELEMS-1:0]       prod_inf;
+  logic           [QELEMS-1:0]       prod_zero;
+  logic           [QELEMS-1:0][15:0] prod_sig;
+  logic           [QELEMS-1:0]       prod_live;  // below vl
 
-  logic                                   prod_valid_q;
-  logic           [QELEMS-1:0]            prod_sign_q;
-  logic           [QELEMS-1:0]            prod_nan_q;
-  logic           [QELEMS-1:0]            prod_inf_q;
-  logic           [QELEMS-1:0]            prod_zero_q;
-  logic           [QELEMS-1:0][     15:0] prod_sig_q;
-  logic           [QELEMS-1:0][EXP_W-1:0] prod_exp_q;
-  logic           [QELEMS-1:0]            prod_live_q;
-  elk_kv_fmt_e                            prod_fmt_q;
-  elk_quant_tag_t                         prod_tag_q;
+  logic                              prod_valid_q;
+  logic           [QELEMS-1:0]       prod_sign_q;
+  logic           [QELEMS-1:0]       prod_nan_q;
+  logic           [QELEMS-1:0]       prod_inf_q;
+  logic           [QELEMS-1:0]       prod_zero_q;
+  logic           [QELEMS-1:0][15:0] prod_sig_q;
+  logic           [QELEMS-1:0]       prod_live_q;
+  elk_kv_fmt_e                       prod_fmt_q;
+  elk_quant_tag_t                    prod_tag_q;
 
   always_comb begin
     for (int i = 0; i < QELEMS; i++) begin
@@ -96,8 +95,59 @@ module elk_scatter_quant
       prod_inf[i] = !prod_nan[i] && (x_max || mul_inf);
       prod_zero[i] = !prod_nan[i] && !prod_inf[i] && (x_zero || mul_zero);
       prod_sig[i] = {1'b1, x[6:0]} * mul_sig;
-      prod_exp[i] = EXP_W'(x[14:7]) + EXP_W'(in_qmul_q[14:7]) - EXP_W'(254);
       prod_live[i] = QELEM_W'(i) < in_tag_q.elems;
+    end
+  end
+
+  // ALIGNMENT
+  // The shift, overflow and E4M3 exponent field are formed from the exponents beside the
+  // multiplier, once for a product with its top bit set (high) and once without (low), so the
+  // rounding stage only selects by that bit. The product is never normalized, because the
+  // shift absorbs the one-bit difference.
+  logic [QELEMS-1:0][SHIFT_W-1:0] shift_high;
+  logic [QELEMS-1:0][SHIFT_W-1:0] shift_low;
+  logic [QELEMS-1:0]              big_high;
+  logic [QELEMS-1:0]              big_low;
+  logic [QELEMS-1:0][        3:0] field_high;
+  logic [QELEMS-1:0][        3:0] field_low;
+
+  logic [QELEMS-1:0][SHIFT_W-1:0] shift_high_q;
+  logic [QELEMS-1:0][SHIFT_W-1:0] shift_low_q;
+  logic [QELEMS-1:0]              big_high_q;
+  logic [QELEMS-1:0]              big_low_q;
+  logic [QELEMS-1:0][        3:0] field_high_q;
+  logic [QELEMS-1:0][        3:0] field_low_q;
+
+  function automatic logic [SHIFT_W-1:0] clamp_shift(input logic signed [EXP_W-1:0] amount);
+    if (amount < 10'sd0) return '0;
+    if (amount > 10'sd31) return 5'd31;
+    return amount[SHIFT_W-1:0];
+  endfunction
+
+  // The product is P * 2^(e - 14) with P of 16 bits. INT8 puts weight 1 at bit 8 of the shifted
+  // product, E4M3 its leading one at bit 11 (normal) or weight 2^-9 there (subnormal).
+  always_comb begin
+    for (int i = 0; i < QELEMS; i++) begin
+      logic signed [EXP_W-1:0] e;
+      logic        [      7:0] x_exp;
+      x_exp = in_data_q[16*i+7+:8];
+      e = $signed(EXP_W'(x_exp) + EXP_W'(in_qmul_q[14:7]) - EXP_W'(254));
+
+      if (in_fmt_q == KV_INT8) begin
+        shift_high[i] = clamp_shift(10'sd6 - e);
+        shift_low[i]  = shift_high[i];
+        big_high[i]   = (e >= 10'sd7);
+        big_low[i]    = big_high[i];
+        field_high[i] = '0;
+        field_low[i]  = '0;
+      end else begin
+        shift_high[i] = (e >= -10'sd7) ? 5'd4 : clamp_shift(-10'sd3 - e);
+        shift_low[i]  = (e >= -10'sd6) ? 5'd3 : clamp_shift(-10'sd3 - e);
+        big_high[i]   = (e >= 10'sd8);
+        big_low[i]    = (e >= 10'sd9);
+        field_high[i] = (e >= -10'sd7) ? 4'(e + 10'sd8) : 4'd0;
+        field_low[i]  = (e >= -10'sd6) ? 4'(e + 10'sd7) : 4'd0;
+      end
     end
   end
 
@@ -116,52 +166,46 @@ module elk_scatter_quant
       prod_inf_q  <= prod_inf;
       prod_zero_q <= prod_zero;
       prod_sig_q  <= prod_sig;
-      prod_exp_q  <= prod_exp;
       prod_live_q <= prod_live;
+      shift_high_q <= shift_high;
+      shift_low_q  <= shift_low;
+      big_high_q   <= big_high;
+      big_low_q    <= big_low;
+      field_high_q <= field_high;
+      field_low_q  <= field_low;
       prod_fmt_q  <= in_fmt_q;
       prod_tag_q  <= in_tag_q;
     end
   end
 
   // ROUNDING STAGE
-  // Both formats round the same way. The significand is shifted right so that the kept bits
-  // land in bits 15:8, an integer for INT8 and {0000, hidden bit, 3 fraction bits} for E4M3,
-  // with bit 7 as the guard bit.
+  // Both formats round the same way. The kept bits land in bits 31:24 of the shifted product,
+  // an integer for INT8 and {0000, hidden bit, 3 fraction bits} for E4M3, with bit 23 as the
+  // guard bit.
   logic [QELEMS-1:0][7:0] result;
   logic [QELEMS-1:0]      sat;
 
   always_comb begin
     for (int i = 0; i < QELEMS; i++) begin
-      logic        [     15:0] sig;
-      logic signed [EXP_W-1:0] unbiased;
-      logic signed [EXP_W-1:0] biased;
-      logic signed [EXP_W-1:0] amount_wide;
-      logic        [      4:0] amount;
-      logic        [     31:0] shifted;
-      logic        [      7:0] kept;
-      logic                    round_up;
-      logic                    too_big;
-      logic        [      8:0] int_mag;
-      logic        [      6:0] int_lim;
-      logic        [      7:0] code;
+      logic               high;
+      logic [SHIFT_W-1:0] amount;
+      logic               too_big;
+      logic [        3:0] field;
+      logic [       31:0] shifted;
+      logic [        7:0] kept;
+      logic               round_up;
+      logic [        8:0] int_mag;
+      logic [        6:0] int_lim;
+      logic [        7:0] code;
 
-      // normalize
-      sig      = prod_sig_q[i][15] ? prod_sig_q[i] : {prod_sig_q[i][14:0], 1'b0};
-      unbiased = $signed(prod_exp_q[i]) + $signed({{(EXP_W - 1) {1'b0}}, prod_sig_q[i][15]});
-      biased   = unbiased + 10'sd7;
-
-      // shift amount
-      if (prod_fmt_q == KV_INT8) begin
-        amount_wide = 10'sd7 - unbiased;
-        too_big     = (unbiased >= 10'sd7);
-      end else begin
-        amount_wide = (biased < 10'sd1) ? 10'sd5 - biased : 10'sd4;
-        too_big     = (biased >= 10'sd16);
-      end
-      amount   = (amount_wide > 10'sd31) ? 5'd31 : amount_wide[4:0];
+      // select by the top bit
+      high     = prod_sig_q[i][15];
+      amount   = high ? shift_high_q[i] : shift_low_q[i];
+      too_big  = high ? big_high_q[i] : big_low_q[i];
+      field    = high ? field_high_q[i] : field_low_q[i];
 
       // align and round
-      shifted  = {sig, 16'd0} >> amount;
+      shifted  = {prod_sig_q[i], 16'd0} >> amount;
       kept     = shifted[31:24];
       round_up = shifted[23] && ((|shifted[22:0]) || shifted[24]);
 
@@ -170,7 +214,7 @@ module elk_scatter_quant
       int_lim  = (too_big || int_mag > 9'd127) ? 7'd127 : int_mag[6:0];
 
       // E4M3
-      code     = {biased[3:0] & {4{biased >= 10'sd1}}, kept[2:0]} + 8'(round_up);
+      code     = {field, kept[2:0]} + 8'(round_up);
 
       // specials and saturation
       if (prod_fmt_q == KV_INT8) begin
