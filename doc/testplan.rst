@@ -268,7 +268,7 @@ These tests follow the specification's ``QSCATTER`` and Quantization sections an
    * - ``qscatter_flush``
      - R28. Forty-eight rounds. Context 0 has a gather on a block whose table line answers after 700 cycles with the entry invalid, then a load of four registers and four ``QSCATTER`` of them in both formats. The load's latency steps by one cycle a round from 40 cycles before the walk to 7 after it, so the flush meets ``QSCATTER`` groups at every point in the converter and packer, and some rounds have an odd ``vl``. The test prints the cycle of the interrupt against the load's last R beat in every round, and fails unless the interrupt comes before that beat in some rounds and after it in others. Context 1 has a load that returns just before, just after or well after the walk, then twenty ``QSCATTER``, which take store-data entries as the flush frees them. The record is the block-table fault, context 0's ring is untouched, context 1's ring matches the model byte for byte, ``CNT_QSAT`` counts context 1's elements only, and no round hangs.
    * - ``qscatter_sat``
-     - R31. One register a case, quantized and followed by a read of ``CNT_QSAT`` against the model: INT8 127, -127, 126.5, 127.5, -127.5, 128, 1000, NaN and infinity with ``qm`` 1.0, 63.5 and 63.75 with ``qm`` 2.0, E4M3 448, 464, 466, 472, 480, NaN, infinity and subnormal results, infinity times zero, saturating elements past ``vl``, and a whole register of saturating products. Then two saturating ``QSCATTER`` behind a gather whose walk takes 1,500 cycles and faults must count nothing, and count once when sent again after ``RESUME``.
+     - R31. One register a case, quantized and followed by a read of ``CNT_QSAT`` against the model: INT8 127, -127, 126.5, 127.5, -127.5, 128, 1000, NaN and infinity with ``qm`` 1.0, 63.5 and 63.75 with ``qm`` 2.0, E4M3 448, 464, 466, 472, 480, NaN, infinity and subnormal results, infinity times zero, saturating elements past ``vl``, and a whole register of saturating products. Every pair of the special-case table also goes through the design in both formats, grouped by multiplier, with 24 registers of random values between ``2^-15`` and ``2^10`` under four multipliers, compared with the model byte for byte. Then two saturating ``QSCATTER`` behind a gather whose walk takes 1,500 cycles and faults must count nothing, and count once when sent again after ``RESUME``.
    * - ``qscatter_ring``
      - The ring wrap at every byte offset from 1 to ``2 * GB + 1`` before the ring end with ``vl = RB / 2``, odd lengths running round a ring of 64 bytes with ``SCATTER`` between, and a ring laid over a page whose slots a younger ``GATHER`` reads back. Traps, each with a younger ``QSCATTER`` that must not run: ``vl = 0``, ``vl = RB / 2 + 1``, ``qf`` 0 and 3 (illegal), base or size not a multiple of 64, size 0, pointer equal to the size and, in the large build, size below ``vl`` (ring misalignment naming the ring). An odd write pointer must not trap.
    * - ``rand_release``

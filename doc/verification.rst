@@ -311,7 +311,7 @@ Each test runs on fixed seeds, the large build first and then the small one.
    * - ``qscatter_flush``
      - Review row R28. A flush that meets context 0's ``QSCATTER`` groups at every point of the converter while context 1's ``QSCATTER`` takes the freed store-data entries
    * - ``qscatter_sat``
-     - Review row R31. ``CNT_QSAT`` after each of the edge values, and nothing counted for a squashed ``QSCATTER``
+     - Review row R31. ``CNT_QSAT`` after each of the edge values, and nothing counted for a squashed ``QSCATTER``. Every pair of the special-case table and random registers also go through the design in both formats. With the model's ties rounded away from zero, the run failed on 63 bytes
    * - ``qscatter_ring``
      - Ring wraps inside an output group at every offset, odd lengths and pointers, a read back by ``GATHER``, the illegal ``vl`` and format values and every ring misalignment
 

@@ -43,6 +43,29 @@ virtual class elk_test;
                "%s: ctx %0d trapped in the model (%s)", name, c, env.model.ctx[c].trap.show()));
   endfunction
 
+  // The QSCATTER special cases are pairs of BF16 codes, one a line, followed by a note.
+  function void read_quant_cases(ref bf16_t sources[$], ref bf16_t multipliers[$]);
+    string path = "dv/tests/cases/quant_special.txt";
+    string line;
+    int source;
+    int multiplier;
+    int cases;
+    void'($value$plusargs("quant_cases=%s", path));
+    cases = $fopen(path, "r");
+    if (cases == 0) begin
+      env.fail($sformatf("cannot read %s", path));
+      return;
+    end
+    while ($fgets(line, cases) > 0) begin
+      if ($sscanf(line, "%h %h", source, multiplier) != 2) continue;
+      sources.push_back(16'(source));
+      multipliers.push_back(16'(multiplier));
+    end
+    $fclose(cases);
+    $display("%s: %0d special QSCATTER cases from %s", name, sources.size(), path);
+    if (sources.size() == 0) env.fail($sformatf("no cases in %s", path));
+  endfunction
+
   task finish();
     env.wait_idle();
     env.check_all();

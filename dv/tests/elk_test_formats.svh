@@ -117,28 +117,11 @@ class elk_test_formats extends elk_test;
     end
   endfunction
 
-  // The special cases are pairs of BF16 codes, one a line, followed by a note.
   function void quant_cases(int fd);
-    string path = "dv/tests/cases/quant_special.txt";
-    string line;
-    int source;
-    int multiplier;
-    int count = 0;
-    int cases;
-    void'($value$plusargs("quant_cases=%s", path));
-    cases = $fopen(path, "r");
-    if (cases == 0) begin
-      env.fail($sformatf("cannot read %s", path));
-      return;
-    end
-    while ($fgets(line, cases) > 0) begin
-      if ($sscanf(line, "%h %h", source, multiplier) != 2) continue;
-      quant_line(fd, 16'(source), 16'(multiplier));
-      count++;
-    end
-    $fclose(cases);
-    $display("formats: %0d special QSCATTER cases from %s", count, path);
-    if (count == 0) env.fail($sformatf("no cases in %s", path));
+    bf16_t sources[$];
+    bf16_t multipliers[$];
+    read_quant_cases(sources, multipliers);
+    foreach (sources[i]) quant_line(fd, sources[i], multipliers[i]);
   endfunction
 
   // Sources cover the INT8 range after a multiplier near 64 and the E4M3 range after one near 1.

@@ -319,6 +319,54 @@ class elk_test_qscatter extends elk_test_directed;
              env.model.qsat - start_count, env.model.qsat);
   endtask
 
+  // The special-case table, grouped by multiplier, and random registers of moderate values go
+  // through the design in both formats, and memory is compared with the model.
+  task conversion_sweep();
+    bf16_t sources[$];
+    bf16_t multipliers[$];
+    bf16_t groups[bf16_t][$];
+    bf16_t scales[4] = '{
+        ONE,
+        16'h3e00,
+        to_bf16(random_real(0.5, 2.0)),
+        to_bf16(random_real(32.0, 128.0))
+    };
+    bit [63:0] words[$];
+    longint unsigned addr = kernels[0].region + 'hb1_0000;
+    int loads = 0;
+    read_quant_cases(sources, multipliers);
+    foreach (sources[i]) groups[multipliers[i]].push_back(sources[i]);
+    foreach (groups[qm])
+      for (int first = 0; first < groups[qm].size(); first += REG_BYTES / 2) begin
+        int last = (first + REG_BYTES / 2 < groups[qm].size()) ? first + REG_BYTES / 2 - 1 :
+          groups[qm].size() - 1;
+        bf16_t chunk[$] = groups[qm][first:last];
+        bf16_t values[];
+        register_of(chunk, values);
+        poke_bf16(addr + REG_BYTES * loads, values);
+        words.push_back(enc_cfg_vl(chunk.size(), KV_INT8));
+        words.push_back(enc_load(0, 1, addr + REG_BYTES * loads));
+        words.push_back(enc_qscatter(0, 1, KV_INT8, qm));
+        words.push_back(enc_qscatter(0, 1, KV_FP8, qm));
+        loads++;
+      end
+
+    words.push_back(enc_cfg_vl(REG_BYTES / 2, KV_INT8));
+    for (int i = 0; i < 24; i++) begin
+      bf16_t values[] = new[REG_BYTES / 2];
+      foreach (values[e]) values[e] = {1'($urandom), 8'($urandom_range(136, 112)), 7'($urandom)};
+      poke_bf16(addr + REG_BYTES * loads, values);
+      words.push_back(enc_load(1, 1, addr + REG_BYTES * loads));
+      words.push_back(enc_qscatter(1, 1, KV_INT8, scales[i%4]));
+      words.push_back(enc_qscatter(1, 1, KV_FP8, scales[i%4]));
+      loads++;
+    end
+    env.issue_all(0, words);
+    finish();
+    $display("%s: %0d registers of special and random values in both formats, model CNT_QSAT %0d",
+             name, loads, env.model.qsat);
+  endtask
+
   task saturation();
     bf16_t int8_edges[$] = '{
         16'h42fe,
@@ -379,6 +427,8 @@ class elk_test_qscatter extends elk_test_directed;
     count_case("E4M3 times infinity", KV_FP8, 16'h7f80, infinities, infinities.size());
     count_case("INT8 times NaN", KV_INT8, 16'hff81, infinities, infinities.size());
     count_case("E4M3 times zero", KV_FP8, 16'h0000, infinities, infinities.size());
+
+    conversion_sweep();
 
     // Saturating elements past vl count nothing
     for (int e = 0; e < 8; e++) beyond.push_back(16'h3f80);
