@@ -428,7 +428,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - On seeds 1 to 3 of both builds the interrupt fell from about 30 cycles before the load's last beat to between 33 and 42 cycles after it, over the 48 rounds
    * - ``qscatter_sat``, ``qscatter_ring``
      - pass
-     - Seeds 1 to 3 of both builds. ``CNT_QSAT`` matched the model after every case, and the squashed ``QSCATTER`` counted nothing. Whether ``cover_qscatter_wrap_in_group`` is hit is read from a coverage run, which we have not made
+     - Seeds 1 to 3 of both builds. ``CNT_QSAT`` matched the model after every case, and the squashed ``QSCATTER`` counted nothing. The coverage runs include the five ``QSCATTER`` tests, and ``qscatter_ring`` is meant to hit ``cover_qscatter_wrap_in_group``, but we have not made a coverage run with them
    * - ``rand_release`` with ``QSCATTER``
      - pass
      - On seeds 1 to 3 the model ran 209 to 261 ``QSCATTER`` in the large build and 81 to 122 in the small one, and ``CNT_QSAT`` matched it at the end of every phase
