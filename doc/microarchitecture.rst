@@ -353,7 +353,7 @@ Free list
 - speculative, allocated to an instruction whose mapping is not committed,
 - deferred, released while it was still held.
 
-The 32 registers of each committed map have none of these bits. Every register also records the context that last took it, and at reset the context whose map holds it. The four slots hold registers ready for allocation, and an instruction takes its destinations from them. Each cycle the slots are compacted after the allocation and refilled from the free vector with the two lowest and the two highest free registers, found by ``x & -x`` on the vector and on its reverse. Two find-first stages in series give four distinct registers, since a high pick counts only above the second low pick. When fewer than four registers are free, refills come one or two at a time. Because the refill reads the registered free vector, a register released in one cycle can be allocated two cycles later at the earliest.
+The 32 registers of each committed map have none of these bits. Every register also records the context that last took it, and at reset the context whose map holds it. The four slots hold registers ready for allocation, and an instruction takes its destinations from them. Each cycle the slots are compacted after the allocation and refilled from the free vector with the two lowest and the two highest free registers, found by a prefix scan from each end that marks where the first and the second free register have been passed. The scans are log-depth ORs, and the one-hot picks are the positions where those marks first rise. A high pick counts only above the second low pick, so the third pick needs three free registers and the fourth four, and the scans give those counts as well. When fewer than four registers are free, refills come one or two at a time. Because the refill reads the registered free vector, a register released in one cycle can be allocated two cycles later at the earliest.
 
 A map commit clears the speculative bit of ``map_i.pdst`` and releases ``map_i.pold``. A flush releases the speculative registers owned by the context, after the map commit of the same cycle. This covers the registers of instructions in the rename register, in commit's pipeline and in the reorder buffer alike. A released register that is held becomes deferred, and a deferred register goes to the free vector in the cycle after it is seen unheld. A register is held while any of these is true (see Reader counts below):
 
@@ -396,7 +396,7 @@ Every physical register has an eight-bit reader count and an uncommitted bit.
 
 The architecture counts pending MAC and ALU writes instead of the uncommitted bit. Those writes end before the completion and so before the commit, and holding the register to the commit also keeps a committed result in place until its commit event, which the testbench's commit monitor compares against the model. Decrementing at completion rather than after the last group of each source costs the few cycles from the last read to the completion.
 
-Each count compares its register number with the nine sources of the renamed instruction and the nine of each ``read_done`` port, 45 comparisons a register. The reorder buffer keeps 81 bits of sources in each entry of the large build.
+Each count compares its register number with the nine sources of the renamed instruction and the nine of each ``read_done`` port, 45 comparisons a register. The matches are summed in pairs, level by level, rather than in a chain of increments. The reorder buffer keeps 81 bits of sources in each entry of the large build.
 
 The matches of the four ``read_done`` ports are summed into a six-bit decrement register, and the count takes it off in the next cycle together with that cycle's increment. With the compares, the sum and the count update in one cycle, the path from ``read_done_valid_i`` into the counts missed the clock. Because the decrement is late and the increment is not, a count is never below the number of readers still running, so a register is never released early. It is released at most one cycle later than it would be with the same-cycle decrement. The hold is taken from the count register alone, which already includes any decrement in flight.
 
@@ -1083,9 +1083,9 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - 11
      - token chain of the step's context, the first group taken as it is and later groups added in FP32
    * - 12
-     - INT8 K scale multiplied and rounded into a product register
+     - INT8 K scale multiplied into a significand product register
    * - 13
-     - score buffer write, the buffer ready after the token's last score
+     - the product rounded to FP32 and written to the score buffer, the buffer ready after the token's last score
 
 .. list-table::
    :header-rows: 1
@@ -2160,7 +2160,7 @@ Whole block
 
 ``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. The criterion for the clock is the layout estimate after repair, which synthesis gives in its closing note and ``make synth`` prints as the estimated slack. The slack under an ideal clock is information only. The small build's layout met setup by +230 ps at the slow corner with the same MAC accumulate stage that missed the ideal clock by 344 ps in its synthesis, and the present layout met it by +169.7 ps after an ideal-clock miss of 631 ps (see Layout of the small build), so repair closes far more than a tenth of the period.
 
-On the design before the change of the scheduler's table search, ``make synth`` gives 2,923,729 cells, 542,243 of them registers, 88 macros and 447,428 um2 of cell area, of which the sixteen MAC lanes take 1,875,360 cells and 329,680 registers and the sixteen ALU lanes 126,176 cells. The layout estimate misses the clock by 72 ps, on the table search of the scheduler (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). Under the ideal clock the worst slack is -297.2 ps, and all of the 2,000 worst endpoints are in the MAC array, the worst a lane's ``mid_q`` into ``acc_q``, the accumulate stage. The run took about 7 minutes on six threads and peaked at 9.0 GB.
+On the design before the change of the scheduler's table search, ``make synth`` gave 2,923,729 cells, 542,243 of them registers, 88 macros and 447,428 um2 of cell area, of which the sixteen MAC lanes take 1,875,360 cells and 329,680 registers and the sixteen ALU lanes 126,176 cells. The layout estimate misses the clock by 72 ps, on the table search of the scheduler (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). Under the ideal clock the worst slack is -297.2 ps, and all of the 2,000 worst endpoints are in the MAC array, the worst a lane's ``mid_q`` into ``acc_q``, the accumulate stage. The run took about 7 minutes on six threads and peaked at 9.0 GB.
 
 The latest path of the estimate moved between units from run to run as the design changed. We made four runs of the whole block in the course of the changes below, each on a design a few lines away from the one before.
 
@@ -2179,11 +2179,23 @@ The latest path of the estimate moved between units from run to run as the desig
    * - also with the narrowed rename and dispatch registers and the index views
      - -127
      - the translator's ``pin_other_idx_q`` through the victim pick into ``pin_other_q``
-   * - also with the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder (present)
+   * - also with the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder
      - -72
      - the scheduler's table search, ``cur_index_q`` into ``next_index_q``
+   * - also with the table search on a mask and rename's late reader decrement
+     - -163
+     - commit's ``read_done_q`` into a reader count's ``down_q``, through a chain of 36 increments
+   * - also with the matches of a reader count summed in pairs
+     - -184
+     - the free list's ``free_q`` into ``cand_count_q``, through two find-first carry chains in series
+   * - also with the refill picks found by prefix scans
+     - -107
+     - the MAC array's ``slot_q`` into the score buffer's ``scaled_q``, the INT8 K scale multiplied and rounded in one cycle
+   * - also with the K-scaled score rounded in the write cycle (present)
+     - -159
+     - a head's reduced group sum (``sum_o``) into the score buffer's token chain (``select_q``)
 
-Each of the first three paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, and the translator's one-hot victim test, see Block-table translator), and the next run found another. The scheduler's table search has since been changed (see Scheduler table search), and the whole block has not been synthesized again.
+Each of the first seven paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, and the score buffer's rounding stage), and the next run found another. The token chain of the last run is the path that the section Failing paths above describes, with its suggested fix. On the present design ``make synth`` gives 2,928,970 cells, 543,786 of them registers, and 448,191 um2 of cell area, misses the clock by 159 ps by the estimate and by 373.1 ps under the ideal clock (the score buffer's token chain), in under 5 minutes on six threads and about 11 GB.
 
 The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 92 ps by its estimate, from a front-end counter's low bit into its top bit, and by 631.0 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 
