@@ -48,6 +48,7 @@ Elkhorn-VPU is an out-of-order vector unit for language-model decode attention. 
 - MAC lane accumulators read and written one row a cycle, with the rescale, clear and readout streamed a row a step.
 - Hardware block-table translation through a 64-entry fully associative cache tagged by sequence and logical block, with four walks in flight, next-line fetch and invalidate by sequence, then page-split bursts, 64 read tags and a read reorder buffer allocated at grant.
 - Ring-buffer scatter with wrap inside a burst, write combining of committed bytes, and store-to-gather ordering in both directions.
+- Quantize-on-write: `QSCATTER` converts BF16 tokens to INT8 or FP8 E4M3 on their way to the ring, at the source read rate, and counts saturated elements at commit.
 - Credit-aware weighted fair queueing over bytes, and a two-level arbitration table mode.
 - Precise traps on block-table fault, bounds, ring misalignment and illegal instructions, imprecise bus errors, and restart by instruction number.
 - Lane-group clock enables, idle retention requests and an AMBA Q-channel.
