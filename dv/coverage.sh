@@ -26,65 +26,29 @@ done
 for file in "$waivers" dv/tb/tb_large.f; do
   [[ -f $file ]] || fail "$file not found"
 done
-rm -rf "$out"/*.dat "$out"/run "$out"/annotate
+rm -rf "$out"/*.dat "$out"/run "$out"/annotate "$out"/obj_*/verilated "$out"/obj_*/built
 mkdir -p "$out/run"
 
-# Lint and style warnings belong to the lint target, so they do not stop the build. Each model
-# runs on one thread because the runs go in parallel, and every run starts from random register
-# and memory contents drawn from the seed.
-vflags=(--binary --timing --coverage-line --coverage-user --assert -O3 -Wno-fatal -Wno-lint
-  -Wno-style --x-initial unique --x-assign unique)
-runflags=(+verilator+error+limit+1000000 +verilator+seed+"$SEED" +verilator+rand+reset+2)
-
-throttle() {
-  while (($(jobs -rp | wc -l) >= JOBS)); do
-    wait -n || true
-  done
-}
-
-build() {
-  local name=$1 list=$2 top=$3 jobs=$4
-  rm -f "$out/obj_$name/built"
-  verilator "${vflags[@]}" --build-jobs "$jobs" -f "$list" --top-module "$top" -Mdir "$out/obj_$name" \
-    -o "V$top" -CFLAGS -O1 >"$out/run/build_$name.log" 2>&1 && touch "$out/obj_$name/built"
-}
-
-run() {
-  local name=$1 exe=$2
-  shift 2
-  "$exe" "${runflags[@]}" +verilator+coverage+file+"$out/$name.dat" "$@" >"$out/run/$name.log" 2>&1
-}
-
-# BUILDS
+# BUILDS AND RUNS
+# One make schedules the compiles and the runs, so a unit's runs start while the top level is
+# still compiling.
 units=()
 for list in dv/unit/*/tb_large.f; do
   units+=("$(basename "$(dirname "$list")")")
 done
 ((${#units[@]} > 0)) || fail "no unit testbenches found"
-build top dv/tb/tb_large.f tb_elk "$JOBS" &
-for unit in "${units[@]}"; do
-  throttle
-  build "$unit" "dv/unit/$unit/tb_large.f" "tb_$unit" 1 &
-done
-wait
+make --no-print-directory -k -j"$JOBS" -f dv/coverage.mk OUT="$out" SEED="$SEED" UNITS="${units[*]}" \
+  TOP_TESTS="$(echo $top_tests)" || true
 for name in top "${units[@]}"; do
   [[ -f $out/obj_$name/built ]] || fail "build of $name failed, see $out/run/build_$name.log"
 done
-
-# RUNS
 runs=()
 for test in $top_tests; do
-  throttle
-  mkdir -p "$out/run/top-$test"
-  run "top-$test" "$out/obj_top/Vtb_elk" +test="$test" +outdir="$out/run/top-$test" &
   runs+=("top-$test")
 done
 for unit in "${units[@]}"; do
-  throttle
-  run "unit-$unit" "$out/obj_$unit/Vtb_$unit" &
   runs+=("unit-$unit")
 done
-wait
 
 # A failing test is reported and its coverage still counts, because the test target is where
 # it fails. A run that leaves no coverage file fails the check.
