@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 work=${MUTANT_DIR:-build/mutants}
 limit=${MUTANT_TIMEOUT:-300}
+parallel=${MUTANT_JOBS:-$(nproc)}
 results=$work/results.tsv
 waivers=${MUTANT_WAIVERS:-dv/mutants/waivers.tsv}
 
@@ -49,22 +50,34 @@ first_fault() {
   grep -m1 '^FAIL\|^ERROR\|: error:\|[Ff]atal' "$1/build/test/$2.log" 2>/dev/null | cut -c1-110
 }
 
+throttle() {
+  while (($(jobs -rp | wc -l) >= parallel)); do
+    wait -n || true
+  done
+}
+
 # BASELINES
 # Every test runs once on the unchanged copy. A test that fails there gives no verdict.
 declare -A baseline
 tests=$(awk -F'\t' -v ids=" $(echo $ids) " '!/^#/ && index(ids, " " $1 " ") { print $6 }' "$table" | sort -u)
 fresh_copy "$work/base"
 for test in $tests; do
-  baseline[$test]=$(run_in "$work/base" "$test")
+  throttle
+  run_in "$work/base" "$test" >"$work/base/$test.verdict" &
+done
+wait
+for test in $tests; do
+  baseline[$test]=$(cat "$work/base/$test.verdict")
   printf 'baseline %-24s %s\n' "$test" "${baseline[$test]}"
 done
 
 # MUTANTS
-printf 'id\tfile\tline\ttest\tverdict\tdetail\n' >"$results"
-for id in $ids; do
+# Each mutant runs in its own copy, so they run side by side and their rows are joined in table
+# order afterwards.
+mutate() {
+  local id=$1 file line old new test dir detail= verdict
   IFS=$'\t' read -r _ file line old new test < <(awk -F'\t' -v id="$id" '$1 == id' "$table")
   dir=$work/$id
-  detail=
   if [[ -z ${file:-} ]]; then
     verdict="no such row"
   elif [[ $(sed -n "${line}p" "$file") != "$old" ]]; then
@@ -90,9 +103,23 @@ for id in $ids; do
     fi
     [[ -n $detail ]] || detail=$(first_fault "$dir" "$test")
   fi
-  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$verdict" "$detail" >>"$results"
+  printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$test" "$verdict" "$detail" >"$work/$id.row"
   printf '%-4s %-42s %-18s %s\n' "$id" "$file:$line" "$test" "$verdict"
-  file=
+}
+
+for id in $ids; do
+  rm -f "$work/$id.row"
+  throttle
+  mutate "$id" &
+done
+wait
+printf 'id\tfile\tline\ttest\tverdict\tdetail\n' >"$results"
+for id in $ids; do
+  if [[ -f $work/$id.row ]]; then
+    cat "$work/$id.row" >>"$results"
+  else
+    printf '%s\t\t\t\tno result\t\n' "$id" >>"$results"
+  fi
 done
 
 # SUMMARY
@@ -100,4 +127,4 @@ echo
 column -t -s $'\t' "$results"
 echo
 cut -f5 "$results" | tail -n +2 | sort | uniq -c
-! cut -f5 "$results" | grep -qx 'survived\|time-out'
+! cut -f5 "$results" | grep -qx 'survived\|time-out\|no result'
