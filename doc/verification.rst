@@ -448,6 +448,70 @@ A survivor gets a new test in its unit's testbench, with expected values from th
    MUTANT_DIR=build/mutants dv/mutants/run.sh m25
    eqy -f dv/formal/elk_mac_out_m25.eqy -d build/eqy/m25
 
+Continuous integration
+----------------------
+
+``.ci/run`` installs NumPy and ml-dtypes into ``build/venv`` and then runs ``make lint``, ``make test``, ``make elab``, ``make mutants``, ``make formal`` and ``make coverage`` on a clean clone. It needs nothing from the user's home folder. The proofs start first, in the background, because each is a single solver process, which we saw stay under 1.5 GB. They run beside lint, test, elab and mutants, and the script waits for them and prints their log before coverage starts. A failed proof fails the run as before. Every step prints its wall time.
+
+The other steps use every core:
+
+- Lint runs the two builds side by side.
+- The mutants run side by side, each in its own copy of the RTL, and their rows are joined in table order at the end. The baselines run the same way first.
+- Coverage is one make (``dv/coverage.mk``) that verilates the top-level testbench and the eleven unit testbenches, compiles them and runs them. The compiles of every model take their slots from the same job server, so the compilers on the machine never outnumber the jobs, and a unit's runs start while the top level is still compiling.
+
+Verilator splits the generated C++ at 4,000 statements a file and 400 a function. Before, single compiler processes reached 5.6 GB and 2.5 GB, and the step had to drop to six jobs. Now the top level is about 2,100 files, and the largest of them (53 files of about 3.5 MB) each take 9 to 17 s and 1.25 GB at ``-O1``, against 4.6 s and 0.54 GB at ``-O0``. Code that runs once is compiled at ``-O0`` and the rest at ``-O1``. We kept ``-O1`` for the rest because the 27 top-level coverage runs take about 600 s of processor time at that level, while ``-O0`` saves only about 5 s on each of those 53 files and nothing we could measure on the others, whose compile is mostly the load of the precompiled header (0.5 s a file). The coverage figures are unchanged (99.2% of lines, 97.8% of branches, 124 cover points hit and one missed).
+
+The table gives each step alone on eight cores, and the coverage step twice. The machine's used memory is MemTotal less MemAvailable, sampled every second, and our own peak is the summed resident size of the step's processes, which counts shared pages once for each process. Other engineers' simulations, equivalence checks and builds ran on the same machine throughout (load average 15 to 50), so the times are longer than on a quiet machine and the machine figures include their memory.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 14 18
+
+   * - Step
+     - Wall time
+     - Machine used before
+     - Machine peak
+     - Own peak
+     - Processor time
+   * - ``make -j formal``
+     - 204 s
+     - 0.7 GB
+     - 7.3 GB
+     - not sampled
+     - about 470 s
+   * - ``make lint`` (one build at a time)
+     - 90 s
+     - 3.4 GB
+     - 12.7 GB
+     - 2.2 GB
+     - 90 s
+   * - ``make test``
+     - 304 s
+     - 0.7 GB
+     - 11.8 GB
+     - 6.5 GB
+     - 1,400 s
+   * - ``make elab``
+     - 4 s
+     - 12.0 GB
+     - 12.7 GB
+     - 0.2 GB
+     - 4 s
+   * - ``make mutants``
+     - 156 s
+     - 10.2 GB
+     - 18.2 GB
+     - 5.4 GB
+     - 482 s
+   * - ``make coverage``
+     - 892 s, 1,172 s
+     - 2.0 GB, 12.6 GB
+     - 13.4 GB, 19.1 GB
+     - not sampled, 8.5 GB
+     - not sampled, 3,871 s
+
+The proofs took 203 s (``qos_weights``), 161 s (``qos``), 103 s (``qos_table``) and 4 s (``gather``) when run alone. None of their depths or scopes was changed. The formal step is therefore not the one that bounds the run. Coverage is, and within it the top level's model: its verilation is one thread of about 2.5 minutes (5.7 minutes in the second run, when the machine was busier), and its 2,100 files are most of the step's compile. The steps above add up to 24 to 29 minutes, with the proofs run beside the tests rather than after them. Without other jobs, 3,871 s of processor time on eight cores would make the coverage step about eight minutes, which we have not measured. We have not timed the whole ``.ci/run`` since these changes.
+
 Netlist sign-off
 ----------------
 
