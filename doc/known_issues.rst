@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- The large build misses 360 MHz by the layout estimate, the criterion for the clock. ``make synth`` of the present design (2,923,729 cells) misses by 72 ps, on the scheduler's table search (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). The latest path moved between units from run to run: four runs during the last changes missed by 10, 65, 127 and 72 ps, in the MAC lane's forwarding select, the front end's configuration state, the translator's pin records and the scheduler's table, and each of the first three was fixed in the RTL before the next run (microarchitecture, Timing, Whole block). The scheduler's table search has not been changed. Under an ideal clock the worst slack is -297.2 ps, every one of the 2,000 worst endpoints in the MAC array's accumulate stage. That figure is information only, because the small build's layouts closed larger ideal-clock misses of the same stage.
+- The large build misses 360 MHz by the layout estimate, the criterion for the clock. ``make synth`` of the present design (2,928,970 cells, without quantize-on-write) misses by 159 ps, from a head's reduced group sum (``u_mac.g_head[2].u_reduce.sum_o``) into the score buffer's token chain (``u_score.select_q``). The latest path moved between units from run to run: eight runs during the last changes missed by 10, 65, 127, 72, 163, 184, 107 and 159 ps, and each of the first seven paths was fixed in the RTL before the next run (microarchitecture, Timing, Whole block). The best run, -107 ps, was on the design before the score buffer's rounding stage. The token chain adds a group sum to its context's partial sum in one cycle, and its suggested fix (two tokens interleaved through a two-stage adder) has not been built. Under an ideal clock the worst slack is -373.1 ps, all in the MAC array. That figure is information only, because the small build's layouts closed larger ideal-clock misses of the same array.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - The layout, its routed netlist's sign-off and the whole small build's synthesis are of the design before three later changes: the front end's queue head registers, the translator's one-hot victim test and the one prefix adder in the shared package. On that design ``make pnr`` routes all 1,285,920 nets with no router DRC violation and meets setup and hold at both corners (+169.7 ps setup at the slow corner, +3.8 ps hold at the fast one, ``make pnr-report``), and the routed netlist passes the smoke test and the reset check (``make signoff-smoke``, ``make signoff-reset``). The present design has not been laid out.
 - The routed netlist of the small build is not proved equal to its RTL in full. ``make signoff-equiv-units`` on the present layout proves the front end, commit, issue, gather, scheduler, scatter, register file and power units, the translator, the four ALU lanes, the vector ALU with its lanes as boxes, the MAC array with its lanes as boxes and the top with the units as boxes (the top with the checker's control rule off). Rename gave no answer in 600 s while the continuous-integration run shared the machine, and a second run with 2,400 s had no answer after 30 minutes. Before the early register release rename proved in 16 s, so its reader counts are the likely reason. The first of the four MAC lane copies is proved (362 s, 1.9 GB), and the proofs of the other three did not finish in the run that gave these figures. The whole flat routed netlist of an earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``), so the proof is split by module.
@@ -14,7 +14,7 @@ Failing tests and missed targets
 Weaknesses and open points
 --------------------------
 
-- ``.ci/run`` took 50 minutes on a clean clone on eight cores, past the thirty minutes we aim at, with the equivalence checks of the layout running beside it. Its coverage builds reached about 20.5 GB at eight jobs, because the top level's model compiles on as many jobs as the unit models built beside it, so ``.ci/run`` now gives the coverage step six jobs at most. That setting has not yet been timed in a whole run. The longest single step is the compile of the MAC array's coverage model on one thread.
+- Quantize-on-write has not been through whole-block synthesis, layout or the equivalence check. The scatter unit synthesized alone for the large build grew from 39,354 to 59,909 cells and meets the layout estimate by 13 ps, and its ideal-clock slack of -69.9 ps is on the unchanged ring-address path ``u_merge.r_off_q`` to ``d_addr_b_q``.
 - At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. In the run at 100 to 250 cycles (0.920, ``make top-large-attn_perf``) decode still waits for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
