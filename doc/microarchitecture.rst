@@ -2227,7 +2227,7 @@ The ports are timed against ``port_clk``, a clock of the same period whose sourc
 
 The estimates of placement, clock tree synthesis and global routing now use the extraction rules of the final step, where they used the platform's layer values alone (see Tools, Layout). With the layer values the estimate put the fast-corner clock tree later than extraction did. A path between two registers loses only the change in skew, but an output is timed against the fixed latency of ``port_clk`` and loses the whole shift. Hold repair of the last layout therefore found every endpoint met by its margin after global routing (+10.0 ps in the table below), left the outputs alone, and extraction found them short. A macro pin fed by a long wire lost a few picoseconds in the same way. The requirement, the uncertainty and the port delays are unchanged. With the extraction rules, hold repair after clock tree synthesis found 1,363 failing endpoints, down to -119.3 ps, among them outputs such as ``m_axi_bready_o`` and the data pins of the register-file macros, and padded all of them.
 
-The present layout ran on the design with the early register release, the translator's pins held per gather, the narrowed rename and dispatch registers and the index views of arrays whose depth is not a power of two. It precedes the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder, which synthesis and the unit tests have seen but no layout has. Its synthesis gives 1,167,647 cells, 237,825 of them registers, in 173,332 um2 of cell area. Timing is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
+The present layout ran on the design with the scheduler's table search on a mask, rename's late reader decrement with its paired match sums, the free list's prefix scans and the score buffer's rounding stage, and before quantize-on-write. Its synthesis gives 1,171,897 cells, 239,151 of them registers, in 174,247 um2 of cell area, and misses the clock by 75 ps by its estimate, from a front-end counter's low bit into its top bit. Timing is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
 
 .. list-table::
    :header-rows: 1
@@ -2237,22 +2237,22 @@ The present layout ran on the design with the early register release, the transl
      - Worst hold slack (ps)
      - Worst endpoint
    * - Synthesis, ideal clock
-     - -631.0
+     - -355.3
      - not timed
-     - a MAC lane's ``mul_q`` from the array's ``prob32_q``
+     - the score buffer's token chain, ``u_mac/u_score.select_q``
    * - Clock tree, after repair
-     - +165.1
+     - +91.9
      - +10.0
-     - ``u_xlate/pin_other_q`` for setup
+     - ``u_mac/g_head[3].u_reduce.sum2_q`` for setup
    * - Global route, after repair
-     - +180.1
+     - +96.3
      - +10.0
-     - ``qactive_o`` for setup
+     - ``u_mac/g_head[3].u_reduce.sum2_q`` for setup
    * - Routed, extracted (sign-off)
-     - +169.7
-     - +3.8
+     - +124.4
+     - +8.5
      - the slow corner for setup, the fast corner for hold
 
-At the slow corner hold has +39.8 ps, and at the fast corner setup has +345.7 ps. The router connected all 1,285,920 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 236,959 sinks and 6,325 buffers. Hold repair added 2,818 buffers after clock tree synthesis and 5,795 after global routing, against 4,206 and 13,156 in the layout before, whose estimates used the layer values. The block ends at 181,469 um2 of cells, 47% of the core. The steps from floorplan to GDS took about 35 minutes on 6 cores, with peaks of 12.3 GB in clock tree synthesis, 11.1 GB in global routing and 14.6 GB in detailed routing. Detailed routing failed once on an address-space cap of 20 GB set for the run, at 6.9 GB resident, and the flow was run again from the global route that had been written.
+At the slow corner hold has +15.5 ps, and at the fast corner setup has +309.4 ps. The router connected all 1,279,883 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 238,285 sinks and 6,397 buffers. Hold repair found 1,307 failing endpoints after clock tree synthesis, down to -172.8 ps, and added 2,756 buffers there and 2,403 after global routing. The block ends at 181,705 um2 of cells, 47% of the core. The steps from floorplan to GDS took about 20 minutes on 6 cores, with peaks of 12.0 GB in clock tree synthesis, 11.0 GB in global routing and 14.2 GB in detailed routing.
 
-Extraction took up to 6.2 ps from the margin of 10 ps at the fast corner, so the worst hold slack after routing is +3.8 ps.
+The layout before this one, of the design before the front end's queue head registers, routed 1,285,920 nets with +169.7 ps of setup at the slow corner and +3.8 ps of hold at the fast one. Extraction took up to 6.2 ps from the margin of 10 ps at the fast corner there, and 1.5 ps here.
