@@ -19,7 +19,7 @@ Weaknesses and open points
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
 - After an imprecise bus error the registers named as destinations by instructions at or after the record's number are undefined, because their mappings may have committed ahead of the discarded results. Software must write them again before a restart reads them (the specification, Traps and restart).
-- The early release more than doubled rename (23,335 to 52,693 cells in the large build) and added 70% to commit (48,297 to 81,650 cells), in the reader counts and the sources kept in each reorder-buffer entry. Narrowing the rename and dispatch registers to the fields their consumers read took off under 1,000 cells in either unit (see the microarchitecture, Cell count, Rename and commit fields). The late reader decrement added a register of finished readers to every count: synthesized alone (``make synth-units-large`` and ``make synth-units-small`` run on the unit), rename is now 60,142 cells in the large build and 28,762 in the small, and commit 81,733 and 66,780. Large rename misses the layout estimate of its own run by 0.1 ps, from ``dec_i`` to ``preg_room_o``, a port-to-port path of the unit that was already 1.4 ps short before the change, and the ideal clock by 134.0 ps from ``flush_ctx_i`` into the counts. Large commit misses the ideal clock by 108.8 ps and small commit by 133.5 ps, and both meet the layout estimate.
+- The early release more than doubled rename (23,335 to 52,693 cells in the large build) and added 70% to commit (48,297 to 81,650 cells), in the reader counts and the sources kept in each reorder-buffer entry. Narrowing the rename and dispatch registers to the fields their consumers read took off under 1,000 cells in either unit (see the microarchitecture, Cell count, Rename and commit fields). The late reader decrement added a register of finished readers to every count. Synthesized alone (``make synth-units-large`` run on the unit), rename is now 57,410 cells in the large build and meets the layout estimate by 9 ps, and misses the ideal clock by 38.4 ps from ``flush_ctx_i`` into the counts. Large commit misses the ideal clock by 108.8 ps and small commit by 133.5 ps, and both meet the layout estimate.
 - The sharing monitor of the testbench sees no register-file reads, so a register freed while an older reader still waits for it (review row R23) shows only in that reader's result. ``r23_squash_read_source`` therefore has the other contexts take and write freed registers within tens of cycles, while the readers wait hundreds more. The release tests also cannot see the stream slots, and place their cases for the slot depth of four in the package.
 - A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger until the class drains. With the reset caps of the small build the other context still gets the registers its words need and finishes (``room_blocked_class``). Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.

@@ -2041,6 +2041,8 @@ The reader counts now meet the estimate with 15 ps to spare, on the path from ``
 
 The synthesized small-build rename, run alone as above, was proved equal to its RTL by the equivalence check in the way of ``make signoff-equiv-units`` for one module, in 107 s and 1.4 GB. The same check of the design before the change also passed, in 103 s. The synthesized netlist therefore does not show whether the change ends the missing answer on the routed netlist, and the routed netlist has not been checked since the change.
 
+In the whole block the decrement's sum of 36 matches, written as a chain of increments, was then the latest path (see Whole block), so the matches are now summed in pairs. Run alone again in the same way, the large rename is 57,410 cells with 5,964 registers, meets the estimate with 9 ps to spare (``flush_ctx_i`` into a reader count) and misses the ideal clock by 38.4 ps.
+
 The late decrement lowered the read-beat busy fraction of ``make top-large-attn_perf`` from 0.920 to 0.916.
 
 Vector ALU timing pass
