@@ -75,12 +75,13 @@ make signoff-equiv-units   # equivalence of the routed netlist one unit at a tim
 
 ## Measured results
 
-The design is not yet released. The large build misses its clock by the layout estimate, and the layout and the netlist sign-off ran on the design before its last three changes ([doc/known_issues.rst](doc/known_issues.rst)).
+The design is not yet released. On the design before quantize-on-write the small build's layout meets setup and hold at both corners and its routed netlist passes the smoke test and the reset check, but the large build misses its clock by the layout estimate and rename's routed netlist is not proved equal to its RTL ([doc/known_issues.rst](doc/known_issues.rst)). Quantize-on-write has not yet been synthesized or laid out.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
 | Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.2e-3 to 3.3e-3 | `make test` (top-*-attn_*, py-attn) |
-| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.920 (0.898 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) |
+| Quantize-on-write (`QSCATTER`), INT8 and FP8 E4M3 | bytes and saturation count bit-exact to the model; attention over quantized tokens within the specification's bound of float64 | bit-exact; worst head's relative L2 error 1.6e-2 for INT8 (bound 7.0e-2) and 5.8e-2 for FP8 (bound 0.133) | `make test` (top-*-qscatter_*, py-quant, py-qattn) |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.916 (0.898 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) |
 | Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) |
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
@@ -89,6 +90,6 @@ The design is not yet released. The large build misses its clock by the layout e
 | Mutants | every one caught, at most two waived | 35 rows: 33 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
-| Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 72 ps (the scheduler's table search); -297.2 ps under an ideal clock, information only; 2.92 million cells | `make synth` |
-| Layout, small build | routed, no DRC, no negative slack | all 1,285,920 nets routed, no router DRC violation, setup +169.7 ps (slow corner) and +345.7 ps (fast), hold +39.8 ps (slow) and +3.8 ps (fast); on the design before the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder, 1,167,647 cells | `make pnr`, `make pnr-report` |
+| Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 159 ps (the score buffer's token chain in the MAC array), on the design before quantize-on-write; -373.1 ps under an ideal clock, information only; 2.93 million cells | `make synth` |
+| Layout, small build | routed, no DRC, no negative slack | all 1,279,883 nets routed, no router DRC violation, setup +124.4 ps (slow corner) and +309.4 ps (fast), hold +15.5 ps (slow) and +8.5 ps (fast); 1,171,897 cells, on the design before quantize-on-write | `make pnr`, `make pnr-report` |
 | Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist; equivalence not shown in full: proved module by module for nine units, the four ALU lanes, the vector ALU, the MAC array and the top (units and lanes as boxes) and one of the four MAC lanes; rename gives no answer and three MAC lane copies did not finish; all on the design of the layout above | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
