@@ -81,8 +81,9 @@ mutate() {
   if [[ -z ${file:-} ]]; then
     verdict="no such row"
   elif [[ $(sed -n "${line}p" "$file") != "$old" ]]; then
-    verdict="line gone"
+    # A text that only moved is a table to mend, not a row to drop, so it fails the step.
     detail=$(grep -nxF -- "$old" "$file" | cut -d: -f1 | paste -sd, | sed 's/^./text now at line &/')
+    verdict=$([[ -n $detail ]] && echo "line moved" || echo "line gone")
   elif [[ ${baseline[$test]} != pass ]]; then
     verdict="pending"
     detail="test is ${baseline[$test]} unchanged"
@@ -127,4 +128,4 @@ echo
 column -t -s $'\t' "$results"
 echo
 cut -f5 "$results" | tail -n +2 | sort | uniq -c
-! cut -f5 "$results" | grep -qx 'survived\|time-out\|no result'
+! cut -f5 "$results" | grep -qx 'survived\|time-out\|no result\|line moved'
