@@ -540,15 +540,23 @@ module tb_scatter;
 
   always @(posedge clk) qsat_total <= qsat_total + int'(s_qsat);
 
+  // Powers of two are built by hand, because the coverage build rejects a real raised to an
+  // integer power.
+  function automatic real pow2(int n);
+    real v = 1.0;
+    repeat (n < 0 ? -n : n) v = (n < 0) ? v / 2.0 : v * 2.0;
+    return v;
+  endfunction
+
   function automatic real bf16_real(logic [15:0] h);
     real v;
-    v = (1.0 + real'(h[6:0]) / 128.0) * (2.0 ** (int'(h[14:7]) - 127));
+    v = (1.0 + real'(h[6:0]) / 128.0) * pow2(int'(h[14:7]) - 127);
     return h[15] ? -v : v;
   endfunction
 
   function automatic real fp8_real(logic [6:0] c);
-    if (c[6:3] == 4'd0) return real'(c[2:0]) * (2.0 ** -9);
-    return (1.0 + real'(c[2:0]) / 8.0) * (2.0 ** (int'(c[6:3]) - 7));
+    if (c[6:3] == 4'd0) return real'(c[2:0]) * pow2(-9);
+    return (1.0 + real'(c[2:0]) / 8.0) * pow2(int'(c[6:3]) - 7);
   endfunction
 
   function automatic real round_even(real y);
@@ -602,10 +610,10 @@ module tb_scatter;
       return;
     end
     e = 0;
-    while (p >= 2.0 ** (e + 1)) e++;
-    while (p < 2.0 ** e) e--;
+    while (p >= pow2(e + 1)) e++;
+    while (p < pow2(e)) e--;
     if (e < -6) e = -6;
-    r   = round_even(p / (2.0 ** (e - 3))) * (2.0 ** (e - 3));
+    r   = round_even(p / pow2(e - 3)) * pow2(e - 3);
     sat = r > 448.0;
     if (sat) r = 448.0;
     q = {sign, 7'h00};
