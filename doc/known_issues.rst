@@ -9,7 +9,7 @@ Failing tests and missed targets
 - The large build misses 360 MHz by the layout estimate, the criterion for the clock. ``make synth`` of the present design (2,928,970 cells, without quantize-on-write) misses by 159 ps, from a head's reduced group sum (``u_mac.g_head[2].u_reduce.sum_o``) into the score buffer's token chain (``u_score.select_q``). The latest path moved between units from run to run: eight runs during the last changes missed by 10, 65, 127, 72, 163, 184, 107 and 159 ps, and each of the first seven paths was fixed in the RTL before the next run (microarchitecture, Timing, Whole block). The best run, -107 ps, was on the design before the score buffer's rounding stage. The token chain adds a group sum to its context's partial sum in one cycle, and its suggested fix (two tokens interleaved through a two-stage adder) has not been built. Under an ideal clock the worst slack is -373.1 ps, all in the MAC array. That figure is information only, because the small build's layouts closed larger ideal-clock misses of the same array.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 - The layout and its routed netlist's sign-off are of the design before quantize-on-write. On that design ``make pnr`` routes all 1,279,883 nets with no router DRC violation and meets setup and hold at both corners (+124.4 ps setup at the slow corner, +8.5 ps hold at the fast one, ``make pnr-report``), and the routed netlist passes the smoke test and the reset check (``make signoff-smoke``, ``make signoff-reset``). The converter and packer of ``QSCATTER`` have not been laid out.
-- The routed netlist of the small build is not proved equal to its RTL in full. ``make signoff-equiv-units`` on the present layout proves the front end, commit, issue, gather, scheduler, scatter, register file and power units, the translator, the four ALU lanes, the vector ALU with its lanes as boxes, the MAC array with its lanes as boxes and the top with the units as boxes (the top with the checker's control rule off). Rename gave no answer in 600 s while the continuous-integration run shared the machine, and a second run with 2,400 s had no answer after 30 minutes. Before the early register release rename proved in 16 s, so its reader counts are the likely reason. The first of the four MAC lane copies is proved (362 s, 1.9 GB), and the proofs of the other three did not finish in the run that gave these figures. The whole flat routed netlist of an earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``), so the proof is split by module.
+- The routed netlist of the small build is not proved equal to its RTL in full, because rename gives no answer. ``make signoff-equiv-units`` on the present layout proves every other module: the front end, commit, issue, gather, scheduler, scatter, register file and power units, the translator, the four ALU lanes, the vector ALU and the MAC array with their lanes as boxes, the four MAC lanes, and the top with the units as boxes (the top with the checker's control rule off). Rename gave no answer in 600 s, and again in 3,000 s run alone (2.7 GB), with about 3,600 of its compare points undecided, the room outputs and the written-bit sets among them. Its reader counts now sit in a module of their own, but synthesis for the layout keeps only the units and lanes whole, so rename reaches the checker flat, and the repair steps of the layout rebuilt cones of its logic. Rename synthesized alone is proved equal in 107 s. Keeping ``elk_rename_readers`` whole through synthesis and layout, so that the checker can pair the counts instance by instance, is the next step. The whole flat routed netlist of an earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``), so the proof is split by module.
 
 Weaknesses and open points
 --------------------------

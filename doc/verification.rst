@@ -578,7 +578,7 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
 
 Every array whose depth is not a power of two is read through a view that defines every index code (microarchitecture, Cell count), so no read of the reference can pass the end of an array. A read that did would be unknown in the reference, and the check would take it as a don't-care and list it in its log.
 
-The smoke test and the reset check pass on the routed netlist of the present layout, which is of the design before the front end's queue head registers, the translator's one-hot victim test and the shared prefix adder (``make signoff-smoke``, ``make signoff-reset``). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
+The smoke test and the reset check pass on the routed netlist of the present layout, which is of the design before quantize-on-write (``make signoff-smoke``, ``make signoff-reset``). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
 The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units and the two lane modules. The router keeps them too, with a module of its own for each copy of a lane (``\elk_mac_lane_g_lane[1].u_lane``), and each copy is proved alone. The router also removes the logic behind output bits that the parent leaves open, and the drivers of lane or unit inputs that the module below does not read. The proof ties both kinds of bit to 0 in both designs and compares every other bit.
 
@@ -586,7 +586,7 @@ An input bit of a box is tied only where the box's own module in the same netlis
 
 The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
-The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator. The checks on the present layout ran beside a continuous-integration run on the same eight cores, so their times are longer than on a quiet machine.
+The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator. On the present layout the units up to the top ran alone, and the MAC array, the translator and the MAC lanes ran beside a continuous-integration run, so their times are longer than on a quiet machine. Rename, which had no answer in its 600 s, ran again alone with 3,000 s beside the rest.
 
 .. list-table::
    :header-rows: 1
