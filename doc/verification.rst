@@ -73,13 +73,13 @@ Three monitors check registers while a program runs, so that a wrong value is ca
      - Ports
      - Used for
    * - ``elk_vrf``
-     - ``gw_valid_i``/``gw_i``, ``mw_valid_i``/``mw_i``/``mw_ready_o``, ``aw_valid_i``/``aw_i``/``aw_ready_o``
+     - equal, 7 s, 240 MB
      - a shadow of every physical register group, updated by each accepted write, and the context of each MAC and ALU write. A ``gw`` write is a drain write
    * - ``elk_commit``
-     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``map_valid_o``/``map_o``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``, ``ren_valid_i``/``ren_i``/``ren_ready_o``
+     - equal, 82 s, 919 MB
      - the owner of each destination register, map commits, commits, flushes and bus errors. The dispatch register does not carry the destination base and the previous mappings, so they are taken from the renamed word of the same context and number
    * - ``elk_gather``
-     - ``grant_valid_i``/``grant_i``
+     - equal, 35 s, 685 MB
      - the address, register and groups of each granted burst, to find the groups a bus error leaves undefined
    * - ``elk_mac``
      - ``cnt_busy_o``
@@ -596,49 +596,49 @@ The table gives each module's result, with the seconds of its step and the peak 
      - Routed netlist of the present layout (``make signoff-equiv-units``)
      - Synthesized netlist of an earlier design (``make signoff-equiv-units-synth``)
    * - ``elk_frontend``
-     - equal, 29 s, 703 MB
+     - equal, 23 s, 703 MB
      - equal, 22 s, 691 MB
    * - ``elk_rename``
-     - no answer in 600 s beside the continuous-integration run, which fails; a second run alone with 2,400 s had no answer after 30 minutes
+     - no answer in 600 s (1,874 MB) and none in 3,000 s run alone (2,711 MB), which fails
      - equal, 12 s, 369 MB
    * - ``elk_commit``
-     - equal, 155 s, 938 MB
+     - equal, 82 s, 919 MB
      - equal, 47 s, 738 MB
    * - ``elk_issue``
-     - equal, 39 s, 723 MB
+     - equal, 22 s, 702 MB
      - equal, 27 s, 699 MB
    * - ``elk_gather``
-     - equal, 65 s, 711 MB
+     - equal, 35 s, 685 MB
      - equal, 325 s, 709 MB
    * - ``elk_qos``
-     - equal, 144 s, 1,132 MB
+     - equal, 118 s, 1,320 MB
      - equal, 220 s, 1,292 MB
    * - ``elk_scatter``
-     - equal, 52 s, 793 MB
+     - equal, 31 s, 768 MB
      - equal, 50 s, 778 MB
    * - ``elk_vrf``
-     - equal, 10 s, 237 MB
+     - equal, 7 s, 240 MB
      - equal, 10 s, 222 MB
    * - ``elk_power``
-     - equal, 7 s, 169 MB
+     - equal, 5 s, 142 MB
      - equal, 10 s, 135 MB
    * - ``elk_valu_lane``, four copies
-     - equal, 28 to 44 s, 320 to 420 MB
+     - equal, 20 to 21 s, 396 to 407 MB
      - equal, 28 s, 371 MB
    * - ``elk_mac_lane``, four copies
-     - the first copy equal, 362 s, 1,951 MB; the other three copies not finished
+     - equal, 236 to 789 s, 1,959 to 2,115 MB
      - ended after 68 s when the machine ran short of memory (no answer); equal in 723 s, 2,053 MB, on the netlist before the last constraint change
    * - ``elk_mac``, lanes as boxes
-     - equal, 341 s, 1,375 MB
+     - equal, 397 s, 1,320 MB
      - ended after 47 s when the machine ran short of memory (no answer); equal in 315 s, 1,367 MB, on the netlist before the last constraint change
    * - ``elk_xlate``
-     - equal, 584 s, 1,060 MB
+     - equal, 453 s, 1,191 MB
      - stopped after 5 minutes to free the machine for the routed netlist (no answer); no answer in 600 s, 962 MB, on the netlist before the last constraint change
    * - ``elk_valu``, lanes as boxes
-     - equal, 112 s, 782 MB
+     - equal, 46 s, 829 MB
      - no answer in 600 s, 1,133 MB, on the netlist before the last constraint change
    * - ``elk_vpu``, units as boxes
-     - equal with the control rule off, 24 s, 164 MB
+     - equal with the control rule off, 13 s, 173 MB
      - equal with the control rule off, 9 s, 153 MB
 
 The MAC array and the top were refused on the routed netlist before box inputs were tied. The vector ALU's check found no relation between the registers of the two designs, and the checker named 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. We split that proof on a netlist of the vector ALU alone that also kept its slot, pick, beat, reduce and output stages as modules. Each stage, and the ALU's own logic with all of them as boxes, was proved equal, except the output stage (``elk_valu_out``), which gave no answer. That stage read its tag and write queues of 19 entries past their end, which the reference takes as unknown and the netlist as some fixed value, and the checker found no relation between the registers of the two. Those reads are now defined for every index code, and on the same kind of netlist both the output stage alone and the vector ALU with only its lanes as boxes are proved equal. On the present layout, which has that change, the MAC array, the top and the vector ALU are proved equal.
