@@ -92,4 +92,4 @@ The design is not yet released. On the design before quantize-on-write the small
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 159 ps (the score buffer's token chain in the MAC array), on the design before quantize-on-write; -373.1 ps under an ideal clock, information only; 2.93 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | all 1,279,883 nets routed, no router DRC violation, setup +124.4 ps (slow corner) and +309.4 ps (fast), hold +15.5 ps (slow) and +8.5 ps (fast); 1,171,897 cells, on the design before quantize-on-write | `make pnr`, `make pnr-report` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist; equivalence not shown in full: proved module by module for nine units, the four ALU lanes, the vector ALU, the MAC array and the top (units and lanes as boxes) and one of the four MAC lanes; rename gives no answer and three MAC lane copies did not finish; all on the design of the layout above | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist; equivalence not shown in full: every unit, lane and array and the top proved module by module except rename, which gave no answer in 3,000 s; on the design before quantize-on-write | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
