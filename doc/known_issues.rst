@@ -14,6 +14,7 @@ Failing tests and missed targets
 Weaknesses and open points
 --------------------------
 
+- The cover point ``CoverQuantDropped`` of the scatter unit is missed (``make coverage``). It marks a converted ``QSCATTER`` group that reaches the store-data write after its record was flushed, which is the drop that review row R28 asks for. Neither ``qscatter_flush`` nor the scatter unit test's flush sweep reached it on seed 1, so that drop is not shown by simulation.
 - Quantize-on-write has not been through whole-block synthesis, layout or the equivalence check. The scatter unit synthesized alone for the large build grew from 39,354 to 59,909 cells and meets the layout estimate by 13 ps, and its ideal-clock slack of -69.9 ps is on the unchanged ring-address path ``u_merge.r_off_q`` to ``d_addr_b_q``.
 - At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. In the run at 100 to 250 cycles (0.920, ``make top-large-attn_perf``) decode still waits for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).

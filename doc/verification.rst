@@ -543,6 +543,8 @@ The table gives each step alone on eight cores, and the coverage step twice. The
 
 The proofs took 203 s (``qos_weights``), 161 s (``qos``), 103 s (``qos_table``) and 4 s (``gather``) when run alone. None of their depths or scopes was changed. The formal step is therefore not the one that bounds the run. Coverage is, and within it the top level's model: its verilation is one thread of about 2.5 minutes (5.7 minutes in the second run, when the machine was busier), and its 2,100 files are most of the step's compile. The steps above add up to 24 to 29 minutes, with the proofs run beside the tests rather than after them. Without other jobs, 3,871 s of processor time on eight cores would make the coverage step about eight minutes, which we have not measured.
 
+The whole ``.ci/run`` then passed on a clean clone with an empty home folder in 1,661 s (28 minutes) on eight cores, on the design with quantize-on-write. Its steps printed lint 105 s, test 402 s, elab 8 s, mutants 141 s, the proofs 973 s beside those four, and coverage 678 s. The resident memory of all its processes, sampled every two seconds, peaked at 10.3 GB, during the tests. The equivalence checks of the layout ran beside it for its first 22 minutes, on four more cores, which is why the proofs took twice as long as the steps beside them. The scheduler's proof with every weight (``qos_weights``) is the longest of them, so the proofs, not the tests, decide when coverage starts.
+
 We also ran the steps before coverage in the order and arrangement of ``.ci/run``, with load averages of 7 to 43 from other jobs. Lint took 70 s with its two builds side by side, test 377 s, elab 5 s and mutants 143 s. The proofs ended 106 s after mutants, at 701 s, because each solver had about 40% of a core (``qos_weights`` used 278 s of processor time in 700 s). Our own processes peaked at 9.7 GB and the machine at 16.2 GB. On a busy machine the proofs can thus outlast the steps beside them, but only that difference is added to the run. With either coverage figure after these 701 s the run comes to about 27 or 31 minutes before the install of the virtual environment, so under that much load it is near or past thirty minutes. We have not timed the whole ``.ci/run`` since these changes.
 
 Netlist sign-off

@@ -71,7 +71,7 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 make signoff-equiv-units   # equivalence of the routed netlist one unit at a time (outside CI)
 ```
 
-`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage.
+`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone with an empty home folder it passed in 28 minutes on eight cores, with at most 10.3 GB resident.
 
 ## Measured results
 
@@ -86,8 +86,8 @@ The design is not yet released. On the design before quantize-on-write the small
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
 | Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) |
-| Line and branch coverage | 90% | 99.2% lines, 97.8% branches; 124 cover points hit, one missed (`cover_pin_extend_apart` of the translator) | `make coverage` |
-| Mutants | every one caught, at most two waived | 35 rows: 33 killed, 2 waived | `make mutants` |
+| Line and branch coverage | 90% | 99.3% lines, 97.8% branches; 133 cover points hit, one missed (`CoverQuantDropped` of the scatter unit) | `make coverage` |
+| Mutants | every one caught, at most two waived | 39 rows: 37 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 159 ps (the score buffer's token chain in the MAC array), on the design before quantize-on-write; -373.1 ps under an ideal clock, information only; 2.93 million cells | `make synth` |
