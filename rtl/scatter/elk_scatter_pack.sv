@@ -26,11 +26,19 @@ module elk_scatter_pack
   // SATURATION COUNT
   logic [QELEM_W-1:0] in_sat_count;
 
+  // Summed in pairs, level by level, as rename sums its reader matches, to keep a chain of 32
+  // increments out of the entry write.
   always_comb begin
-    in_sat_count = '0;
+    logic [QELEMS-1:0][QELEM_W-1:0] sum;
     for (int i = 0; i < QELEMS; i++) begin
-      in_sat_count = in_sat_count + QELEM_W'(in_sat_i[i]);
+      sum[i] = QELEM_W'(in_sat_i[i]);
     end
+    for (int span = 1; span < QELEMS; span *= 2) begin
+      for (int i = 0; i + span < QELEMS; i += 2 * span) begin
+        sum[i] = sum[i] + sum[i+span];
+      end
+    end
+    in_sat_count = sum[0];
   end
 
   // LOWER HALF
