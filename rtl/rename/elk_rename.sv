@@ -355,23 +355,41 @@ module elk_rename
     end
   end
 
+  // Each source is compared with every register here, and each count takes its column of
+  // matches. The count modules are then all alike and carry no register number, so that
+  // synthesis for the layout can keep them as one module and the equivalence check can take
+  // them one at a time.
+  localparam int unsigned MATCHES = READ_PORTS * MAX_SRCS;
+
+  logic [NUM_PREGS-1:0][MAX_SRCS-1:0] new_match;
+  logic [NUM_PREGS-1:0][ MATCHES-1:0] done_match;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PREGS; p++) begin
+      for (int k = 0; k < MAX_SRCS; k++) begin
+        new_match[p][k] = count_new && new_srcs.valid[k] && (new_srcs.preg[k] == PREG_W'(p));
+        for (int r = 0; r < READ_PORTS; r++) begin
+          done_match[p][r*MAX_SRCS+k] = read_done_valid_i[r] && read_done_i[r].valid[k]
+                                        && (read_done_i[r].preg[k] == PREG_W'(p));
+        end
+      end
+    end
+  end
+
   for (genvar p = 0; p < NUM_PREGS; p++) begin : g_readers
     assign flushed_regs[p] = flush_valid_i && (owner[p] == flush_ctx_i);
     assign reading[p] = (readers_q[p] != '0);
 
     elk_rename_readers #(
-        .PREG      (p),
-        .READ_PORTS(READ_PORTS),
-        .READERS_W (READERS_W)
+        .MATCHES  (MATCHES),
+        .READERS_W(READERS_W)
     ) u_readers (
-        .clk_i            (clk_i),
-        .rst_ni           (rst_ni),
-        .count_new_i      (count_new),
-        .new_srcs_i       (new_srcs),
-        .read_done_valid_i(read_done_valid_i),
-        .read_done_i      (read_done_i),
-        .flush_i          (flushed_regs[p]),
-        .readers_o        (readers_q[p])
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .new_match_i (new_match[p]),
+        .done_match_i(done_match[p]),
+        .flush_i     (flushed_regs[p]),
+        .readers_o   (readers_q[p])
     );
   end
 

@@ -2,21 +2,16 @@
 module elk_rename_readers
   import elk_pkg::*;
 #(
-    parameter  int unsigned PREG       = 0,
-    parameter  int unsigned READ_PORTS = 4,
-    parameter  int unsigned READERS_W  = 8,
-    localparam int unsigned DOWN_W     = $clog2(READ_PORTS * MAX_SRCS + 1)
+    parameter  int unsigned MATCHES   = 4 * MAX_SRCS,
+    parameter  int unsigned READERS_W = 8,
+    localparam int unsigned DOWN_W    = $clog2(MATCHES + 1)
 ) (
     input logic clk_i,
     input logic rst_ni,
 
-    // NEW READERS
-    input logic      count_new_i,
-    input elk_srcs_t new_srcs_i,
-
-    // FINISHED READERS
-    input logic      [READ_PORTS-1:0] read_done_valid_i,
-    input elk_srcs_t [READ_PORTS-1:0] read_done_i,
+    // SOURCES OF THIS REGISTER: NEW READERS AND FINISHED READERS
+    input logic [MAX_SRCS-1:0] new_match_i,
+    input logic [ MATCHES-1:0] done_match_i,
 
     // FLUSH OF THE OWNER
     input logic flush_i,
@@ -30,22 +25,6 @@ module elk_rename_readers
   logic [   DOWN_W-1:0] down_q;  // finished readers of last cycle, not yet taken off
   logic [READERS_W-1:0] up;
   logic [   DOWN_W-1:0] down;
-
-  // SOURCE MATCHES
-  localparam int unsigned MATCHES = READ_PORTS * MAX_SRCS;
-
-  logic [MAX_SRCS-1:0] new_match;
-  logic [ MATCHES-1:0] done_match;
-
-  always_comb begin
-    for (int k = 0; k < MAX_SRCS; k++) begin
-      new_match[k] = count_new_i && new_srcs_i.valid[k] && (new_srcs_i.preg[k] == PREG_W'(PREG));
-      for (int r = 0; r < READ_PORTS; r++) begin
-        done_match[r*MAX_SRCS+k] = read_done_valid_i[r] && read_done_i[r].valid[k]
-                                   && (read_done_i[r].preg[k] == PREG_W'(PREG));
-      end
-    end
-  end
 
   // MATCH COUNTS
   // The matches are summed in pairs, level by level, because a chain of increments across the
@@ -63,8 +42,8 @@ module elk_rename_readers
     return sum[0];
   endfunction
 
-  assign up   = READERS_W'(count_matches(MATCHES'(new_match)));
-  assign down = count_matches(done_match);
+  assign up   = READERS_W'(count_matches(MATCHES'(new_match_i)));
+  assign down = count_matches(done_match_i);
 
   // COUNT
   // Finished readers come off a cycle late, which keeps the port compares out of the count
