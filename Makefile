@@ -146,11 +146,12 @@ synth-units-%:
 SMALL_SOURCES := rtl/elk_vpu_small.f $(shell grep -v '^+' rtl/elk_vpu_small.f) $(wildcard rtl/*.svh) \
   syn/elk_vpu.sdc $(SYNTH_SCRIPT)
 
-# The units and the lanes stay modules of their own through layout, so that the routed netlist can
-# be proved equal to the RTL one unit at a time.
+# The units, the lanes and rename's free list and reader counts stay modules of their own through
+# layout, so that the routed netlist can be proved equal to the RTL one module at a time.
+KEPT_MODULES := $(UNITS) elk_mac_lane elk_valu_lane elk_preg_free_list elk_rename_readers
+
 $(SYNTH_NETLIST): $(SMALL_SOURCES)
-	$(SYNTH_RUN) rtl/elk_vpu_small.f $(PNR_DIR)/synth elk_vpu $(SYNTH_THREADS) \
-	  "$(UNITS) elk_mac_lane elk_valu_lane"
+	$(SYNTH_RUN) rtl/elk_vpu_small.f $(PNR_DIR)/synth elk_vpu $(SYNTH_THREADS) "$(KEPT_MODULES)"
 
 pnr: $(SYNTH_NETLIST)
 	rm -rf $(PNR_WORK)

@@ -400,7 +400,7 @@ Each count compares its register number with the nine sources of the renamed ins
 
 The matches of the four ``read_done`` ports are summed into a six-bit decrement register, and the count takes it off in the next cycle together with that cycle's increment. With the compares, the sum and the count update in one cycle, the path from ``read_done_valid_i`` into the counts missed the clock. Because the decrement is late and the increment is not, a count is never below the number of readers still running, so a register is never released early. It is released at most one cycle later than it would be with the same-cycle decrement. The hold is taken from the count register alone, which already includes any decrement in flight.
 
-The count of each register and its decrement register sit in a module of their own (``elk_rename_readers``), one instance a register, so that the equivalence check can pair them instance by instance.
+The count of each register and its decrement register sit in a module of their own (``elk_rename_readers``), one instance a register. Rename makes the comparisons and gives each instance its column of matches, so every instance is the same module with no register number in it. Synthesis for the layout keeps it and the free list whole, and the equivalence check proves each instance alone and rename with them as boxes.
 
 Flush
 ~~~~~
