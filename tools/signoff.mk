@@ -9,9 +9,10 @@ MACRO_MODELS  = $(sort $(wildcard syn/gatesim/fake*.sv))
 EQUIV_RUN = tools/equiv.sh
 
 # UNIT BY UNIT
-# Each entry is MODULE:WALL_S[:BOX,..[:VAR=VALUE,..]]. The lane modules are proved alone, the two
-# arrays with their lanes as boxes and the top with every unit as a box, so that every cell of
-# the netlist falls in one proof. The slowest come last.
+# Each entry is MODULE:WALL_S[:BOX,..[:VAR=VALUE,..]]. The lane modules, rename's free list and
+# every reader count are proved alone, the two arrays with their lanes as boxes, rename with its
+# free list and counts as boxes and the top with every unit as a box, so that every cell of the
+# netlist falls in one proof. The slowest come last.
 # usage: $(EQUIV_UNITS_RUN) FILE_LIST NETLIST STAGES_DIR OUT_DIR $(EQUIV_UNITS)
 EQUIV_UNITS_RUN = tools/equiv_units.sh
 
@@ -19,7 +20,8 @@ EQUIV_UNITS_RUN = tools/equiv_units.sh
 # the reset synchronizer's last stage, which drives the units' reset pins, "has no partner of its
 # own in the golden", although the reference holds the same two-stage synchronizer.
 EQUIV_TOP_BOXES = $(subst $(space),$(comma),$(strip $(UNITS)))
-EQUIV_UNITS = $(foreach unit,$(filter-out elk_mac elk_valu elk_xlate,$(UNITS)),$(unit):600) \
+EQUIV_UNITS = $(foreach unit,$(filter-out elk_rename elk_mac elk_valu elk_xlate,$(UNITS)),$(unit):600) \
+  elk_rename:600:elk_preg_free_list,elk_rename_readers elk_preg_free_list:600 elk_rename_readers:600 \
   elk_valu_lane:600 elk_valu:600:elk_valu_lane elk_vpu:600:$(EQUIV_TOP_BOXES):EQUIV_CONTROL_RULE=off \
   elk_mac:1200:elk_mac_lane elk_xlate:1200 elk_mac_lane:1200
 space := $(subst ,, )
