@@ -873,7 +873,7 @@ The converter and the packer lie after the point where a ``SCATTER`` drops the g
 
 - Every group carries its record number, context, entry and half, and the flush epoch of its context when its data returned. The store buffer keeps a two-bit epoch for each context, which a flush of the context advances.
 - A flush removes its context's groups from every converter stage and clears the packer's held half if it belongs to the context, in the flush cycle.
-- The entry write drops a group whose record is no longer valid, is committed, belongs to another context, or whose epoch has moved on. After the clear above no such group should remain, and the check keeps a missed one from writing into an entry that has been taken again.
+- The entry write drops a group whose record is no longer valid, is committed, belongs to another context, or whose epoch has moved on. After the clear above no such group remains, because the flush also removes the converter's output in the flush cycle, so the drop never fires. The check stays as a guard for entries that have been taken again, and the assertion ``QuantGroupLive`` reports any group it would drop.
 
 A flush frees the record and entries at once, and another context's ``QSCATTER`` can take them in the next cycle. Its first group finds the packer empty, so it never pairs with a half of the flushed store, and the packer never waits for a group that will not come. The unit testbench flushes a ``QSCATTER`` from 0 to 9 cycles after its first source read, with another context's ``QSCATTER`` offered at once, and checks both rings.
 

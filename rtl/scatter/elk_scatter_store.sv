@@ -391,6 +391,8 @@ module elk_scatter_store
   );
 
   // The entry write drops a group whose record was freed or taken again since its data returned.
+  // The converter and packer already remove a flushed context's groups in every stage, their
+  // outputs included, so the drop is a guard for the entries of other records and never fires.
   assign pack_live = pack_valid && valid_q[pack_tag.sid] && !committed_q[pack_tag.sid] &&
                      (store_q[pack_tag.sid].ctx == pack_tag.ctx) &&
                      (epoch_q[pack_tag.ctx] == pack_tag.epoch) &&
@@ -576,7 +578,7 @@ module elk_scatter_store
   `ELK_ASSERT(OneEntryWriter, !(ret_copy && pack_valid))
   `ELK_ASSERT(OneCompletion, !(ret_done && pack_done))
   `ELK_ASSERT(QuantCountInRange, ret_quant_count_q <= ret_count_q)
-  `ELK_COVER(CoverQuantDropped, pack_valid && !pack_live)
+  `ELK_ASSERT(QuantGroupLive, pack_valid |-> pack_live)
   `ELK_COVER(CoverScatterWaits, rq_head_live && ret_room && !rd_quant && quant_busy)
   `ELK_ASSERT_KNOWN(SiReadyKnown, si_ready_o)
   `ELK_COVER(CoverCapReached, si_valid_i && rec_found && !in_fits)
