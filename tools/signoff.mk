@@ -13,8 +13,10 @@ EQUIV_RUN = tools/equiv.sh
 # every reader count are proved alone, the two arrays with their lanes as boxes, rename with its
 # free list and counts as boxes and the top with every unit as a box, so that every cell of the
 # netlist falls in one proof. The slowest come last.
+# Each check stays within 5 GB, so three side by side fit beside a simulation.
 # usage: $(EQUIV_UNITS_RUN) FILE_LIST NETLIST STAGES_DIR OUT_DIR $(EQUIV_UNITS)
-EQUIV_UNITS_RUN = tools/equiv_units.sh
+EQUIV_JOBS ?= 3
+EQUIV_UNITS_RUN = EQUIV_JOBS=$(EQUIV_JOBS) tools/equiv_units.sh
 
 # The top is proved with the control rule off. With the rule on, eqcheck stops at once because
 # the reset synchronizer's last stage, which drives the units' reset pins, "has no partner of its
