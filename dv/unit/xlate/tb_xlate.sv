@@ -1201,6 +1201,44 @@ module tb_xlate;
     fill_next = 0;
   endtask
 
+  // Retry of both blocks of the split gather, with a round of fill lines between them, then the
+  // release of both entries and the report.
+  task automatic pin_split_retry(string test, string gather, int errors_before,
+                                 int unsigned prefill, int unsigned fill);
+    elk_xl_status_e status;
+    longint unsigned walks;
+    int unsigned refill;
+    int unsigned release_first;
+    int unsigned release_second;
+    walks = env.walks_issued;
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_HIT) fail($sformatf("%s missed block 7 on its retry", gather));
+
+    // block 8 after another round of fill lines
+    pin_set(bare, 1, 7, 0);
+    pin_set(bare, 1, 8, 0);
+    pin_other_context(2);
+    pin_fill_all(1, refill);
+    if (bare.find(1, 8) >= 0) fail("the fill lines would keep block 8 without its pin");
+    walks += refill;
+    pin_lookup(SPLIT_GATHER, status);
+    if (status != XL_HIT) fail($sformatf("%s missed block 8 on its retry", gather));
+    env.run_cycles(20);
+    if (env.walks_issued != walks) fail($sformatf("%s's retry started a walk", gather));
+    if (env.gathers[SPLIT_GATHER].active) fail($sformatf("%s did not finish on its retry", gather));
+
+    pin_set(env.model, 1, 7, 0);
+    pin_set(env.model, 1, 8, 0);
+    if (errors == errors_before) begin
+      pin_released(1, 7, release_first);
+      pin_released(1, 8, release_second);
+    end
+    env.settle();
+    $display("%s: %0d, %0d, %0d and %0d fill lines", test, prefill, fill, refill,
+             release_first + release_second);
+    $display("%s %s", test, (errors == errors_before) ? "passed" : "failed");
+  endtask
+
   // TEST: A PARKED GATHER KEEPS ITS PIN WHEN ANOTHER GATHER OF ITS CONTEXT HITS
   // The K gather of context 0 misses and stays parked after its walk. The V gather of the same
   // context hits the same block before enough installs to replace every entry that is not pinned.
@@ -1255,12 +1293,8 @@ module tb_xlate;
   task automatic test_pin_split_gather();
     int errors_before = errors;
     elk_xl_status_e status;
-    longint unsigned walks;
     int unsigned prefill;
     int unsigned fill;
-    int unsigned refill;
-    int unsigned release_first;
-    int unsigned release_second;
     pin_setup();
     pin_fill_all(1, prefill);
 
@@ -1286,33 +1320,7 @@ module tb_xlate;
 
     pin_fill_all(1, fill);
     if (bare.find(1, 7) >= 0) fail("the fill lines would keep block 7 without its pin");
-
-    walks = env.walks_issued;
-    pin_lookup(SPLIT_GATHER, status);
-    if (status != XL_HIT) fail("split gather missed block 7 on its retry");
-
-    // block 8 of the retry after another round of fill lines
-    pin_set(bare, 1, 8, 0);
-    pin_other_context(2);
-    pin_fill_all(1, refill);
-    if (bare.find(1, 8) >= 0) fail("the fill lines would keep block 8 without its pin");
-    walks += refill;
-    pin_lookup(SPLIT_GATHER, status);
-    if (status != XL_HIT) fail("split gather missed block 8 on its retry");
-    env.run_cycles(20);
-    if (env.walks_issued != walks) fail("split gather's retry started a walk");
-    if (env.gathers[SPLIT_GATHER].active) fail("split gather did not finish on its retry");
-
-    pin_set(env.model, 1, 7, 0);
-    pin_set(env.model, 1, 8, 0);
-    if (errors == errors_before) begin
-      pin_released(1, 7, release_first);
-      pin_released(1, 8, release_second);
-    end
-    env.settle();
-    $display("test pin split gather: %0d, %0d, %0d and %0d fill lines", prefill, fill, refill,
-             release_first + release_second);
-    $display("test pin split gather %s", (errors == errors_before) ? "passed" : "failed");
+    pin_split_retry("test pin split gather", "split gather", errors_before, prefill, fill);
   endtask
 
   // TEST: THE FIRST BLOCK OF A GATHER MISSES AND THE NEXT HITS LATER
@@ -1323,12 +1331,8 @@ module tb_xlate;
   task automatic test_pin_miss_first();
     int errors_before = errors;
     elk_xl_status_e status;
-    longint unsigned walks;
     int unsigned prefill;
     int unsigned fill;
-    int unsigned refill;
-    int unsigned release_first;
-    int unsigned release_second;
     pin_setup();
     pin_fill_all(1, prefill);
 
@@ -1358,34 +1362,10 @@ module tb_xlate;
     pin_fill_all(1, fill);
     if (bare.find(1, 8) >= 0) fail("the fill lines would keep block 8 without its pin");
 
-    walks = env.walks_issued;
-    pin_lookup(SPLIT_GATHER, status);
-    if (status != XL_HIT) fail("gather missed block 7 on its retry");
-
-    // A translator that released the record at block 7 would lose both entries here.
+    // A translator that released the record at block 7 would lose both entries in the next round
+    // of fill lines, so the second model is copied from the model here.
     bare = new env.model;
-    pin_set(bare, 1, 7, 0);
-    pin_set(bare, 1, 8, 0);
-    pin_other_context(2);
-    pin_fill_all(1, refill);
-    if (bare.find(1, 8) >= 0) fail("the fill lines would keep block 8 without its pin");
-    walks += refill;
-    pin_lookup(SPLIT_GATHER, status);
-    if (status != XL_HIT) fail("gather missed block 8 on its retry");
-    env.run_cycles(20);
-    if (env.walks_issued != walks) fail("the gather's retry started a walk");
-    if (env.gathers[SPLIT_GATHER].active) fail("the gather did not finish on its retry");
-
-    pin_set(env.model, 1, 7, 0);
-    pin_set(env.model, 1, 8, 0);
-    if (errors == errors_before) begin
-      pin_released(1, 7, release_first);
-      pin_released(1, 8, release_second);
-    end
-    env.settle();
-    $display("test pin miss first: %0d, %0d, %0d and %0d fill lines", prefill, fill, refill,
-             release_first + release_second);
-    $display("test pin miss first %s", (errors == errors_before) ? "passed" : "failed");
+    pin_split_retry("test pin miss first", "the gather", errors_before, prefill, fill);
   endtask
 
   // TEST: A FLUSH RELEASES THE PIN OF A PARKED GATHER
