@@ -108,6 +108,7 @@ package elk_mac_pkg;
   } qk_rec_t;
 
   localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
+  localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
   localparam logic [15:0] BF16_QNAN = 16'h7fc0;
 
   // KV UNPACK
@@ -349,8 +350,177 @@ package elk_mac_pkg;
     return fp32_pack(m.sign, exp, norm[26:3], norm[2], |norm[1:0]);
   endfunction
 
-  function automatic logic [31:0] fp32_add(input logic [31:0] a, input logic [31:0] b);
-    return fp32_add_finish(fp32_add_align(a, b));
+  // FP32 ADD IN ONE CYCLE
+  // Two-path adder for the token chain, with the results of the two-stage add of the lanes. Both
+  // alignments and both near differences are formed before the exponents pick one. The far path
+  // rounds by injection: each of its two sums already holds half an ulp for one normalization,
+  // the top bit of the lower one picks between them, and a tie clears the last bit. The near
+  // path takes a subtraction of operands at most one exponent apart whose difference loses its
+  // top bit, which is exact.
+  // The shift is applied from its low bit up, in the order its bits come out of the exponent
+  // subtraction. A shift past the significand leaves the sticky bit alone. A subtrahend is
+  // inverted before the shift, which then fills with ones, to keep the inversion off the adder's
+  // input.
+  function automatic logic [26:0] fp32_align(input logic [22:0] fraction, input logic [7:0] shift,
+                                             input logic invert);
+    logic [26:0] plain;
+    logic [26:0] value;
+    logic        sticky;
+    plain  = {1'b1, fraction, 3'b000};
+    value  = plain ^ {27{invert}};
+    sticky = 1'b0;
+    for (int i = 0; i < 5; i++) begin
+      if (shift[i]) begin
+        sticky = sticky | |(plain & ~('1 << (1 << i)));
+        plain  = plain >> (1 << i);
+        value  = (value >> (1 << i)) | ({27{invert}} & ~('1 >> (1 << i)));
+      end
+    end
+    if (shift[7:5] != 3'd0) begin
+      return {{26{invert}}, !invert};
+    end
+    return {value[26:1], invert ? value[0] && !sticky : value[0] || sticky};
+  endfunction
+
+  function automatic logic [4:0] lead_zeros25(input logic [24:0] value);
+    logic [4:0] lead;
+    lead = '0;
+    for (int i = 0; i < 25; i++) begin
+      if (value[i]) begin
+        lead = 5'(24 - i);
+      end
+    end
+    return lead;
+  endfunction
+
+  // Form of the reduction tree's group sums, with no denormal encoding and no NaN but FP32_QNAN.
+  // Adding -0 returns such a value unchanged.
+  function automatic logic fp32_canonical(input logic [31:0] v);
+    return (v[30:23] != 8'd0 || v[22:0] == 23'd0) &&
+        (v[30:23] != 8'hff || v[22:0] == 23'd0 || v == FP32_QNAN);
+  endfunction
+
+  function automatic logic [31:0] fp32_add_dual(input logic [31:0] a, input logic [31:0] b);
+    logic                    a_zero;
+    logic                    b_zero;
+    logic                    a_inf;
+    logic                    b_inf;
+    logic                    a_nan;
+    logic                    b_nan;
+    logic                    special;
+    logic [            31:0] special_result;
+    logic [             8:0] diff_ab;
+    logic [             8:0] diff_ba;
+    logic                    b_above;
+    logic                    sub;
+    logic                    sign;
+    logic [             7:0] ex;
+    logic [            26:0] minor;
+    logic [            23:0] major;
+    logic [PREFIX_ADD_W-1:0] minor_op;
+    /* verilator lint_off UNUSEDSIGNAL */  // a normalization reads its own bits of each sum
+    logic [PREFIX_ADD_W-1:0] sum_norm;
+    logic [PREFIX_ADD_W-1:0] sum_alt;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [            22:0] far_fraction;
+    logic [             9:0] far_exp;
+    logic [            31:0] far_result;
+    logic [            24:0] a_aligned;
+    logic [            24:0] b_aligned;
+    logic [            25:0] diff_a;
+    logic [            24:0] diff_b;
+    logic [             4:0] lead_a;
+    logic [             4:0] lead_b;
+    logic [            24:0] near_diff;
+    logic                    near_sign;
+    logic [             4:0] lead;
+    logic [            22:0] near_fraction;
+    logic [            31:0] near_result;
+    logic                    near;
+
+    // Special operands
+    a_zero  = a[30:23] == 8'd0;
+    b_zero  = b[30:23] == 8'd0;
+    a_inf   = a[30:23] == 8'hff && a[22:0] == 23'd0;
+    b_inf   = b[30:23] == 8'hff && b[22:0] == 23'd0;
+    a_nan   = a[30:23] == 8'hff && a[22:0] != 23'd0;
+    b_nan   = b[30:23] == 8'hff && b[22:0] != 23'd0;
+    special = a_zero || b_zero || a[30:23] == 8'hff || b[30:23] == 8'hff;
+    if (a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]))) begin
+      special_result = FP32_QNAN;
+    end else if (a_inf || (a_zero && !b_zero)) begin
+      special_result = a_inf ? a : b;
+    end else if (b_inf || !a_zero) begin
+      special_result = b_inf ? b : a;
+    end else begin
+      special_result = {a[31] & b[31], 31'd0};
+    end
+
+    // Order by exponent
+    diff_ab = {1'b0, a[30:23]} - {1'b0, b[30:23]};
+    diff_ba = {1'b0, b[30:23]} - {1'b0, a[30:23]};
+    b_above = diff_ab[8];
+    sub = a[31] ^ b[31];
+    sign = b_above ? b[31] : a[31];
+    ex = b_above ? b[30:23] : a[30:23];
+
+    // Far path sums with rounding injected
+    // Half an ulp goes in at bit 2 for an unshifted result. An addition that carries out rounds at
+    // bit 3 instead, and a subtraction that loses its top bit rounds at bit 1. The major operand
+    // has three zero bits at the bottom, which take the half ulp without a carry, and the carry in
+    // makes up 8 as 7 plus 1.
+    minor = b_above ? fp32_align(a[22:0], diff_ba[7:0], sub) :
+        fp32_align(b[22:0], diff_ab[7:0], sub);
+    major = {1'b1, b_above ? b[22:0] : a[22:0]};
+    minor_op = {{(PREFIX_ADD_W - 27) {sub}}, minor};
+    sum_norm = prefix_add(PREFIX_ADD_W'({major, 3'b100}), minor_op, sub);
+    sum_alt = prefix_add(PREFIX_ADD_W'({major, sub ? 3'b010 : 3'b111}), minor_op, 1'b1);
+
+    // Far path normalize and round
+    if (!sub && sum_norm[27]) begin
+      far_fraction = {sum_alt[26:5], sum_alt[4] & |sum_alt[3:0]};
+      far_exp      = {2'b00, ex} + 10'd1 + 10'(sum_alt[28]);
+    end else if (!sub || sum_alt[26]) begin
+      far_fraction = {sum_norm[25:4], sum_norm[3] & |sum_norm[2:0]};
+      far_exp      = {2'b00, ex};
+    end else begin
+      far_fraction = {sum_alt[24:3], sum_alt[2] & |sum_alt[1:0]};
+      far_exp      = {2'b00, ex} - 10'd1;
+    end
+    if (far_exp == 10'd0) begin
+      far_result = {sign, 31'd0};
+    end else if (far_exp >= 10'd255) begin
+      far_result = {sign, 8'hff, 23'd0};
+    end else begin
+      far_result = {sign, far_exp[7:0], far_fraction};
+    end
+
+    // Near path, both orders
+    a_aligned     = diff_ba == 9'd1 ? {2'b01, a[22:0]} : {1'b1, a[22:0], 1'b0};
+    b_aligned     = diff_ab == 9'd1 ? {2'b01, b[22:0]} : {1'b1, b[22:0], 1'b0};
+    diff_a        = {1'b0, a_aligned} - {1'b0, b_aligned};
+    diff_b        = b_aligned - a_aligned;
+    lead_a        = lead_zeros25(diff_a[24:0]);
+    lead_b        = lead_zeros25(diff_b);
+    near_diff     = diff_a[25] ? diff_b : diff_a[24:0];
+    near_sign     = diff_a[25] ? b[31] : a[31];
+    lead          = diff_a[25] ? lead_b : lead_a;
+
+    // Near path normalize
+    near_fraction = 23'((near_diff << lead) >> 1);
+    if (near_diff == 25'd0) begin
+      near_result = 32'd0;
+    end else if ({3'b000, lead} >= ex) begin
+      near_result = {near_sign, 31'd0};
+    end else begin
+      near_result = {near_sign, ex - {3'b000, lead}, near_fraction};
+    end
+
+    near = sub && (diff_ab == 9'd0 || diff_ab == 9'd1 || diff_ba == 9'd1) && !near_diff[24];
+    if (special) begin
+      return special_result;
+    end
+    return near ? near_result : far_result;
   endfunction
 
   // RESCALE

@@ -52,7 +52,8 @@ module elk_mac_score
   // with other contexts' groups. The next group of the same token can follow in the next cycle,
   // so the chain is one FP32 adder a cycle. The step's partial sum is selected one stage ahead,
   // and the sum written in that cycle is forwarded into that select, so the adder's input needs
-  // no multiplexer.
+  // no multiplexer. A token's first group is added to -0 selected there, which returns every
+  // group sum of the reduction tree unchanged and keeps a select off the adder's output.
   logic [NUM_CTX-1:0][QHEADS-1:0][31:0] token_q;
   logic [ QHEADS-1:0][      31:0]       chain_q;  // last sum of the chain, of any context
   logic [ QHEADS-1:0][      31:0]       select_q;
@@ -66,12 +67,18 @@ module elk_mac_score
 
   always_comb begin
     for (int h = 0; h < QHEADS; h++) begin
-      sum[h] = gsum_slot_i.tok_first ? gsum_i[h] : fp32_add(select_q[h], gsum_i[h]);
+      sum[h] = fp32_add_dual(select_q[h], gsum_i[h]);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    select_q <= same ? sum : token_q[pre_slot_i.ctx];
+    for (int h = 0; h < QHEADS; h++) begin
+      if (pre_slot_i.tok_first) begin
+        select_q[h] <= FP32_NEG_ZERO;
+      end else begin
+        select_q[h] <= same ? sum[h] : token_q[pre_slot_i.ctx][h];
+      end
+    end
     if (gsum_live) begin
       token_q[gsum_slot_i.ctx] <= sum;
       chain_q <= sum;
@@ -292,5 +299,9 @@ module elk_mac_score
       ScaleBusy,
       scale_valid_q |-> state_q[scale_sbuf_q] == BUF_BUSY && ctx_q[scale_sbuf_q] == scale_ctx_q)
   `ELK_ASSERT(TokenOpen, gsum_live && !gsum_slot_i.tok_first |-> open_q[gsum_slot_i.ctx])
+
+  for (genvar h = 0; h < QHEADS; h++) begin : g_head_check
+    `ELK_ASSERT(GroupSumCanonical, gsum_live |-> fp32_canonical(gsum_i[h]))
+  end
 
 endmodule
