@@ -1081,7 +1081,7 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - 9, 10
      - QK group sum normalized, then rounded to FP32
    * - 11
-     - token chain of the step's context, the first group taken as it is and later groups added in FP32
+     - token chain of the step's context, each group added in FP32 to the partial sum, or to -0 for a token's first group
    * - 12
      - INT8 K scale multiplied into a significand product register
    * - 13
@@ -1116,6 +1116,10 @@ The results are defined in the specification, section Numerics. The array comput
 - A QK product is kept as a record (nonzero, special, sign, ``x = eq + ek - 268``, ``M = Mq * Mk``) rather than as a float. The largest ``x`` of a group is found in two steps, within a lane and then across lanes.
 - Every product is aligned with ``floor(M * 2^14 >> (X - x))`` and its sign, zero at a shift of 30 or more, and the terms are summed exactly as 40-bit integers. The sum is converted to FP32 once, with one rounding, and a special operand forces NaN.
 - The group sums of a token arrive in group order, but other contexts' groups may come between them. Each context keeps its own partial sums, and they are chained through one single-cycle FP32 adder, since the next group of the same token can follow in the next cycle. The partial sum of the next step is selected a stage ahead, and a sum written in that cycle is forwarded into that register, so the adder's operands come straight from registers.
+- A token's first group is added to -0, which that select chooses in place of a partial sum. This returns the group sum unchanged, because the rounding stage of the reduction tree gives only normal numbers, signed zeros, infinities and ``0x7FC00000``, and an assertion in the score buffer checks that form. The adder's output therefore goes to the registers through a single select.
+- The chain adder (``fp32_add_dual``) gives the results of the two-stage add of the lanes in one cycle, from two paths picked at the end. The operands are ordered by their exponents alone, and both exponent differences are formed side by side.
+- The far path takes an addition, a subtraction of exponents more than one apart, and a subtraction one apart whose difference keeps its top bit. Both operands are aligned at once, and a subtrahend is inverted before its shift. Two sums are formed, each already holding half an ulp for one normalization, so rounding needs no increment after the add. The top bit of the lower sum picks one of them, a tie clears its last bit, and the result is shifted by at most one bit.
+- The near path takes the other subtractions of exponents at most one apart. Both orders of the difference are formed with their leading-zero counts, and the positive one is normalized without rounding, because it is exact.
 - The PV multiplier forms a 24 x 8 significand product in one stage and normalizes and rounds it to FP32 in the next. The accumulate adder keeps guard, round and sticky bits below the significand, which gives the correctly rounded sum. A difference that loses more than one leading bit comes from operands at most one exponent apart and is exact, so it is normalized without rounding, in parallel with the rounding of the other cases.
 - ``RESCALE`` adds the latched factor to the exponent of every accumulator of one row a cycle. The factor is converted to an integer by the rule of the specification, section Rescale, as it is latched.
 - Every NaN produced is ``0x7FC00000``.
@@ -2150,12 +2154,51 @@ We synthesized the scheduler alone for the large build before and after, with ``
 
 The unit runs do not show the whole-block miss, because the search had over 680 ps to spare in both before the change. The whole block has not been synthesized since.
 
+Token chain adder
+~~~~~~~~~~~~~~~~~
+
+The last whole-block run (see Whole block) missed the clock on the token chain, from a head's group sum (``sum_o``) through the chain adder into ``select_q``. The chain must add one group sum a cycle, and the numerics of the specification (section Numerics) fix the order and the rounding of each addition. We replaced the chain's adder with the one-cycle two-path adder described in MAC array, Arithmetic, and dropped the select of a token's first group after it, which is now an addition to -0.
+
+The results stay bit-exact. ``make formal-fp32_add`` proves that the new adder equals the two-stage add of the lanes for every pair of FP32 operands, and that adding -0 returns every operand of the form the reduction tree gives. With one rounding decision of the far path changed in a copy, the proof fails with a counterexample. The MAC unit tests and the top-level smoke, format and attention tests of both builds pass, and those cover QK in BF16, FP8 and INT8 against the model.
+
+We measured with the synthesis script of ``make synth`` run on one module, before and after. The probe is one head's loop built as the score buffer builds it (a registered group sum, ``select_q``, the adder and the selects). At the clock of 2,778 ps synthesis spends the spare time of so small a module on area, so the probe was also run with the period cut to 1,000 ps, which shows how short the loop can be made. A module alone has 40% of the period outside every port, so the paths of ``elk_mac_score`` from ``gsum_i`` are pessimistic.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before (ps)
+     - After (ps)
+   * - probe, layout estimate
+     - +6
+     - +18
+   * - probe, ideal clock
+     - -33
+     - +13
+   * - probe at 1,000 ps, layout estimate
+     - -361
+     - -235
+   * - probe at 1,000 ps, ideal clock
+     - -359
+     - -243
+   * - ``elk_mac_score``, layout estimate
+     - -76 (``gsum_i`` into ``chain_q``)
+     - -54 (``token_slot_i`` into ``scale_raw_q``, the K scale)
+   * - ``elk_mac_score``, ideal clock (``gsum_i`` into the chain)
+     - -243
+     - -172
+   * - ``elk_mac_score``, failing endpoints of the 2,000 worst
+     - 1,601
+     - 1,513
+
+The token chain is no longer among the latest paths of the module's estimate. The whole block has not been synthesized since the change, so the margin of the chain in the block is not yet measured.
+
 Failing paths
 ~~~~~~~~~~~~~
 
 The paths below still fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
 
-- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. Suggested fix for the chain: interleave the chains of two tokens through a two-stage adder, with the group sums of the second token held meanwhile. Suggested fix for the accumulate stage: a leading-zero anticipator in the align stage, so the normalize shift starts with the difference. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage without these fixes, and the whole array has not been synthesized since, so these figures are of the design before it.
+- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``), and it now has a one-cycle two-path adder (see Token chain adder). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. Suggested fix for the accumulate stage: a leading-zero anticipator in the align stage, so the normalize shift starts with the difference. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage without that fix, and the whole array has not been synthesized since, so these figures are of the design before it.
 
 Whole block
 ~~~~~~~~~~~
@@ -2197,7 +2240,7 @@ The latest path of the estimate moved between units from run to run as the desig
      - -159
      - a head's reduced group sum (``sum_o``) into the score buffer's token chain (``select_q``)
 
-Each of the first seven paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, and the score buffer's rounding stage), and the next run found another. The token chain of the last run is the path that the section Failing paths above describes, with its suggested fix. On the present design ``make synth`` gives 2,928,970 cells, 543,786 of them registers, and 448,191 um2 of cell area, misses the clock by 159 ps by the estimate and by 373.1 ps under the ideal clock (the score buffer's token chain), in under 5 minutes on six threads and about 11 GB.
+Each of the first seven paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, and the score buffer's rounding stage), and the next run found another. The token chain of the last run now has a one-cycle two-path adder and no select after it (see Token chain adder), and the whole block has not been synthesized since. On the present design ``make synth`` gives 2,928,970 cells, 543,786 of them registers, and 448,191 um2 of cell area, misses the clock by 159 ps by the estimate and by 373.1 ps under the ideal clock (the score buffer's token chain), in under 5 minutes on six threads and about 11 GB.
 
 The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 92 ps by its estimate, from a front-end counter's low bit into its top bit, and by 631.0 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 
