@@ -425,12 +425,16 @@ package elk_mac_pkg;
     logic [            22:0] far_fraction;
     logic [             9:0] far_exp;
     logic [            31:0] far_result;
-    logic [            24:0] a_aligned;
-    logic [            24:0] b_aligned;
-    logic [            25:0] diff_a;
-    logic [            24:0] diff_b;
-    logic [             4:0] lead_a;
-    logic [             4:0] lead_b;
+    logic [            23:0] a_sig;
+    logic [            23:0] b_sig;
+    logic [            24:0] same_a;
+    logic [            23:0] same_b;
+    logic [            24:0] above_a;
+    logic [            24:0] above_b;
+    logic [             4:0] lead_sa;
+    logic [             4:0] lead_sb;
+    logic [             4:0] lead_aa;
+    logic [             4:0] lead_ab;
     logic [            24:0] near_diff;
     logic                    near_sign;
     logic [             4:0] lead;
@@ -457,6 +461,8 @@ package elk_mac_pkg;
     end
 
     // Order by exponent
+    a_sig = {1'b1, a[22:0]};
+    b_sig = {1'b1, b[22:0]};
     diff_ab = {1'b0, a[30:23]} - {1'b0, b[30:23]};
     diff_ba = {1'b0, b[30:23]} - {1'b0, a[30:23]};
     b_above = diff_ab[8];
@@ -495,16 +501,33 @@ package elk_mac_pkg;
       far_result = {sign, far_exp[7:0], far_fraction};
     end
 
-    // Near path, both orders
-    a_aligned     = diff_ba == 9'd1 ? {2'b01, a[22:0]} : {1'b1, a[22:0], 1'b0};
-    b_aligned     = diff_ab == 9'd1 ? {2'b01, b[22:0]} : {1'b1, b[22:0], 1'b0};
-    diff_a        = {1'b0, a_aligned} - {1'b0, b_aligned};
-    diff_b        = b_aligned - a_aligned;
-    lead_a        = lead_zeros25(diff_a[24:0]);
-    lead_b        = lead_zeros25(diff_b);
-    near_diff     = diff_a[25] ? diff_b : diff_a[24:0];
-    near_sign     = diff_a[25] ? b[31] : a[31];
-    lead          = diff_a[25] ? lead_b : lead_a;
+    // Near path, every order
+    // The four differences start with the operands, before the exponents pick one.
+    same_a  = {1'b0, a_sig} - {1'b0, b_sig};
+    same_b  = b_sig - a_sig;
+    above_a = {a_sig, 1'b0} - {1'b0, b_sig};
+    above_b = {b_sig, 1'b0} - {1'b0, a_sig};
+    lead_sa = lead_zeros25({same_a[23:0], 1'b0});
+    lead_sb = lead_zeros25({same_b, 1'b0});
+    lead_aa = lead_zeros25(above_a);
+    lead_ab = lead_zeros25(above_b);
+    if (diff_ab == 9'd1) begin
+      near_diff = above_a;
+      near_sign = a[31];
+      lead      = lead_aa;
+    end else if (diff_ba == 9'd1) begin
+      near_diff = above_b;
+      near_sign = b[31];
+      lead      = lead_ab;
+    end else if (!same_a[24]) begin
+      near_diff = {same_a[23:0], 1'b0};
+      near_sign = a[31];
+      lead      = lead_sa;
+    end else begin
+      near_diff = {same_b, 1'b0};
+      near_sign = b[31];
+      lead      = lead_sb;
+    end
 
     // Near path normalize
     near_fraction = 23'((near_diff << lead) >> 1);
