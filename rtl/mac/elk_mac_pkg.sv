@@ -352,11 +352,12 @@ package elk_mac_pkg;
 
   // FP32 ADD IN ONE CYCLE
   // Two-path adder for the token chain, with the results of the two-stage add of the lanes. Both
-  // alignments and both near differences are formed before the exponents pick one. The far path
+  // alignments and every near difference are formed before the exponents pick one. The far path
   // rounds by injection: each of its two sums already holds half an ulp for one normalization,
   // the top bit of the lower one picks between them, and a tie clears the last bit. The near
   // path takes a subtraction of operands at most one exponent apart whose difference loses its
   // top bit, which is exact.
+
   // The shift is applied from its low bit up, in the order its bits come out of the exponent
   // subtraction. A shift past the significand leaves the sticky bit alone. A subtrahend is
   // inverted before the shift, which then fills with ones, to keep the inversion off the adder's
@@ -502,7 +503,6 @@ package elk_mac_pkg;
     end
 
     // Near path, every order
-    // The four differences start with the operands, before the exponents pick one.
     same_a  = {1'b0, a_sig} - {1'b0, b_sig};
     same_b  = b_sig - a_sig;
     above_a = {a_sig, 1'b0} - {1'b0, b_sig};
