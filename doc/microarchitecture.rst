@@ -1119,7 +1119,7 @@ The results are defined in the specification, section Numerics. The array comput
 - A token's first group is added to -0, which that select chooses in place of a partial sum. This returns the group sum unchanged, because the rounding stage of the reduction tree gives only normal numbers, signed zeros, infinities and ``0x7FC00000``, and an assertion in the score buffer checks that form. The adder's output therefore goes to the registers through a single select.
 - The chain adder (``fp32_add_dual``) gives the results of the two-stage add of the lanes in one cycle, from two paths picked at the end. The operands are ordered by their exponents alone, and both exponent differences are formed side by side.
 - The far path takes an addition, a subtraction of exponents more than one apart, and a subtraction one apart whose difference keeps its top bit. Both operands are aligned at once, and a subtrahend is inverted before its shift. Two sums are formed, each already holding half an ulp for one normalization, so rounding needs no increment after the add. The top bit of the lower sum picks one of them, a tie clears its last bit, and the result is shifted by at most one bit.
-- The near path takes the other subtractions of exponents at most one apart. Both orders of the difference are formed with their leading-zero counts, and the positive one is normalized without rounding, because it is exact.
+- The near path takes the other subtractions of exponents at most one apart. The differences for an exponent one above in either operand, and both orders for equal exponents, are formed from the significands with their leading-zero counts before the exponents pick one. The chosen difference is normalized without rounding, because it is exact.
 - The PV multiplier forms a 24 x 8 significand product in one stage and normalizes and rounds it to FP32 in the next. The accumulate adder keeps guard, round and sticky bits below the significand, which gives the correctly rounded sum. A difference that loses more than one leading bit comes from operands at most one exponent apart and is exact, so it is normalized without rounding, in parallel with the rounding of the other cases.
 - ``RESCALE`` adds the latched factor to the exponent of every accumulator of one row a cycle. The factor is converted to an integer by the rule of the specification, section Rescale, as it is latched.
 - Every NaN produced is ``0x7FC00000``.
@@ -2171,27 +2171,27 @@ We measured with the synthesis script of ``make synth`` run on one module, befor
      - After (ps)
    * - probe, layout estimate
      - +6
-     - +18
+     - +15
    * - probe, ideal clock
      - -33
-     - +13
+     - +12
    * - probe at 1,000 ps, layout estimate
      - -361
-     - -235
+     - -135
    * - probe at 1,000 ps, ideal clock
      - -359
-     - -243
-   * - ``elk_mac_score``, layout estimate
-     - -76 (``gsum_i`` into ``chain_q``)
-     - -54 (``token_slot_i`` into ``scale_raw_q``, the K scale)
+     - -125
+   * - ``elk_mac_score``, layout estimate (``gsum_i`` into the chain)
+     - -76
+     - +6
    * - ``elk_mac_score``, ideal clock (``gsum_i`` into the chain)
      - -243
-     - -172
+     - -147
    * - ``elk_mac_score``, failing endpoints of the 2,000 worst
      - 1,601
-     - 1,513
+     - 1,484
 
-The token chain is no longer among the latest paths of the module's estimate. The whole block has not been synthesized since the change, so the margin of the chain in the block is not yet measured.
+At 1,000 ps the loop is about 230 ps shorter, and its latest path in the probe now starts at the first-group flag, a port there. Most of the gain came from the near path, whose differences no longer wait for the exponents. The whole block has not been synthesized since the change, so the margin of the chain in the block is not yet measured.
 
 Failing paths
 ~~~~~~~~~~~~~
