@@ -446,7 +446,7 @@ The translator testbench runs four directed pin cases before its random phases. 
 
 After each retry or flush, further installs must take the released entries where the replacement model takes them. The random phases check every retry of a parked gather against the pin rule, whatever other gathers of its context looked up meanwhile. The four cases and the random phases pass on seeds 1 to 8 of both builds (``make unit-xlate-large SEED=N``, ``make unit-xlate-small SEED=N``).
 
-On the design with quantize-on-write and the token chain's two-path adder we ran the random tests and the quantize-on-write tests on seeds 2 to 25 of both builds: ``rand1``, ``rand2``, ``rand3``, ``rand_pressure``, ``rand_release`` and the five ``qscatter_*`` tests, 480 runs (``make top-<build>-<test> SEED=N BUILD_DIR=...``). All passed, and a second run of a seed gave the same log. ``py-qattn`` passed on each of those seeds, with the worst head at 9.5e-3 to 2.2e-2 from float64 in INT8 (bound 7.0e-2) and 3.4e-2 to 7.2e-2 in FP8 (bound 0.133), and ``py-quant`` on seeds 2 to 8. In ``qscatter_flush`` the interrupt fell at least 25 cycles on each side of the load's last beat on every seed.
+On the design with quantize-on-write, before the token chain's two-path adder, we ran the random tests and the quantize-on-write tests on seeds 2 to 25 of both builds: ``rand1``, ``rand2``, ``rand3``, ``rand_pressure``, ``rand_release`` and the five ``qscatter_*`` tests, 480 runs (``make top-<build>-<test> SEED=N BUILD_DIR=...``). All passed, and a second run of a seed gave the same log. ``py-qattn`` passed on each of those seeds, with the worst head at 9.5e-3 to 2.2e-2 from float64 in INT8 (bound 7.0e-2) and 3.4e-2 to 7.2e-2 in FP8 (bound 0.133), and ``py-quant`` on seeds 2 to 8. In ``qscatter_flush`` the interrupt fell at least 25 cycles on each side of the load's last beat on every seed.
 
 ``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` passes: its output is bit-exact, and the read-beat busy fraction is 0.920 against the target of 0.90 (``make top-large-attn_perf``).
 
