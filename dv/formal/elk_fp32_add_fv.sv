@@ -1,4 +1,4 @@
-// Equivalence of the one-cycle FP32 adder and the two-stage add of the lanes.
+// Equivalence of the one-cycle FP32 adder and the reference two-stage add.
 module elk_fp32_add_fv
   import elk_pkg::*;
   import elk_mac_pkg::*;
@@ -11,7 +11,7 @@ module elk_fp32_add_fv
   logic [31:0] result;
   logic [31:0] seeded;
 
-  assign reference = fp32_add_finish(fp32_add_align(a_i, b_i));
+  assign reference = elk_fp32_ref_pkg::fp32_add_finish(elk_fp32_ref_pkg::fp32_add_align(a_i, b_i));
   assign result    = fp32_add_dual(a_i, b_i);
   assign seeded    = fp32_add_dual(FP32_NEG_ZERO, b_i);
 

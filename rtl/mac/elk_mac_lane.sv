@@ -225,16 +225,14 @@ module elk_mac_lane
       for (int p = 0; p < LANE_ELEMS; p++) begin
         fadd_mid_t m;
         logic [31:0] value;
-        m = fp32_add_align(operand[h][p], addend_q[h][p]);
+        m = fp32_add_prepare(operand[h][p], addend_q[h][p]);
         if (!(align_slot_i.kind == SLOT_PV && add_en_q[p])) begin
           unique case (align_slot_i.kind)
             SLOT_RESCALE: value = fp32_scale2(operand[h][p], rk_i[h]);
             SLOT_CLEAR:   value = '0;
             default:      value = operand[h][p];
           endcase
-          m = '0;
-          m.done = 1'b1;
-          {m.sign, m.exp, m.major[22:0]} = value;
+          m = fp32_add_known(value);
         end
         mid_q[h][p] <= m;
       end
@@ -262,7 +260,7 @@ module elk_mac_lane
   always_comb begin
     for (int h = 0; h < QHEADS; h++) begin
       for (int p = 0; p < LANE_ELEMS; p++) begin
-        result[h][p] = fp32_add_finish(mid_q[h][p]);
+        result[h][p] = fp32_add_complete(mid_q[h][p]);
       end
     end
   end

@@ -88,13 +88,19 @@ package elk_mac_pkg;
   } mac_instr_t;
 
   // Accumulator add between its two stages
+  typedef enum logic [1:0] {
+    MID_DONE = 2'd0,  // result already known, held in sign, exp and major
+    MID_SUM  = 2'd1,  // far path, addition
+    MID_DIFF = 2'd2,  // far path, subtraction
+    MID_NEAR = 2'd3   // near path, exact difference
+  } fadd_path_e;
+
   typedef struct packed {
-    logic        done;   // result already known, held in sign, exp and big
+    fadd_path_e  path;
     logic        sign;
-    logic [7:0]  exp;
-    logic [23:0] major;
-    logic [26:0] minor;  // aligned, with sticky in bit 0
-    logic        sub;
+    logic [7:0]  exp;    // exponent of the larger operand
+    logic [22:0] major;  // fraction of the larger operand, or the near leading-zero count
+    logic [26:0] minor;  // aligned and inverted for a subtraction, or the near difference
   } fadd_mid_t;
 
   // QK product record
@@ -158,8 +164,6 @@ package elk_mac_pkg;
     end
     return r;
   endfunction
-
-  localparam int unsigned ADD_W = 28;  // accumulate and token sums
 
   // FP32 PACK WITH ROUNDING
   // The significand has its leading one in bit 23. The exponent is biased and may be out of range.
@@ -246,108 +250,6 @@ package elk_mac_pkg;
 
   function automatic logic [31:0] fp32_mul_bf16(input logic [31:0] a, input logic [15:0] b);
     return fp32_mul_round(fp32_mul_bf16_raw(a, b));
-  endfunction
-
-  // FP32 ADD, FIRST HALF
-  function automatic fadd_mid_t fp32_add_align(input logic [31:0] a, input logic [31:0] b);
-    fadd_mid_t        r;
-    logic             a_zero;
-    logic             b_zero;
-    logic             a_nan;
-    logic             b_nan;
-    logic             a_inf;
-    logic             b_inf;
-    logic             swap;
-    logic      [31:0] x;
-    logic      [31:0] y;
-    logic      [ 7:0] diff;
-    logic      [26:0] ys;
-    logic      [26:0] mask;
-    r      = '0;
-    a_zero = a[30:23] == 8'd0;
-    b_zero = b[30:23] == 8'd0;
-    a_inf  = a[30:23] == 8'hff && a[22:0] == 23'd0;
-    b_inf  = b[30:23] == 8'hff && b[22:0] == 23'd0;
-    a_nan  = a[30:23] == 8'hff && a[22:0] != 23'd0;
-    b_nan  = b[30:23] == 8'hff && b[22:0] != 23'd0;
-    if (a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]))) begin
-      r.done = 1'b1;
-      {r.sign, r.exp, r.major[22:0]} = FP32_QNAN;
-    end else if (a_inf || (a_zero && !b_zero)) begin
-      r.done = 1'b1;
-      {r.sign, r.exp, r.major[22:0]} = a_inf ? a : b;
-    end else if (b_inf || b_zero) begin
-      r.done = 1'b1;
-      if (b_inf) begin
-        {r.sign, r.exp, r.major[22:0]} = b;
-      end else if (!a_zero) begin
-        {r.sign, r.exp, r.major[22:0]} = a;
-      end else begin
-        {r.sign, r.exp, r.major[22:0]} = {a[31] & b[31], 31'd0};
-      end
-    end else begin
-      swap    = b[30:0] > a[30:0];
-      x       = swap ? b : a;
-      y       = swap ? a : b;
-      diff    = x[30:23] - y[30:23];
-      ys      = {1'b1, y[22:0], 3'b000};
-      mask    = (diff >= 8'd27) ? '1 : ~('1 << diff);
-      r.sign  = x[31];
-      r.exp   = x[30:23];
-      r.major = {1'b1, x[22:0]};
-      r.minor = (diff >= 8'd27) ? 27'd1 : ((ys >> diff) | 27'(|(ys & mask)));
-      r.sub   = x[31] ^ y[31];
-    end
-    return r;
-  endfunction
-
-  // FP32 ADD, SECOND HALF
-  // A difference that loses more than one leading bit comes from operands at most one exponent
-  // apart, so it is exact and needs no rounding. That case is normalized apart from the others,
-  // which shift by at most one bit, to keep the leading-zero count and the rounding in parallel.
-  function automatic logic [31:0] fp32_add_finish(input fadd_mid_t m);
-    logic        [27:0] sum;
-    logic        [26:0] norm;
-    logic signed [11:0] exp;
-    logic        [ 4:0] shift;
-    if (m.done) begin
-      return {m.sign, m.exp, m.major[22:0]};
-    end
-    exp = $signed({4'd0, m.exp});
-    if (m.sub) begin
-      sum = ADD_W'(prefix_add(PREFIX_ADD_W'({1'b0, m.major, 3'b000}),
-                              ~PREFIX_ADD_W'({1'b0, m.minor}), 1'b1));
-      if (sum == 28'd0) begin
-        return 32'd0;
-      end else if (sum[26]) begin
-        return fp32_pack(m.sign, exp, sum[26:3], sum[2], |sum[1:0]);
-      end else if (sum[25]) begin
-        return fp32_pack(m.sign, exp - 12'sd1, sum[25:2], sum[1], sum[0]);
-      end
-
-      // Exact difference
-      shift = '0;
-      for (int i = 0; i < 25; i++) begin
-        if (sum[i]) begin
-          shift = 5'(26 - i);
-        end
-      end
-      norm = sum[26:0] << shift;
-      exp  = exp - 12'(shift);
-      if (exp <= 0) begin
-        return {m.sign, 31'd0};
-      end
-      return {m.sign, exp[7:0], norm[25:3]};
-    end
-    sum = ADD_W
-        '(prefix_add(PREFIX_ADD_W'({1'b0, m.major, 3'b000}), PREFIX_ADD_W'({1'b0, m.minor}), 1'b0));
-    if (sum[27]) begin
-      norm = {sum[27:2], sum[1] | sum[0]};
-      exp  = exp + 12'sd1;
-    end else begin
-      norm = sum[26:0];
-    end
-    return fp32_pack(m.sign, exp, norm[26:3], norm[2], |norm[1:0]);
   endfunction
 
   // FP32 ADD IN ONE CYCLE
@@ -544,6 +446,189 @@ package elk_mac_pkg;
       return special_result;
     end
     return near ? near_result : far_result;
+  endfunction
+
+  // FP32 ADD IN TWO STAGES
+  // The lanes split the two paths of the chain adder between the align and accumulate stages.
+  // The first stage orders the operands by exponent, aligns the minor operand, and forms the near
+  // differences with their leading-zero counts, so it already knows which path holds the result
+  // and keeps only that path's fields. The second stage runs the far sums or the near shift.
+  function automatic fadd_mid_t fp32_add_prepare(input logic [31:0] a, input logic [31:0] b);
+    fadd_mid_t        r;
+    logic             a_zero;
+    logic             b_zero;
+    logic             a_inf;
+    logic             b_inf;
+    logic             a_nan;
+    logic             b_nan;
+    logic             special;
+    logic      [31:0] special_result;
+    logic      [ 8:0] diff_ab;
+    logic      [ 8:0] diff_ba;
+    logic             b_above;
+    logic             sub;
+    logic      [26:0] minor;
+    logic      [23:0] a_sig;
+    logic      [23:0] b_sig;
+    logic      [24:0] same_a;
+    logic      [23:0] same_b;
+    logic      [24:0] above_a;
+    logic      [24:0] above_b;
+    logic      [ 4:0] lead_sa;
+    logic      [ 4:0] lead_sb;
+    logic      [ 4:0] lead_aa;
+    logic      [ 4:0] lead_ab;
+    logic      [24:0] near_diff;
+    logic             near_sign;
+    logic      [ 4:0] lead;
+    logic             near;
+
+    // Special operands
+    a_zero  = a[30:23] == 8'd0;
+    b_zero  = b[30:23] == 8'd0;
+    a_inf   = a[30:23] == 8'hff && a[22:0] == 23'd0;
+    b_inf   = b[30:23] == 8'hff && b[22:0] == 23'd0;
+    a_nan   = a[30:23] == 8'hff && a[22:0] != 23'd0;
+    b_nan   = b[30:23] == 8'hff && b[22:0] != 23'd0;
+    special = a_zero || b_zero || a[30:23] == 8'hff || b[30:23] == 8'hff;
+    if (a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]))) begin
+      special_result = FP32_QNAN;
+    end else if (a_inf || (a_zero && !b_zero)) begin
+      special_result = a_inf ? a : b;
+    end else if (b_inf || !a_zero) begin
+      special_result = b_inf ? b : a;
+    end else begin
+      special_result = {a[31] & b[31], 31'd0};
+    end
+
+    // Order by exponent and align
+    a_sig = {1'b1, a[22:0]};
+    b_sig = {1'b1, b[22:0]};
+    diff_ab = {1'b0, a[30:23]} - {1'b0, b[30:23]};
+    diff_ba = {1'b0, b[30:23]} - {1'b0, a[30:23]};
+    b_above = diff_ab[8];
+    sub = a[31] ^ b[31];
+    minor = b_above ? fp32_align(a[22:0], diff_ba[7:0], sub) :
+        fp32_align(b[22:0], diff_ab[7:0], sub);
+
+    // Near differences, every order
+    same_a = {1'b0, a_sig} - {1'b0, b_sig};
+    same_b = b_sig - a_sig;
+    above_a = {a_sig, 1'b0} - {1'b0, b_sig};
+    above_b = {b_sig, 1'b0} - {1'b0, a_sig};
+    lead_sa = lead_zeros25({same_a[23:0], 1'b0});
+    lead_sb = lead_zeros25({same_b, 1'b0});
+    lead_aa = lead_zeros25(above_a);
+    lead_ab = lead_zeros25(above_b);
+    if (diff_ab == 9'd1) begin
+      near_diff = above_a;
+      near_sign = a[31];
+      lead      = lead_aa;
+    end else if (diff_ba == 9'd1) begin
+      near_diff = above_b;
+      near_sign = b[31];
+      lead      = lead_ab;
+    end else if (!same_a[24]) begin
+      near_diff = {same_a[23:0], 1'b0};
+      near_sign = a[31];
+      lead      = lead_sa;
+    end else begin
+      near_diff = {same_b, 1'b0};
+      near_sign = b[31];
+      lead      = lead_sb;
+    end
+    near  = sub && (diff_ab == 9'd0 || diff_ab == 9'd1 || diff_ba == 9'd1) && !near_diff[24];
+
+    // Fields of the path taken
+    // A near result has a clear top bit, so its difference fits the minor field below bit 24.
+    r.exp = b_above ? b[30:23] : a[30:23];
+    if (special) begin
+      r.path = MID_DONE;
+      {r.sign, r.exp, r.major} = special_result;
+      r.minor = minor;
+    end else if (near) begin
+      r.path  = MID_NEAR;
+      r.sign  = near_sign;
+      r.major = 23'(lead);
+      r.minor = 27'(near_diff[23:0]);
+    end else begin
+      r.path  = sub ? MID_DIFF : MID_SUM;
+      r.sign  = b_above ? b[31] : a[31];
+      r.major = b_above ? b[22:0] : a[22:0];
+      r.minor = minor;
+    end
+    return r;
+  endfunction
+
+  // Finished value passed through the accumulate stage
+  function automatic fadd_mid_t fp32_add_known(input logic [31:0] value);
+    fadd_mid_t r;
+    r = '0;
+    r.path = MID_DONE;
+    {r.sign, r.exp, r.major} = value;
+    return r;
+  endfunction
+
+  // Far sums and near shift
+  // Rounding is injected as in the chain adder. The far exponent and its range checks are formed
+  // for every normalization beside the sums, so the carries only pick among them.
+  function automatic logic [31:0] fp32_add_complete(input fadd_mid_t m);
+    logic                    sub;
+    logic [PREFIX_ADD_W-1:0] minor_op;
+    /* verilator lint_off UNUSEDSIGNAL */  // a normalization reads its own bits of each sum
+    logic [PREFIX_ADD_W-1:0] sum_norm;
+    logic [PREFIX_ADD_W-1:0] sum_alt;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [             7:0] exp_up;
+    logic [             7:0] exp_up2;
+    logic [             7:0] exp_down;
+    logic [            22:0] far_fraction;
+    logic [            31:0] far_result;
+    logic [             4:0] lead;
+    logic [            22:0] near_fraction;
+    logic [            31:0] near_result;
+
+    // Far path sums
+    sub      = m.path == MID_DIFF;
+    minor_op = {{(PREFIX_ADD_W - 27) {sub}}, m.minor};
+    sum_norm = prefix_add(PREFIX_ADD_W'({1'b1, m.major, 3'b100}), minor_op, sub);
+    sum_alt  = prefix_add(PREFIX_ADD_W'({1'b1, m.major, sub ? 3'b010 : 3'b111}), minor_op, 1'b1);
+    exp_up   = m.exp + 8'd1;
+    exp_up2  = m.exp + 8'd2;
+    exp_down = m.exp - 8'd1;
+
+    // Far path normalize and round
+    if (!sub && sum_norm[27]) begin
+      far_fraction = {sum_alt[26:5], sum_alt[4] & |sum_alt[3:0]};
+      if (m.exp == 8'd254 || (m.exp == 8'd253 && sum_alt[28])) begin
+        far_result = {m.sign, 8'hff, 23'd0};
+      end else begin
+        far_result = {m.sign, sum_alt[28] ? exp_up2 : exp_up, far_fraction};
+      end
+    end else if (!sub || sum_alt[26]) begin
+      far_fraction = {sum_norm[25:4], sum_norm[3] & |sum_norm[2:0]};
+      far_result   = {m.sign, m.exp, far_fraction};
+    end else begin
+      far_fraction = {sum_alt[24:3], sum_alt[2] & |sum_alt[1:0]};
+      far_result   = (m.exp == 8'd1) ? {m.sign, 31'd0} : {m.sign, exp_down, far_fraction};
+    end
+
+    // Near path normalize
+    lead          = m.major[4:0];
+    near_fraction = 23'((m.minor[23:0] << lead) >> 1);
+    if (m.minor[23:0] == 24'd0) begin
+      near_result = 32'd0;
+    end else if ({3'b000, lead} >= m.exp) begin
+      near_result = {m.sign, 31'd0};
+    end else begin
+      near_result = {m.sign, m.exp - {3'b000, lead}, near_fraction};
+    end
+
+    unique case (m.path)
+      MID_DONE: return {m.sign, m.exp, m.major};
+      MID_NEAR: return near_result;
+      default:  return far_result;
+    endcase
   endfunction
 
   // RESCALE
