@@ -1117,10 +1117,14 @@ The results are defined in the specification, section Numerics. The array comput
 - Every product is aligned with ``floor(M * 2^14 >> (X - x))`` and its sign, zero at a shift of 30 or more, and the terms are summed exactly as 40-bit integers. The sum is converted to FP32 once, with one rounding, and a special operand forces NaN.
 - The group sums of a token arrive in group order, but other contexts' groups may come between them. Each context keeps its own partial sums, and they are chained through one single-cycle FP32 adder, since the next group of the same token can follow in the next cycle. The partial sum of the next step is selected a stage ahead, and a sum written in that cycle is forwarded into that register, so the adder's operands come straight from registers.
 - A token's first group is added to -0, which that select chooses in place of a partial sum. This returns the group sum unchanged, because the rounding stage of the reduction tree gives only normal numbers, signed zeros, infinities and ``0x7FC00000``, and an assertion in the score buffer checks that form. The adder's output therefore goes to the registers through a single select.
-- The chain adder (``fp32_add_dual``) gives the results of the two-stage add of the lanes in one cycle, from two paths picked at the end. The operands are ordered by their exponents alone, and both exponent differences are formed side by side.
+- FP32 additions use two paths, picked at the end. The chain adder (``fp32_add_dual``) runs both in one cycle, and the lanes split them over two stages. The operands are ordered by their exponents alone, and both exponent differences are formed side by side.
 - The far path takes an addition, a subtraction of exponents more than one apart, and a subtraction one apart whose difference keeps its top bit. Both operands are aligned at once, and a subtrahend is inverted before its shift. Two sums are formed, each already holding half an ulp for one normalization, so rounding needs no increment after the add. The top bit of the lower sum picks one of them, a tie clears its last bit, and the result is shifted by at most one bit.
 - The near path takes the other subtractions of exponents at most one apart. The differences for an exponent one above in either operand, and both orders for equal exponents, are formed from the significands with their leading-zero counts before the exponents pick one. The chosen difference is normalized without rounding, because it is exact.
-- The PV multiplier forms a 24 x 8 significand product in one stage and normalizes and rounds it to FP32 in the next. The accumulate adder keeps guard, round and sticky bits below the significand, which gives the correctly rounded sum. A difference that loses more than one leading bit comes from operands at most one exponent apart and is exact, so it is normalized without rounding, in parallel with the rounding of the other cases.
+- In the lanes, the align stage (``fp32_add_prepare``) aligns and inverts the minor operand and forms the near differences with their leading-zero counts, beside each other. It then knows which path holds the result, and ``mid_q`` keeps the fields of that path alone. The far path keeps the fraction of the larger operand and the aligned operand, and the near path keeps the chosen difference in the same bits with its count.
+- The accumulate stage (``fp32_add_complete``) forms the two far sums and the near shift side by side and picks one by the path code in ``mid_q``. The far exponent is formed for each normalization, with its range checks, from the registered exponent beside the sums, so the sums' top bits only select.
+- ``RESCALE``, ``ACCCLR`` and the positions a ``PV`` leaves alone get their value in the align stage. It passes the accumulate stage in the sign, exponent and fraction fields of ``mid_q``, under the path code for a known result.
+- ``mid_q`` holds 61 bits an element, where the earlier two-stage add declared 62. A two-bit path code replaces its done and subtract bits, and the larger fraction drops its leading one. That leading one was the inverse of the done bit, and synthesis had merged the two, so a lane keeps 20,605 registers as before. Each bit of ``mid_q`` costs 32 registers a lane and 512 in the large build.
+- The PV multiplier forms a 24 x 8 significand product in one stage and normalizes and rounds it to FP32 in the next.
 - ``RESCALE`` adds the latched factor to the exponent of every accumulator of one row a cycle. The factor is converted to an integer by the rule of the specification, section Rescale, as it is latched.
 - Every NaN produced is ``0x7FC00000``.
 
@@ -2193,12 +2197,60 @@ We measured with the synthesis script of ``make synth`` run on one module, befor
 
 At 1,000 ps the loop is about 230 ps shorter, and its latest path in the probe now starts at the first-group flag, a port there. Most of the gain came from the near path, whose differences no longer wait for the exponents. The whole block has not been synthesized since the change, so the margin of the chain in the block is not yet measured.
 
+Accumulate stage
+~~~~~~~~~~~~~~~~
+
+A whole-block run missed the clock by 166 ps by the estimate on a lane's accumulate stage, from ``mid_q`` into ``result_q``. That stage ran the 28-bit add, the leading-zero count and shift of the exact near case, and the rounding increment with its range checks, in series. It cannot take a third stage, because ``result_q`` is forwarded into the align stage of a ``PV`` that returns to its row two steps later. We split the chain adder's two paths over the lanes' two stages (see MAC array, Arithmetic). The align stage forms the near differences and their leading-zero counts beside the alignment shift, and the accumulate stage holds the two far sums with their select and the near shift.
+
+The results stay bit-exact. The earlier two-stage add is kept unchanged as the reference of the proofs. ``make formal-fp32_add`` proves the chain adder equal to it, and ``make formal-fp32_lane`` proves the same of the lanes' pair, for every pair of FP32 operands. The lane proof also checks that a value known in the align stage (``RESCALE``, ``ACCCLR`` and the positions a ``PV`` leaves alone) passes the accumulate stage unchanged. With the tie rule of the far path removed in a copy of the new accumulate half, the lane proof fails in 7 s with a counterexample. The MAC unit tests and the top-level smoke, format, attention, row and stream-flush tests of both builds pass, and ``make top-large-attn_perf`` gives the same figures as before (read-beat busy fraction 0.916, MAC busy 0.905, ALU busy 0.423).
+
+We synthesized ``elk_mac_lane`` of the large build alone with the script of ``make synth``, before and after, at the clock of 2,778 ps and with the period cut to 2,000 ps. The second run shows how short each stage can be made, because at the clock synthesis spends spare time on area. The layout estimate lists only the latest paths, and the accumulate stage was never among them, so the table gives it under the ideal clock alone. The align stage is taken from its registers (``fwd_align_q``, ``result_q``, ``row_rd_q``, ``addend_q``), since a port of a module synthesized alone keeps only 40% of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Before
+     - After
+   * - lane, layout estimate at 2,778 ps
+     - +10 ps
+     - +31 ps
+   * - align stage, layout estimate at 2,778 ps
+     - +56 ps
+     - +66 ps
+   * - align stage, ideal clock at 2,778 ps
+     - +105 ps
+     - +187 ps
+   * - accumulate stage, ideal clock at 2,778 ps
+     - -77 ps
+     - +943 ps
+   * - lane, layout estimate at 2,000 ps
+     - +24 ps
+     - +35 ps
+   * - align stage, layout estimate at 2,000 ps
+     - +24 ps
+     - +45 ps
+   * - align stage, ideal clock at 2,000 ps
+     - +689 ps
+     - +635 ps
+   * - accumulate stage, ideal clock at 2,000 ps
+     - +703 ps
+     - +923 ps
+   * - cells at 2,778 ps
+     - 127,714
+     - 143,147
+   * - area at 2,778 ps
+     - 17,360 um2
+     - 19,072 um2
+
+The latest path of the lane after the change starts at its ``prob_i`` port at both periods. Before the change it did so at 2,778 ps, and at 2,000 ps it was the align stage. The registers stay at 20,605 a lane. The area grows by 10% a lane, about 27,000 um2 for the sixteen lanes of the large build, which comes from the four near differences with their counts and the two far sums of every element. The whole block has not been synthesized since the change.
+
 Failing paths
 ~~~~~~~~~~~~~
 
 The paths below still fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
 
-- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``), and it now has a one-cycle two-path adder (see Token chain adder). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. Suggested fix for the accumulate stage: a leading-zero anticipator in the align stage, so the normalize shift starts with the difference. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage without that fix, and the whole array has not been synthesized since, so these figures are of the design before it.
+- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``), and it now has a one-cycle two-path adder (see Token chain adder). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage. After a later whole-block miss of 166 ps by the estimate on ``mid_q`` into ``result_q``, the near differences and their leading-zero counts moved into the align stage, and the accumulate stage now holds only the far sums with their select and the near shift (see Accumulate stage). In the lane synthesized alone for the large build, the accumulate stage went from -77 ps to +943 ps under the ideal clock of 2,778 ps. The whole array has not been synthesized since, so the figures above are of the design before these changes.
 
 Whole block
 ~~~~~~~~~~~
