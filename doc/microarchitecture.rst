@@ -2204,7 +2204,7 @@ A whole-block run missed the clock by 166 ps by the estimate on a lane's accumul
 
 The results stay bit-exact. The earlier two-stage add is kept unchanged as the reference of the proofs. ``make formal-fp32_add`` proves the chain adder equal to it, and ``make formal-fp32_lane`` proves the same of the lanes' pair, for every pair of FP32 operands. The lane proof also checks that a value known in the align stage (``RESCALE``, ``ACCCLR`` and the positions a ``PV`` leaves alone) passes the accumulate stage unchanged. With the tie rule of the far path removed in a copy of the new accumulate half, the lane proof fails in 7 s with a counterexample. The MAC unit tests and the top-level smoke, format, attention, row and stream-flush tests of both builds pass, and ``make top-large-attn_perf`` gives the same figures as before (read-beat busy fraction 0.916, MAC busy 0.905, ALU busy 0.423).
 
-We synthesized ``elk_mac_lane`` of the large build alone with the script of ``make synth``, before and after, at the clock of 2,778 ps and with the period cut to 2,000 ps. The second run shows how short each stage can be made, because at the clock synthesis spends spare time on area. The layout estimate lists only the latest paths, and the accumulate stage was never among them, so the table gives it under the ideal clock alone. The align stage is taken from its registers (``fwd_align_q``, ``result_q``, ``row_rd_q``, ``addend_q``), since a port of a module synthesized alone keeps only 40% of the period.
+We synthesized ``elk_mac_lane`` of the large build alone with the script of ``make synth``, before and after, at the clock of 2,778 ps and with the period cut to 2,000 ps. The second run shows how short each stage can be made, because at the clock synthesis spends spare time on area. The layout estimate lists only the latest paths, and the accumulate stage was never among them, so the table gives it under the ideal clock alone. The align stage is taken from its registers (``fwd_align_q``, ``result_q``, ``row_rd_q``, ``addend_q``), because paths from the ports of a module synthesized alone start late in the period.
 
 .. list-table::
    :header-rows: 1
