@@ -1117,7 +1117,7 @@ The results are defined in the specification, section Numerics. The array comput
 - Every product is aligned with ``floor(M * 2^14 >> (X - x))`` and its sign, zero at a shift of 30 or more, and the terms are summed exactly as 40-bit integers. The sum is converted to FP32 once, with one rounding, and a special operand forces NaN.
 - The group sums of a token arrive in group order, but other contexts' groups may come between them. Each context keeps its own partial sums, and they are chained through one single-cycle FP32 adder, since the next group of the same token can follow in the next cycle. The partial sum of the next step is selected a stage ahead, and a sum written in that cycle is forwarded into that register, so the adder's operands come straight from registers.
 - A token's first group is added to -0, which that select chooses in place of a partial sum. This returns the group sum unchanged, because the rounding stage of the reduction tree gives only normal numbers, signed zeros, infinities and ``0x7FC00000``, and an assertion in the score buffer checks that form. The adder's output therefore goes to the registers through a single select.
-- FP32 additions use two paths, picked at the end. The chain adder (``fp32_add_dual``) runs both in one cycle, and the lanes split them over two stages. The operands are ordered by their exponents alone, and both exponent differences are formed side by side.
+- FP32 additions use two paths, picked at the end. The lanes split them over two stages, and the chain adder (``fp32_add_dual``) runs the same two halves in one cycle. The operands are ordered by their exponents alone, and both exponent differences are formed side by side.
 - The far path takes an addition, a subtraction of exponents more than one apart, and a subtraction one apart whose difference keeps its top bit. Both operands are aligned at once, and a subtrahend is inverted before its shift. Two sums are formed, each already holding half an ulp for one normalization, so rounding needs no increment after the add. The top bit of the lower sum picks one of them, a tie clears its last bit, and the result is shifted by at most one bit.
 - The near path takes the other subtractions of exponents at most one apart. The differences for an exponent one above in either operand, and both orders for equal exponents, are formed from the significands with their leading-zero counts before the exponents pick one. The chosen difference is normalized without rounding, because it is exact.
 - In the lanes, the align stage (``fp32_add_prepare``) aligns and inverts the minor operand and forms the near differences with their leading-zero counts, beside each other. It then knows which path holds the result, and ``mid_q`` keeps the fields of that path alone. The far path keeps the fraction of the larger operand and the aligned operand, and the near path keeps the chosen difference in the same bits with its count.

@@ -252,13 +252,13 @@ package elk_mac_pkg;
     return fp32_mul_round(fp32_mul_bf16_raw(a, b));
   endfunction
 
-  // FP32 ADD IN ONE CYCLE
-  // Two-path adder for the token chain, with the results of the two-stage add of the lanes. Both
-  // alignments and every near difference are formed before the exponents pick one. The far path
-  // rounds by injection: each of its two sums already holds half an ulp for one normalization,
-  // the top bit of the lower one picks between them, and a tie clears the last bit. The near
-  // path takes a subtraction of operands at most one exponent apart whose difference loses its
-  // top bit, which is exact.
+  // FP32 ADD
+  // Two-path adder with the results of a correctly rounded FP32 add that flushes results below
+  // the normal range to zero. Both alignments and every near difference are formed before the
+  // exponents pick one. The far path rounds by injection: each of its two sums already holds half
+  // an ulp for one normalization, the top bit of the lower one picks between them, and a tie
+  // clears the last bit. The near path takes a subtraction of operands at most one exponent apart
+  // whose difference loses its top bit, which is exact.
 
   // The shift is applied from its low bit up, in the order its bits come out of the exponent
   // subtraction. A shift past the significand leaves the sticky bit alone. A subtrahend is
@@ -303,156 +303,10 @@ package elk_mac_pkg;
         (v[30:23] != 8'hff || v[22:0] == 23'd0 || v == FP32_QNAN);
   endfunction
 
-  function automatic logic [31:0] fp32_add_dual(input logic [31:0] a, input logic [31:0] b);
-    logic                    a_zero;
-    logic                    b_zero;
-    logic                    a_inf;
-    logic                    b_inf;
-    logic                    a_nan;
-    logic                    b_nan;
-    logic                    special;
-    logic [            31:0] special_result;
-    logic [             8:0] diff_ab;
-    logic [             8:0] diff_ba;
-    logic                    b_above;
-    logic                    sub;
-    logic                    sign;
-    logic [             7:0] ex;
-    logic [            26:0] minor;
-    logic [            23:0] major;
-    logic [PREFIX_ADD_W-1:0] minor_op;
-    /* verilator lint_off UNUSEDSIGNAL */  // a normalization reads its own bits of each sum
-    logic [PREFIX_ADD_W-1:0] sum_norm;
-    logic [PREFIX_ADD_W-1:0] sum_alt;
-    /* verilator lint_on UNUSEDSIGNAL */
-    logic [            22:0] far_fraction;
-    logic [             9:0] far_exp;
-    logic [            31:0] far_result;
-    logic [            23:0] a_sig;
-    logic [            23:0] b_sig;
-    logic [            24:0] same_a;
-    logic [            23:0] same_b;
-    logic [            24:0] above_a;
-    logic [            24:0] above_b;
-    logic [             4:0] lead_sa;
-    logic [             4:0] lead_sb;
-    logic [             4:0] lead_aa;
-    logic [             4:0] lead_ab;
-    logic [            24:0] near_diff;
-    logic                    near_sign;
-    logic [             4:0] lead;
-    logic [            22:0] near_fraction;
-    logic [            31:0] near_result;
-    logic                    near;
-
-    // Special operands
-    a_zero  = a[30:23] == 8'd0;
-    b_zero  = b[30:23] == 8'd0;
-    a_inf   = a[30:23] == 8'hff && a[22:0] == 23'd0;
-    b_inf   = b[30:23] == 8'hff && b[22:0] == 23'd0;
-    a_nan   = a[30:23] == 8'hff && a[22:0] != 23'd0;
-    b_nan   = b[30:23] == 8'hff && b[22:0] != 23'd0;
-    special = a_zero || b_zero || a[30:23] == 8'hff || b[30:23] == 8'hff;
-    if (a_nan || b_nan || (a_inf && b_inf && (a[31] != b[31]))) begin
-      special_result = FP32_QNAN;
-    end else if (a_inf || (a_zero && !b_zero)) begin
-      special_result = a_inf ? a : b;
-    end else if (b_inf || !a_zero) begin
-      special_result = b_inf ? b : a;
-    end else begin
-      special_result = {a[31] & b[31], 31'd0};
-    end
-
-    // Order by exponent
-    a_sig = {1'b1, a[22:0]};
-    b_sig = {1'b1, b[22:0]};
-    diff_ab = {1'b0, a[30:23]} - {1'b0, b[30:23]};
-    diff_ba = {1'b0, b[30:23]} - {1'b0, a[30:23]};
-    b_above = diff_ab[8];
-    sub = a[31] ^ b[31];
-    sign = b_above ? b[31] : a[31];
-    ex = b_above ? b[30:23] : a[30:23];
-
-    // Far path sums with rounding injected
-    // Half an ulp goes in at bit 2 for an unshifted result. An addition that carries out rounds at
-    // bit 3 instead, and a subtraction that loses its top bit rounds at bit 1. The major operand
-    // has three zero bits at the bottom, which take the half ulp without a carry, and the carry in
-    // makes up 8 as 7 plus 1.
-    minor = b_above ? fp32_align(a[22:0], diff_ba[7:0], sub) :
-        fp32_align(b[22:0], diff_ab[7:0], sub);
-    major = {1'b1, b_above ? b[22:0] : a[22:0]};
-    minor_op = {{(PREFIX_ADD_W - 27) {sub}}, minor};
-    sum_norm = prefix_add(PREFIX_ADD_W'({major, 3'b100}), minor_op, sub);
-    sum_alt = prefix_add(PREFIX_ADD_W'({major, sub ? 3'b010 : 3'b111}), minor_op, 1'b1);
-
-    // Far path normalize and round
-    if (!sub && sum_norm[27]) begin
-      far_fraction = {sum_alt[26:5], sum_alt[4] & |sum_alt[3:0]};
-      far_exp      = {2'b00, ex} + 10'd1 + 10'(sum_alt[28]);
-    end else if (!sub || sum_alt[26]) begin
-      far_fraction = {sum_norm[25:4], sum_norm[3] & |sum_norm[2:0]};
-      far_exp      = {2'b00, ex};
-    end else begin
-      far_fraction = {sum_alt[24:3], sum_alt[2] & |sum_alt[1:0]};
-      far_exp      = {2'b00, ex} - 10'd1;
-    end
-    if (far_exp == 10'd0) begin
-      far_result = {sign, 31'd0};
-    end else if (far_exp >= 10'd255) begin
-      far_result = {sign, 8'hff, 23'd0};
-    end else begin
-      far_result = {sign, far_exp[7:0], far_fraction};
-    end
-
-    // Near path, every order
-    same_a  = {1'b0, a_sig} - {1'b0, b_sig};
-    same_b  = b_sig - a_sig;
-    above_a = {a_sig, 1'b0} - {1'b0, b_sig};
-    above_b = {b_sig, 1'b0} - {1'b0, a_sig};
-    lead_sa = lead_zeros25({same_a[23:0], 1'b0});
-    lead_sb = lead_zeros25({same_b, 1'b0});
-    lead_aa = lead_zeros25(above_a);
-    lead_ab = lead_zeros25(above_b);
-    if (diff_ab == 9'd1) begin
-      near_diff = above_a;
-      near_sign = a[31];
-      lead      = lead_aa;
-    end else if (diff_ba == 9'd1) begin
-      near_diff = above_b;
-      near_sign = b[31];
-      lead      = lead_ab;
-    end else if (!same_a[24]) begin
-      near_diff = {same_a[23:0], 1'b0};
-      near_sign = a[31];
-      lead      = lead_sa;
-    end else begin
-      near_diff = {same_b, 1'b0};
-      near_sign = b[31];
-      lead      = lead_sb;
-    end
-
-    // Near path normalize
-    near_fraction = 23'((near_diff << lead) >> 1);
-    if (near_diff == 25'd0) begin
-      near_result = 32'd0;
-    end else if ({3'b000, lead} >= ex) begin
-      near_result = {near_sign, 31'd0};
-    end else begin
-      near_result = {near_sign, ex - {3'b000, lead}, near_fraction};
-    end
-
-    near = sub && (diff_ab == 9'd0 || diff_ab == 9'd1 || diff_ba == 9'd1) && !near_diff[24];
-    if (special) begin
-      return special_result;
-    end
-    return near ? near_result : far_result;
-  endfunction
-
-  // FP32 ADD IN TWO STAGES
-  // The lanes split the two paths of the chain adder between the align and accumulate stages.
-  // The first stage orders the operands by exponent, aligns the minor operand, and forms the near
-  // differences with their leading-zero counts, so it already knows which path holds the result
-  // and keeps only that path's fields. The second stage runs the far sums or the near shift.
+  // The lanes split the two paths between the align and accumulate stages. The first stage
+  // orders the operands by exponent, aligns the minor operand, and forms the near differences
+  // with their leading-zero counts, so it already knows which path holds the result and keeps only
+  // that path's fields. The second stage runs the far sums or the near shift.
   function automatic fadd_mid_t fp32_add_prepare(input logic [31:0] a, input logic [31:0] b);
     fadd_mid_t        r;
     logic             a_zero;
@@ -629,6 +483,11 @@ package elk_mac_pkg;
       MID_NEAR: return near_result;
       default:  return far_result;
     endcase
+  endfunction
+
+  // The token chain runs both halves in one cycle.
+  function automatic logic [31:0] fp32_add_dual(input logic [31:0] a, input logic [31:0] b);
+    return fp32_add_complete(fp32_add_prepare(a, b));
   endfunction
 
   // RESCALE
