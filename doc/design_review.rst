@@ -179,7 +179,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - A flushed ``QSCATTER`` left half an output group in the packer. Context 0's ``QSCATTER`` had converted source group 0 and waited for group 1 when an older gather of context 0 faulted. The flush freed its store-data entry, context 1's ``QSCATTER`` took it, and context 1's group 0 was packed with context 0's half, so bytes of one context went to the other's ring. With no group to follow, the packer hung.
      - high
      - Every group in the converter and the packer carries its store record and its context's flush epoch. A flush clears the packer of its context and kills that context's groups in the converter, and the store-data write drops a group whose record is no longer live.
-     - ``qscatter_flush``, context 0's load stepped one cycle a round across a late faulting walk while context 1's ``QSCATTER`` waits to take the freed entries, with ``rand_release``
+     - ``qscatter_flush``, context 0's load stepped one cycle a round across a late faulting walk while context 1's ``QSCATTER`` waits to take the freed entries, with ``rand_release``; the scatter store's assertion ``QuantGroupLive`` fails any group the entry write would drop
    * - R29
      - FP8 pages are read without a scale, so a ``QSCATTER`` to FP8 with the inverse page scale as its multiplier wrote values some 64 times too large, and attention over them was wrong by that factor. A check against the model alone passed it.
      - high

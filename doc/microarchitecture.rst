@@ -2288,11 +2288,17 @@ The latest path of the estimate moved between units from run to run as the desig
    * - also with the refill picks found by prefix scans
      - -107
      - the MAC array's ``slot_q`` into the score buffer's ``scaled_q``, the INT8 K scale multiplied and rounded in one cycle
-   * - also with the K-scaled score rounded in the write cycle (present)
+   * - also with the K-scaled score rounded in the write cycle
      - -159
      - a head's reduced group sum (``sum_o``) into the score buffer's token chain (``select_q``)
+   * - also with quantize-on-write, rename's identical count modules and the chain's two-path adder
+     - -166
+     - a MAC lane's ``mid_q`` into ``result_q``, the accumulate stage
+   * - also with the two-path adder split over the lanes' align and accumulate stages (present)
+     - -88
+     - a head's reduced group sum (``sum_o``) into the score buffer's token chain (``select_q``)
 
-Each of the first seven paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, and the score buffer's rounding stage), and the next run found another. The token chain of the last run now has a one-cycle two-path adder and no select after it (see Token chain adder), and the whole block has not been synthesized since. On the present design ``make synth`` gives 2,928,970 cells, 543,786 of them registers, and 448,191 um2 of cell area, misses the clock by 159 ps by the estimate and by 373.1 ps under the ideal clock (the score buffer's token chain), in under 5 minutes on six threads and about 11 GB.
+Each of the first nine paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, and the lanes' accumulate stage, see Accumulate stage), and the next run found another. On the present design ``make synth`` gives 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders add 275,740 cells to the run before them. The estimate misses the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints are in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The chain adder met the estimate by 15 ps in a module of one head's loop and came within 135 ps of a 1,000 ps clock there (see Token chain adder), so the whole-block run does not build the chain as short as synthesis can. Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
 
 The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 92 ps by its estimate, from a front-end counter's low bit into its top bit, and by 631.0 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 

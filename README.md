@@ -61,7 +61,7 @@ The specification is [doc/interface.rst](doc/interface.rst), the inside of the b
 make lint       # Verilator -Wall and slang on both builds
 make test       # unit and top-level tests on fixed seeds, both builds, and the NumPy checks
 make elab       # synthesis reads the design: no latch, loop, undriven or multiply driven net
-make formal     # SymbiYosys proofs of read-tag reuse and of the scheduler
+make formal     # proofs of read-tag reuse, of the scheduler and of the FP32 adders
 make mutants    # deliberate one-line test bugs, each run against its test
 make coverage   # line and branch coverage under Verilator
 make model      # Murphi models of the read-tag and store-ordering rules (outside CI)
@@ -89,7 +89,8 @@ The design is not yet released. On the design before quantize-on-write the small
 | Line and branch coverage | 90% | 99.3% lines, 97.8% branches; 133 cover points hit, one missed (`CoverQuantDropped` of the scatter unit) | `make coverage` |
 | Mutants | every one caught, at most two waived | 39 rows: 37 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
+| FP32 adders of the token chain and the lanes | equal to the reference add of the specification's numerics | proved for every operand pair | `make formal` (formal-fp32_add, formal-fp32_lane) |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
-| Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 159 ps (the score buffer's token chain in the MAC array), on the design before quantize-on-write; -373.1 ps under an ideal clock, information only; 2.93 million cells | `make synth` |
+| Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 88 ps (the score buffer's token chain in the MAC array); -330.0 ps under an ideal clock, information only; 3.24 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | all 1,279,883 nets routed, no router DRC violation, setup +124.4 ps (slow corner) and +309.4 ps (fast), hold +15.5 ps (slow) and +8.5 ps (fast); 1,171,897 cells, on the design before quantize-on-write | `make pnr`, `make pnr-report` |
 | Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist; equivalence not shown in full: every unit, lane and array and the top proved module by module except rename, which gave no answer in 3,000 s; on the design before quantize-on-write | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
