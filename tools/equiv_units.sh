@@ -75,6 +75,12 @@ check_copy() {
     echo "$copy: killed after $seconds s, try $attempt of 3" | tee -a "$out_dir/$folder.line"
   done
 
+  # A passed check keeps its report and log but not its copies of the netlist and libraries,
+  # which take half a gigabyte each.
+  if [ "$result" = PASS ]; then
+    rm -rf "$out_dir/$folder/in"
+  fi
+
   # Peak memory as eqcheck reports it, else as the process accounting saw it. A check that was
   # ended from outside leaves a report with zero.
   peak_mb=$(grep -o '"peak_rss_mb": *[1-9][0-9]*' "$out_dir/$folder/report.json" 2>/dev/null | grep -o '[0-9]*$')
