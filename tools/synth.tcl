@@ -67,7 +67,13 @@ read_sdc syn/elk_vpu.sdc
 
 # BUILD
 file mkdir $out_dir
-synthesize -stages $out_dir/stages
+# A period given in SYNTH_PERIOD (ps) replaces the SDC's clocks for the build alone, to show how
+# short a module's paths can be made; the reports still time against the SDC.
+if {[info exists ::env(SYNTH_PERIOD)] && $::env(SYNTH_PERIOD) ne ""} {
+  synthesize -stages $out_dir/stages -period $::env(SYNTH_PERIOD)
+} else {
+  synthesize -stages $out_dir/stages
+}
 
 # REPORTS
 report_results > $out_dir/results.txt

@@ -116,8 +116,10 @@ if {$top eq ""} {
 }
 read_cells $out_dir
 puts [format "%-20s %10s %10s %7s %12s" module cells registers macros area]
-foreach {sub count} $subs($top) {
-  puts [format "%-20s %10d %10d %7d %12.0f" "$sub x$count" {*}[add {0 0 0 0} [totals $sub] $count]]
+if {[info exists subs($top)]} {
+  foreach {sub count} $subs($top) {
+    puts [format "%-20s %10d %10d %7d %12.0f" "$sub x$count" {*}[add {0 0 0 0} [totals $sub] $count]]
+  }
 }
 puts [format "%-20s %10d %10d %7d %12.0f" "$top own" {*}$own($top)]
 puts [format "%-20s %10d %10d %7d %12.0f" total {*}[totals $top]]
