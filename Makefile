@@ -129,6 +129,15 @@ synth:
 	  > $(BUILD_DIR)/synth/large.log 2>&1 || (tail -n 30 $(BUILD_DIR)/synth/large.log; exit 1)
 	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/large
 
+# ONE MODULE OF THE LARGE BUILD ALONE
+# make synth-one-elk_mac_lane; SYNTH_PERIOD=2000 builds for that period instead of the clock.
+synth-one-%:
+	@mkdir -p $(BUILD_DIR)/synth/one
+	SYNTH_PERIOD=$(SYNTH_PERIOD) $(SYNTH_RUN) rtl/elk_vpu_large.f $(BUILD_DIR)/synth/one/$*$(SYNTH_PERIOD) $* \
+	  $(SYNTH_THREADS) "" > $(BUILD_DIR)/synth/one/$*$(SYNTH_PERIOD).log 2>&1 || \
+	  (tail -n 30 $(BUILD_DIR)/synth/one/$*$(SYNTH_PERIOD).log; exit 1)
+	$(SYNTH_SUMMARY) $(BUILD_DIR)/synth/one/$*$(SYNTH_PERIOD) $*
+
 # CELLS BY UNIT
 # Each unit is synthesized alone, with its ports at the same budgets as the block's, and the
 # table sums them. synth-units-large and synth-units-small name the build.
