@@ -8,13 +8,12 @@ Failing tests and missed targets
 
 - The large build misses 360 MHz by the layout estimate, the criterion for the clock. ``make synth`` of the present design (3,236,847 cells, with quantize-on-write) misses by 88 ps, from a head's reduced group sum (``u_mac.g_head[4].u_reduce.sum_o``) into the score buffer's token chain (``u_score.select_q``), and by 330.0 ps under an ideal clock on the same path. The latest path moved between units from run to run: ten runs during the last changes missed by 10, 65, 127, 72, 163, 184, 107, 159, 166 and 88 ps, and each of the first nine paths was fixed in the RTL before the next run (microarchitecture, Timing, Whole block). The chain now has a one-cycle two-path adder, which met the estimate in a module of one head's loop, but the whole-block run does not build it as short. Under the ideal clock the gather unit's read tags (-326.6 ps) and the scheduler's table (-204.0 ps) also fail. The ideal-clock figures are information only, because the small build's layouts closed larger ideal-clock misses of the same array.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
-- The layout and its routed netlist's sign-off are of the design before quantize-on-write. On that design ``make pnr`` routes all 1,279,883 nets with no router DRC violation and meets setup and hold at both corners (+124.4 ps setup at the slow corner, +8.5 ps hold at the fast one, ``make pnr-report``), and the routed netlist passes the smoke test and the reset check (``make signoff-smoke``, ``make signoff-reset``). The converter and packer of ``QSCATTER`` have not been laid out.
-- The routed netlist of the small build is not proved equal to its RTL in full, because rename gives no answer. ``make signoff-equiv-units`` on the present layout proves every other module: the front end, commit, issue, gather, scheduler, scatter, register file and power units, the translator, the four ALU lanes, the vector ALU and the MAC array with their lanes as boxes, the four MAC lanes, and the top with the units as boxes (the top with the checker's control rule off). Rename gave no answer in 600 s, and again in 3,000 s run alone (2.7 GB), with about 3,600 of its compare points undecided, the room outputs and the written-bit sets among them. Its reader counts now sit in a module of their own, but synthesis for the layout keeps only the units and lanes whole, so rename reaches the checker flat, and the repair steps of the layout rebuilt cones of its logic. Rename synthesized alone is proved equal in 107 s. Keeping ``elk_rename_readers`` whole through synthesis and layout, so that the checker can pair the counts instance by instance, is the next step. The whole flat routed netlist of an earlier design gave no answer in 34 minutes within 12 GB (``make signoff-equiv``), so the proof is split by module.
 
 Weaknesses and open points
 --------------------------
 
-- Quantize-on-write has not been through whole-block synthesis, layout or the equivalence check. The scatter unit synthesized alone for the large build grew from 39,354 to 59,909 cells and meets the layout estimate by 13 ps, and its ideal-clock slack of -69.9 ps is on the unchanged ring-address path ``u_merge.r_off_q`` to ``d_addr_b_q``.
+- The two-path adders of the MAC lanes grew the sixteen lanes of the large build from 1,875,968 to 2,151,840 cells and from 269,814 to 300,991 um2 (``make synth``), from the four near differences with their leading-zero counts and the two far sums of every element.
+- ``make elab`` prints one warning in each build, at the power unit's lane enable register, which feeds the boxed clock gate. It is a false alarm of the check (tools notes, Elaboration check).
 - At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. In the run at 100 to 250 cycles (0.920, ``make top-large-attn_perf``) decode still waits for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).

@@ -2156,7 +2156,7 @@ We synthesized the scheduler alone for the large build before and after, with ``
 - Under the ideal clock the scheduler's worst path after the change runs from ``head_q`` through the pick into the table's ``cur_remain_q`` (-236.3 ps). Of the 2,000 worst endpoints, 581 fail under the ideal clock after the change and one before. They start at ``cmt_i`` and ``flush_ctx_i``, the commit marking and flush removal of the queues, and at ``head_q``, the pick, none of which the change touches. The worst is within the unit target of -278 ps (see Gather unit and scheduler), and the estimate meets the clock in both runs.
 - The two masks of each level add 240 registers. Bit 0 of a mask is always 0 and is removed.
 
-The unit runs do not show the whole-block miss, because the search had over 680 ps to spare in both before the change. The whole block has not been synthesized since.
+The unit runs do not show the whole-block miss, because the search had over 680 ps to spare in both before the change. The table search is not among the failing paths of the later whole-block runs (see Whole block).
 
 Token chain adder
 ~~~~~~~~~~~~~~~~~
@@ -2165,37 +2165,33 @@ The last whole-block run (see Whole block) missed the clock on the token chain, 
 
 The results stay bit-exact. ``make formal-fp32_add`` proves that the new adder equals the two-stage add of the lanes for every pair of FP32 operands, and that adding -0 returns every operand of the form the reduction tree gives. With one rounding decision of the far path changed in a copy, the proof fails with a counterexample. The MAC unit tests and the top-level smoke, format and attention tests of both builds pass, and those cover QK in BF16, FP8 and INT8 against the model.
 
-We measured with the synthesis script of ``make synth`` run on one module, before and after. The probe is one head's loop built as the score buffer builds it (a registered group sum, ``select_q``, the adder and the selects). At the clock of 2,778 ps synthesis spends the spare time of so small a module on area, so the probe was also run with the period cut to 1,000 ps, which shows how short the loop can be made. A module alone has 40% of the period outside every port, so the paths of ``elk_mac_score`` from ``gsum_i`` are pessimistic.
+We synthesized the score buffer alone for the large build (``make synth-one-elk_mac_score``) on the design before the change, after it, and on the present design, where the chain adder runs the lanes' two halves in one cycle. A module alone has 40% of the period outside every port, so its paths from ``gsum_i`` are pessimistic, and its estimate names the latest path of the module, which after the change is no longer the chain.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
-     - Before (ps)
-     - After (ps)
-   * - probe, layout estimate
-     - +6
-     - +15
-   * - probe, ideal clock
-     - -33
-     - +12
-   * - probe at 1,000 ps, layout estimate
-     - -361
-     - -135
-   * - probe at 1,000 ps, ideal clock
-     - -359
-     - -125
-   * - ``elk_mac_score``, layout estimate (``gsum_i`` into the chain)
-     - -76
-     - +6
-   * - ``elk_mac_score``, ideal clock (``gsum_i`` into the chain)
-     - -243
-     - -147
-   * - ``elk_mac_score``, failing endpoints of the 2,000 worst
+     - Before
+     - After
+     - Present
+   * - layout estimate
+     - -76 ps (``gsum_i`` into the chain)
+     - +6 ps
+     - +1 ps (``token_slot_i`` into ``scale_raw_q``)
+   * - ideal clock, the chain (``gsum_i`` into ``token_q``)
+     - -243 ps
+     - -147 ps
+     - -128 ps
+   * - failing endpoints of the 2,000 worst, ideal clock
      - 1,601
      - 1,484
+     - 1,257
+   * - cells
+     - 72,225
+     - 70,471
+     - 73,137
 
-At 1,000 ps the loop is about 230 ps shorter, and its latest path in the probe now starts at the first-group flag, a port there. Most of the gain came from the near path, whose differences no longer wait for the exponents. The whole block has not been synthesized since the change, so the margin of the chain in the block is not yet measured.
+Most of the gain came from the near path, whose differences no longer wait for the exponents. In the whole block the chain is still the latest path (see Whole block).
 
 Accumulate stage
 ~~~~~~~~~~~~~~~~
@@ -2204,7 +2200,7 @@ A whole-block run missed the clock by 166 ps by the estimate on a lane's accumul
 
 The results stay bit-exact. The earlier two-stage add is kept unchanged as the reference of the proofs. ``make formal-fp32_add`` proves the chain adder equal to it, and ``make formal-fp32_lane`` proves the same of the lanes' pair, for every pair of FP32 operands. The lane proof also checks that a value known in the align stage (``RESCALE``, ``ACCCLR`` and the positions a ``PV`` leaves alone) passes the accumulate stage unchanged. With the tie rule of the far path removed in a copy of the new accumulate half, the lane proof fails in 7 s with a counterexample. The MAC unit tests and the top-level smoke, format, attention, row and stream-flush tests of both builds pass, and ``make top-large-attn_perf`` gives the same figures as before (read-beat busy fraction 0.916, MAC busy 0.905, ALU busy 0.423).
 
-We synthesized ``elk_mac_lane`` of the large build alone with the script of ``make synth``, before and after, at the clock of 2,778 ps and with the period cut to 2,000 ps. The second run shows how short each stage can be made, because at the clock synthesis spends spare time on area. The layout estimate lists only the latest paths, and the accumulate stage was never among them, so the table gives it under the ideal clock alone. The align stage is taken from its registers (``fwd_align_q``, ``result_q``, ``row_rd_q``, ``addend_q``), because paths from the ports of a module synthesized alone start late in the period.
+We synthesized ``elk_mac_lane`` of the large build alone before and after, at the clock of 2,778 ps (``make synth-one-elk_mac_lane``) and with the period cut to 2,000 ps (the same with ``SYNTH_PERIOD=2000``). The second run shows how short each stage can be made, because at the clock synthesis spends spare time on area. The layout estimate lists only the latest paths, and the accumulate stage was never among them, so the table gives it under the ideal clock alone. The align stage is taken from its registers (``fwd_align_q``, ``result_q``, ``row_rd_q``, ``addend_q``), because paths from the ports of a module synthesized alone start late in the period.
 
 .. list-table::
    :header-rows: 1
@@ -2243,14 +2239,14 @@ We synthesized ``elk_mac_lane`` of the large build alone with the script of ``ma
      - 17,360 um2
      - 19,072 um2
 
-The latest path of the lane after the change starts at its ``prob_i`` port at both periods. Before the change it did so at 2,778 ps, and at 2,000 ps it was the align stage. The registers stay at 20,605 a lane. The area grows by 10% a lane, about 27,000 um2 for the sixteen lanes of the large build, which comes from the four near differences with their counts and the two far sums of every element. The whole block has not been synthesized since the change.
+The latest path of the lane after the change starts at its ``prob_i`` port at both periods. Before the change it did so at 2,778 ps, and at 2,000 ps it was the align stage. The registers stay at 20,605 a lane. The area grows by 10% a lane, which comes from the four near differences with their counts and the two far sums of every element. In ``make synth`` the sixteen lanes grew from 269,814 to 300,991 um2.
 
 Failing paths
 ~~~~~~~~~~~~~
 
 The paths below still fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
 
-- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``), and it now has a one-cycle two-path adder (see Token chain adder). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage. After a later whole-block miss of 166 ps by the estimate on ``mid_q`` into ``result_q``, the near differences and their leading-zero counts moved into the align stage, and the accumulate stage now holds only the far sums with their select and the near shift (see Accumulate stage). In the lane synthesized alone for the large build, the accumulate stage went from -77 ps to +943 ps under the ideal clock of 2,778 ps. The whole array has not been synthesized since, so the figures above are of the design before these changes.
+- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``), and it now has a one-cycle two-path adder (see Token chain adder). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage. After a later whole-block miss of 166 ps by the estimate on ``mid_q`` into ``result_q``, the near differences and their leading-zero counts moved into the align stage, and the accumulate stage now holds only the far sums with their select and the near shift (see Accumulate stage). In the lane synthesized alone for the large build, the accumulate stage went from -77 ps to +943 ps under the ideal clock of 2,778 ps. In the whole-block run on the present design the accumulate stage no longer fails, and the chain is the latest path again (see Whole block).
 
 Whole block
 ~~~~~~~~~~~
@@ -2298,14 +2294,14 @@ The latest path of the estimate moved between units from run to run as the desig
      - -88
      - a head's reduced group sum (``sum_o``) into the score buffer's token chain (``select_q``)
 
-Each of the first nine paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, and the lanes' accumulate stage, see Accumulate stage), and the next run found another. On the present design ``make synth`` gives 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders add 275,740 cells to the run before them. The estimate misses the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints are in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The chain adder met the estimate by 15 ps in a module of one head's loop and came within 135 ps of a 1,000 ps clock there (see Token chain adder), so the whole-block run does not build the chain as short as synthesis can. Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
+Each of the first nine paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, and the lanes' accumulate stage, see Accumulate stage), and the next run found another. On the present design ``make synth`` gives 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders add 275,740 cells to the run before them. The estimate misses the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints are in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The score buffer synthesized alone has -128 ps on the chain under the ideal clock, against -330.0 ps in the whole block (see Token chain adder), so the whole-block run does not build the chain as short as synthesis can. In the synthesized netlist of the small build the chain's latest path runs through 20 full adders in series from ``sum_o`` in its first 1.4 ns, a ripple carry that synthesis built for one of the plain subtractions of the adder's first half (the exponent differences and the near differences), where the far sums use the package's prefix adder (``prefix_add``). Writing those subtractions with the prefix adder is the next step for the chain. Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
 
 The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 92 ps by its estimate, from a front-end counter's low bit into its top bit, and by 631.0 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. At 45% utilization of the synthesized cells the die is 623 um square. Synthesis keeps the units and the MAC and ALU lanes as modules (``elk_mac_lane``, ``elk_valu_lane``), and the layout keeps them too (``OPENROAD_HIERARCHICAL``), with the module ports left as they are, so that the routed netlist can be proved equal to the RTL one unit at a time. The netlist holds ten register-file macros.
+``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. At 45% utilization of the synthesized cells the die is 623 um square. Synthesis keeps the units, the MAC and ALU lanes (``elk_mac_lane``, ``elk_valu_lane``) and rename's free list and reader counts (``elk_preg_free_list``, ``elk_rename_readers``) as modules, and the layout keeps them too (``OPENROAD_HIERARCHICAL``), with the module ports left as they are, so that the routed netlist can be proved equal to the RTL one unit at a time. The netlist holds ten register-file macros.
 
 .. list-table::
    :header-rows: 1
@@ -2330,7 +2326,7 @@ The ports are timed against ``port_clk``, a clock of the same period whose sourc
 
 The estimates of placement, clock tree synthesis and global routing now use the extraction rules of the final step, where they used the platform's layer values alone (see Tools, Layout). With the layer values the estimate put the fast-corner clock tree later than extraction did. A path between two registers loses only the change in skew, but an output is timed against the fixed latency of ``port_clk`` and loses the whole shift. Hold repair of the last layout therefore found every endpoint met by its margin after global routing (+10.0 ps in the table below), left the outputs alone, and extraction found them short. A macro pin fed by a long wire lost a few picoseconds in the same way. The requirement, the uncertainty and the port delays are unchanged. With the extraction rules, hold repair after clock tree synthesis found 1,363 failing endpoints, down to -119.3 ps, among them outputs such as ``m_axi_bready_o`` and the data pins of the register-file macros, and padded all of them.
 
-The present layout ran on the design with the scheduler's table search on a mask, rename's late reader decrement with its paired match sums, the free list's prefix scans and the score buffer's rounding stage, and before quantize-on-write. Its synthesis gives 1,171,897 cells, 239,151 of them registers, in 174,247 um2 of cell area, and misses the clock by 75 ps by its estimate, from a front-end counter's low bit into its top bit. Timing is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
+The present layout ran on the design with quantize-on-write, rename's identical count modules and the two-path adders of the token chain and the lanes. Its synthesis gives 1,252,945 cells, 240,410 of them registers, in 183,189 um2 of cell area, and misses the clock by 113 ps by its estimate, from a front-end counter's low bit into its top bit, and by 409.1 ps under an ideal clock. Timing is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
 
 .. list-table::
    :header-rows: 1
@@ -2340,22 +2336,24 @@ The present layout ran on the design with the scheduler's table search on a mask
      - Worst hold slack (ps)
      - Worst endpoint
    * - Synthesis, ideal clock
-     - -355.3
+     - -409.1
      - not timed
-     - the score buffer's token chain, ``u_mac/u_score.select_q``
+     - the score buffer's token chain, ``u_mac/u_score.token_q``
    * - Clock tree, after repair
-     - +91.9
+     - +179.6
      - +10.0
-     - ``u_mac/g_head[3].u_reduce.sum2_q`` for setup
+     - ``u_mac/g_lane[3].u_lane/mul_q`` for setup
    * - Global route, after repair
-     - +96.3
+     - +226.7
      - +10.0
-     - ``u_mac/g_head[3].u_reduce.sum2_q`` for setup
+     - ``u_mac/g_head[0].u_reduce.sum2_q`` for setup
    * - Routed, extracted (sign-off)
-     - +124.4
-     - +8.5
+     - +225.7
+     - +8.3
      - the slow corner for setup, the fast corner for hold
 
-At the slow corner hold has +15.5 ps, and at the fast corner setup has +309.4 ps. The router connected all 1,279,883 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 238,285 sinks and 6,397 buffers. Hold repair found 1,307 failing endpoints after clock tree synthesis, down to -172.8 ps, and added 2,756 buffers there and 2,403 after global routing. The block ends at 181,705 um2 of cells, 47% of the core. The steps from floorplan to GDS took about 20 minutes on 6 cores, with peaks of 12.0 GB in clock tree synthesis, 11.0 GB in global routing and 14.2 GB in detailed routing.
+At the slow corner hold has +36.7 ps, and at the fast corner setup has +363.8 ps. The router connected all 1,386,189 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 239,544 sinks and 6,172 buffers. Hold repair added 5,677 buffers after clock tree synthesis and 3,371 after global routing. The block ends at 192,029 um2 of cells, 47% of the core. The steps from floorplan to GDS took about 25 minutes on 6 cores, with peaks of 14.5 GB in clock tree synthesis and 14.9 GB in detailed routing. The first run of this layout stopped when the disk filled while the fill cells were written, and the flow went on from the routed database.
 
-The layout before this one, of the design before the front end's queue head registers, routed 1,285,920 nets with +169.7 ps of setup at the slow corner and +3.8 ps of hold at the fast one. Extraction took up to 6.2 ps from the margin of 10 ps at the fast corner there, and 1.5 ps here.
+The layout before this one, of the design before quantize-on-write, routed 1,279,883 nets with +124.4 ps of setup at the slow corner and +8.5 ps of hold at the fast one. A layout between the two, with quantize-on-write and rename's count modules but before the two-path adders, routed 1,299,302 nets with +250.5 ps of setup and +8.5 ps of hold, and its routed netlist was proved equal to the RTL module by module.
+
+An earlier layout, of the design before the front end's queue head registers, routed 1,285,920 nets with +169.7 ps of setup at the slow corner and +3.8 ps of hold at the fast one. Extraction took up to 6.2 ps from the margin of 10 ps at the fast corner there, and 1.7 ps in the present layout.

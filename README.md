@@ -75,7 +75,7 @@ make signoff-equiv-units   # equivalence of the routed netlist one unit at a tim
 
 ## Measured results
 
-The design is not yet released. On the design before quantize-on-write the small build's layout meets setup and hold at both corners and its routed netlist passes the smoke test and the reset check, but the large build misses its clock by the layout estimate and rename's routed netlist is not proved equal to its RTL ([doc/known_issues.rst](doc/known_issues.rst)). Quantize-on-write has not yet been synthesized or laid out.
+The design is not yet released, because the large build misses its clock by the layout estimate ([doc/known_issues.rst](doc/known_issues.rst)). On the present design, quantize-on-write included, the small build's layout meets setup and hold at both corners, and its routed netlist is proved equal to the RTL module by module and passes the smoke test and the reset check.
 
 | Target | Requirement | Measured | Make target |
 | --- | --- | --- | --- |
@@ -92,5 +92,5 @@ The design is not yet released. On the design before quantize-on-write the small
 | FP32 adders of the token chain and the lanes | equal to the reference add of the specification's numerics | proved for every operand pair | `make formal` (formal-fp32_add, formal-fp32_lane) |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 88 ps (the score buffer's token chain in the MAC array); -330.0 ps under an ideal clock, information only; 3.24 million cells | `make synth` |
-| Layout, small build | routed, no DRC, no negative slack | all 1,279,883 nets routed, no router DRC violation, setup +124.4 ps (slow corner) and +309.4 ps (fast), hold +15.5 ps (slow) and +8.5 ps (fast); 1,171,897 cells, on the design before quantize-on-write | `make pnr`, `make pnr-report` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | smoke test and reset check pass on the routed netlist; equivalence not shown in full: every unit, lane and array and the top proved module by module except rename, which gave no answer in 3,000 s; on the design before quantize-on-write | `make signoff` (signoff-smoke, signoff-reset), `make signoff-equiv-units` |
+| Layout, small build | routed, no DRC, no negative slack | all 1,386,189 nets routed, no router DRC violation, setup +225.7 ps (slow corner) and +363.8 ps (fast), hold +36.7 ps (slow) and +8.3 ps (fast); 1,252,945 cells | `make pnr`, `make pnr-report` |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | every module of the routed netlist proved equal to its RTL (102 proofs: the units, lanes, arrays, rename's free list and 80 reader counts, and the top); smoke test and reset check pass | `make signoff-equiv-units`, `make signoff` (signoff-smoke, signoff-reset) |
