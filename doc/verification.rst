@@ -582,15 +582,15 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
 
 Every array whose depth is not a power of two is read through a view that defines every index code (microarchitecture, Cell count), so no read of the reference can pass the end of an array. A read that did would be unknown in the reference, and the check would take it as a don't-care and list it in its log.
 
-The smoke test and the reset check pass on the routed netlist of the present layout, which is of the design before quantize-on-write (``make signoff-smoke``, ``make signoff-reset``). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the units are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
+The smoke test and the reset check pass on the routed netlist of the present layout, which has quantize-on-write and the two-path adders (``make signoff-smoke``, ``make signoff-reset``). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the modules are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
-The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units and the two lane modules. The router keeps them too, with a module of its own for each copy of a lane (``\elk_mac_lane_g_lane[1].u_lane``), and each copy is proved alone. The router also removes the logic behind output bits that the parent leaves open, and the drivers of lane or unit inputs that the module below does not read. The proof ties both kinds of bit to 0 in both designs and compares every other bit.
+The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units, the two lane modules, rename's free list and its reader count module. The router keeps them too, with a module of its own for each copy (``\elk_mac_lane_g_lane[1].u_lane``, ``\elk_rename_readers_g_readers[7].u_readers``), and each copy is proved alone. Rename compares the sources with every register itself and gives each count its column of matches, so the 80 counts are one module without a register number, proved once for each copy. The router also removes the logic behind output bits that the parent leaves open, and the drivers of lane or unit inputs that the module below does not read. The proof ties both kinds of bit to 0 in both designs and compares every other bit.
 
 An input bit of a box is tied only where the box's own module in the same netlist, the copy of that instance, never reads it. The list is made from the netlist for every proof by the scripts of ``syn/equiv``, and no name is listed by hand. That module is proved equal to its RTL in a proof of its own, and a value that it never reads cannot change what it does, so the tie hides no fault. Every such bit is tied, whether the parent still drives it or not. An undriven box input that the module below does read is not tied, and the checker refuses the proof (exit 3), which fails. We tried both cases on the MAC array synthesized alone, on copies of its netlist in which one ``acc_slot_i`` bit of lane 0 was left without a driver. With a bit that the lane does not read the proof passed, where the script before the rule was refused, and with a bit that it reads the proof was refused.
 
 The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
-The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator. On the present layout the units up to the top ran alone, and the MAC array, the translator and the MAC lanes ran beside a continuous-integration run, so their times are longer than on a quiet machine. Rename, which had no answer in its 600 s, ran again alone with 3,000 s beside the rest.
+The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator, three checks side by side (``EQUIV_JOBS``). On the present layout the 102 checks took 22 minutes, the last half of them beside a continuous-integration run. The second column is the layout before the two-path adders, with quantize-on-write and rename's count modules, which took 30 minutes beside a layout. Rename, which gave no answer in 3,000 s while its counts were flat in it, is proved in seconds with them as boxes.
 
 .. list-table::
    :header-rows: 1
@@ -598,52 +598,58 @@ The table gives each module's result, with the seconds of its step and the peak 
 
    * - Module
      - Routed netlist of the present layout (``make signoff-equiv-units``)
-     - Synthesized netlist of an earlier design (``make signoff-equiv-units-synth``)
+     - Routed netlist of the layout before the two-path adders
    * - ``elk_frontend``
-     - equal, 23 s, 703 MB
-     - equal, 22 s, 691 MB
-   * - ``elk_rename``
-     - no answer in 600 s (1,874 MB) and none in 3,000 s run alone (2,711 MB), which fails
-     - equal, 12 s, 369 MB
+     - equal, 24 s, 649 MB
+     - equal, 37 s, 729 MB
+   * - ``elk_rename``, free list and counts as boxes
+     - equal, 9 s, 324 MB
+     - equal, 18 s, 288 MB
+   * - ``elk_preg_free_list``
+     - equal, 9 s, 275 MB
+     - equal, 18 s, 277 MB
+   * - ``elk_rename_readers``, 80 copies
+     - equal, 5 to 10 s, 134 to 172 MB
+     - equal, 7 to 13 s
    * - ``elk_commit``
-     - equal, 82 s, 919 MB
-     - equal, 47 s, 738 MB
+     - equal, 95 s, 960 MB
+     - equal, 130 s, 885 MB
    * - ``elk_issue``
-     - equal, 22 s, 702 MB
-     - equal, 27 s, 699 MB
+     - equal, 25 s, 742 MB
+     - equal, 36 s, 721 MB
    * - ``elk_gather``
-     - equal, 35 s, 685 MB
-     - equal, 325 s, 709 MB
+     - equal, 36 s, 718 MB
+     - equal, 59 s, 726 MB
    * - ``elk_qos``
-     - equal, 118 s, 1,320 MB
-     - equal, 220 s, 1,292 MB
+     - equal, 132 s, 1,211 MB
+     - equal, 223 s, 1,140 MB
    * - ``elk_scatter``
-     - equal, 31 s, 768 MB
-     - equal, 50 s, 778 MB
+     - equal, 42 s, 898 MB
+     - equal, 72 s, 808 MB
    * - ``elk_vrf``
-     - equal, 7 s, 240 MB
-     - equal, 10 s, 222 MB
+     - equal, 7 s, 227 MB
+     - equal, 10 s, 215 MB
    * - ``elk_power``
-     - equal, 5 s, 142 MB
-     - equal, 10 s, 135 MB
+     - equal, 6 s, 172 MB
+     - equal, 8 s, 142 MB
    * - ``elk_valu_lane``, four copies
-     - equal, 20 to 21 s, 396 to 407 MB
-     - equal, 28 s, 371 MB
+     - equal, 23 to 24 s, 365 to 396 MB
+     - equal, 31 to 36 s, 385 to 398 MB
    * - ``elk_mac_lane``, four copies
-     - equal, 236 to 789 s, 1,959 to 2,115 MB
-     - ended after 68 s when the machine ran short of memory (no answer); equal in 723 s, 2,053 MB, on the netlist before the last constraint change
+     - equal, 315 to 501 s, 1,686 to 2,083 MB
+     - equal, 371 to 610 s, 2,032 to 2,281 MB
    * - ``elk_mac``, lanes as boxes
-     - equal, 397 s, 1,320 MB
-     - ended after 47 s when the machine ran short of memory (no answer); equal in 315 s, 1,367 MB, on the netlist before the last constraint change
+     - equal, 540 s, 1,321 MB
+     - equal, 351 s, 1,314 MB
    * - ``elk_xlate``
-     - equal, 453 s, 1,191 MB
-     - stopped after 5 minutes to free the machine for the routed netlist (no answer); no answer in 600 s, 962 MB, on the netlist before the last constraint change
+     - equal, 621 s, 1,283 MB
+     - equal, 703 s, 1,210 MB
    * - ``elk_valu``, lanes as boxes
-     - equal, 46 s, 829 MB
-     - no answer in 600 s, 1,133 MB, on the netlist before the last constraint change
+     - equal, 116 s, 867 MB
+     - equal, 73 s, 774 MB
    * - ``elk_vpu``, units as boxes
-     - equal with the control rule off, 13 s, 173 MB
-     - equal with the control rule off, 9 s, 153 MB
+     - equal with the control rule off, 14 s, 173 MB
+     - equal with the control rule off, 18 s, 161 MB
 
 The MAC array and the top were refused on the routed netlist before box inputs were tied. The vector ALU's check found no relation between the registers of the two designs, and the checker named 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. We split that proof on a netlist of the vector ALU alone that also kept its slot, pick, beat, reduce and output stages as modules. Each stage, and the ALU's own logic with all of them as boxes, was proved equal, except the output stage (``elk_valu_out``), which gave no answer. That stage read its tag and write queues of 19 entries past their end, which the reference takes as unknown and the netlist as some fixed value, and the checker found no relation between the registers of the two. Those reads are now defined for every index code, and on the same kind of netlist both the output stage alone and the vector ALU with only its lanes as boxes are proved equal. On the present layout, which has that change, the MAC array, the top and the vector ALU are proved equal.
 
