@@ -2352,7 +2352,7 @@ The present layout ran on the design with quantize-on-write, rename's identical 
      - +8.3
      - the slow corner for setup, the fast corner for hold
 
-At the slow corner hold has +36.7 ps, and at the fast corner setup has +363.8 ps. The router connected all 1,386,189 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 239,544 sinks and 6,172 buffers. Hold repair added 5,677 buffers after clock tree synthesis and 3,371 after global routing. The block ends at 192,029 um2 of cells, 47% of the core. The steps from floorplan to GDS took about 25 minutes on 6 cores, with peaks of 14.5 GB in clock tree synthesis and 14.9 GB in detailed routing. The first run of this layout stopped when the disk filled while the fill cells were written, and the flow went on from the routed database.
+At the slow corner hold has +36.7 ps, and at the fast corner setup has +363.8 ps. The router connected all 1,386,189 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 239,544 sinks and 6,172 buffers. Hold repair added 5,677 buffers after clock tree synthesis and 3,371 after global routing. The block ends at 192,029 um2 of cells, 47% of the core. The steps from floorplan to GDS took about 21 minutes on 6 cores, with peaks of 14.5 GB in clock tree synthesis and 14.9 GB in detailed routing. The first run of this layout stopped when the disk filled while the fill cells were written, and the flow went on from the routed database.
 
 The layout before this one, of the design before quantize-on-write, routed 1,279,883 nets with +124.4 ps of setup at the slow corner and +8.5 ps of hold at the fast one. A layout between the two, with quantize-on-write and rename's count modules but before the two-path adders, routed 1,299,302 nets with +250.5 ps of setup and +8.5 ps of hold, and its routed netlist was proved equal to the RTL module by module.
 
