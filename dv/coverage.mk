@@ -8,6 +8,12 @@ TOP_TESTS ?=
 # and memory contents drawn from the seed.
 VFLAGS := --main --exe --timing --coverage-line --coverage-user --assert -O3 -Wno-fatal -Wno-lint \
   -Wno-style --x-initial unique --x-assign unique
+
+# The MAC package's functions are left out of line coverage (dv/coverage.vlt). Its two-path FP32
+# adders unroll into every element of every lane, and their line points kept the verilation of the
+# MAC array busy for over 25 minutes, against 4 without them. The adders are proved for every
+# operand pair by make formal.
+VFLAGS += dv/coverage.vlt
 RUNFLAGS := +verilator+error+limit+1000000 +verilator+seed+$(SEED) +verilator+rand+reset+2
 
 # The generated C++ is cut into small files and functions, so that the compiles of the top level
