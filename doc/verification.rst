@@ -545,7 +545,9 @@ The table gives each step alone on eight cores, and the coverage step twice. The
 
 The proofs took 203 s (``qos_weights``), 161 s (``qos``), 103 s (``qos_table``) and 4 s (``gather``) when run alone. The chain adder's proof (``fp32_add``) is a single SAT call on a miter without state. It took 70 s alone while the machine's load average was near 20, and earlier versions of the adder took 38 to 149 s. The lanes' adder has a proof of the same form (``fp32_lane``), which also checks that a result known in the align stage passes the accumulate stage unchanged. Both compare against the earlier two-stage add of the lanes, kept as a reference package beside the proofs (``elk_fp32_ref_pkg``). Run one after the other at a load average near 20, ``fp32_add`` took 82 s and ``fp32_lane`` 50 s, each in about 100 MB. None of their depths or scopes was changed. The formal step is therefore not the one that bounds the run. Coverage is, and within it the top level's model: its verilation is one thread of about 2.5 minutes (5.7 minutes in the second run, when the machine was busier), and its 2,100 files are most of the step's compile. The steps above add up to 24 to 29 minutes, with the proofs run beside the tests rather than after them. Without other jobs, 3,871 s of processor time on eight cores would make the coverage step about eight minutes, which we have not measured.
 
-The whole ``.ci/run`` then passed on a clean clone with an empty home folder in 1,661 s (28 minutes) on eight cores, on the design with quantize-on-write. Its steps printed lint 105 s, test 402 s, elab 8 s, mutants 141 s, the proofs 973 s beside those four, and coverage 678 s. The resident memory of all its processes, sampled every two seconds, peaked at 10.3 GB, during the tests. The equivalence checks of the layout ran beside it for its first 22 minutes, on four more cores, which is why the proofs took twice as long as the steps beside them. The scheduler's proof with every weight (``qos_weights``) is the longest of them, so the proofs, not the tests, decide when coverage starts.
+On the design with quantize-on-write and before the two-path adders, the whole ``.ci/run`` passed on a clean clone with an empty home folder in 1,661 s (28 minutes) on eight cores, on the design with quantize-on-write. Its steps printed lint 105 s, test 402 s, elab 8 s, mutants 141 s, the proofs 973 s beside those four, and coverage 678 s. The resident memory of all its processes, sampled every two seconds, peaked at 10.3 GB, during the tests. The equivalence checks of the layout ran beside it for its first 22 minutes, on four more cores, which is why the proofs took twice as long as the steps beside them. The scheduler's proof with every weight (``qos_weights``) is the longest of them, so the proofs, not the tests, decide when coverage starts.
+
+With the two-path adders in the MAC lanes, ``.ci/run`` on a clean clone with an empty home folder passed lint (208 s), test (326 s, the two known failures only), elab (6 s), mutants (121 s, 37 killed and 2 waived) and the six proofs (811 s beside those four), but its coverage step was stopped after the verilation of the MAC array and of the top level had run for 26 minutes. The adders' functions are inlined into every element of every lane, and Verilator's line points on their unrolled loops made the verilation of the MAC unit alone take over 25 minutes, against 4 minutes with the MAC package left out of line coverage (``dv/coverage.vlt``). Lint of the large build grew from 82 s to 229 s of Verilator time in the same change. The package's adders are proved for every operand pair instead (``make formal``). With that file the coverage step alone (``dv/coverage.sh``, as ``.ci/run`` calls it) passed on the same clone in 926 s: 99.3% of lines and 97.8% of branches, and all 133 cover points hit.
 
 We also ran the steps before coverage in the order and arrangement of ``.ci/run``, with load averages of 7 to 43 from other jobs. Lint took 70 s with its two builds side by side, test 377 s, elab 5 s and mutants 143 s. The proofs ended 106 s after mutants, at 701 s, because each solver had about 40% of a core (``qos_weights`` used 278 s of processor time in 700 s). Our own processes peaked at 9.7 GB and the machine at 16.2 GB. On a busy machine the proofs can thus outlast the steps beside them, but only that difference is added to the run. With either coverage figure after these 701 s the run comes to about 27 or 31 minutes before the install of the virtual environment, so under that much load it is near or past thirty minutes. We have not timed the whole ``.ci/run`` since these changes.
 

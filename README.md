@@ -71,7 +71,7 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 make signoff-equiv-units   # equivalence of the routed netlist one unit at a time (outside CI)
 ```
 
-`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone with an empty home folder it passed in 28 minutes on eight cores, with at most 10.3 GB resident.
+`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone with an empty home folder it passed in 28 minutes on eight cores, with at most 10.3 GB resident, on the design before the two-path adders. On the present design its steps up to the proofs passed, and the coverage step passed alone in 15 minutes once the MAC package was left out of line coverage ([doc/verification.rst](doc/verification.rst), Continuous integration).
 
 ## Measured results
 
@@ -86,7 +86,7 @@ The design is not yet released, because the large build misses its clock by the 
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
 | Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
 | Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) |
-| Line and branch coverage | 90% | 99.3% lines, 97.8% branches; 133 cover points hit, one missed (`CoverQuantDropped` of the scatter unit) | `make coverage` |
+| Line and branch coverage | 90% | 99.3% lines, 97.8% branches; all 133 cover points hit (the MAC package's functions left out, see the verification notes) | `make coverage` |
 | Mutants | every one caught, at most two waived | 39 rows: 37 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
 | FP32 adders of the token chain and the lanes | equal to the reference add of the specification's numerics | proved for every operand pair | `make formal` (formal-fp32_add, formal-fp32_lane) |
