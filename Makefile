@@ -88,14 +88,14 @@ fv-%:
 
 # FORMAL PROOFS
 # The proofs are independent, so make -j runs them side by side.
-PROOFS := qos qos_weights qos_table gather fp32_add fp32_lane
+PROOFS := qos qos_weights qos_table gather fp32_add
 
 formal: $(addprefix formal-,$(PROOFS))
 
-# The adders' miters have no state, so one SAT call proves each for every operand pair.
-formal-fp32_add formal-fp32_lane: formal-fp32_%:
-	@mkdir -p $(BUILD_DIR)/formal/fp32_$*
-	yosys -q -l $(BUILD_DIR)/formal/fp32_$*/yosys.log -s dv/formal/elk_fp32_$*.ys
+# The adder's miter has no state, so one SAT call proves it for every operand pair.
+formal-fp32_add:
+	@mkdir -p $(BUILD_DIR)/formal/fp32_add
+	yosys -q -l $(BUILD_DIR)/formal/fp32_add/yosys.log -s dv/formal/elk_fp32_add.ys
 
 formal-%:
 	sby -f dv/formal/elk_$*.sby -d $(BUILD_DIR)/formal/$*

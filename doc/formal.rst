@@ -97,6 +97,26 @@ What is not proved: the address generator, the burst pool and the translator in 
 
 The testbench runs 30,000 cycles with 4 tags, one reset in mid-traffic and flushes in 3% of cycles. The register counts' own intake checks are turned off in it, because its environment skips the pushes and accepts that they expect.
 
+FP32 adder
+----------
+
+The MAC array adds FP32 values with one two-path adder, split into two halves in the MAC package. ``fp32_add_prepare`` orders and aligns the operands and picks the path, and ``fp32_add_complete`` forms the far sums or the near shift and rounds. A value that is already final goes through the second half by way of ``fp32_add_known``. The lanes' accumulate adder and the score buffer's adders both use these halves, so one proof covers them all. Random tests reach few of the adder's rounding and cancellation cases, so the proof takes every operand pair.
+
+The harness (``elk_fp32_add_fv``) has no state. Its two operands are free 32-bit inputs, and Yosys proves its assertions with a single SAT call after flattening, not with SymbiYosys. The reference is the earlier two-stage add of the lanes, kept unchanged in ``elk_fp32_ref_pkg`` beside the harness.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Property
+     - Statement
+   * - ``result == reference``
+     - ``fp32_add_complete(fp32_add_prepare(a, b))`` equals the reference add of ``a`` and ``b`` for every pair of 32-bit operands, NaNs, infinities and zero exponents included.
+   * - ``known == a_i``
+     - ``fp32_add_complete(fp32_add_known(v))`` returns ``v`` unchanged for every 32-bit ``v``.
+
+With the tie rule of the far path removed in a copy of ``fp32_add_complete``, the proof fails with a counterexample, and it also fails with the low fraction bit cleared in a copy of ``fp32_add_known``.
+
 Running
 -------
 
@@ -116,6 +136,8 @@ The commands below run from the repository root, because the proof scripts name 
      - PASS to depth 14, 5 minutes of solver time (17 minutes on the same machine)
    * - ``sby -f dv/formal/elk_gather.sby -d build/formal/gather``
      - PASS, under 10 seconds
+   * - ``make formal-fp32_add``
+     - PASS, 44 s and 91 MB
    * - the simulator on ``dv/formal/tb_qos_fv.f``, top ``tb_qos_fv``
      - PASS on seeds 1 to 3, 2 seconds each
    * - the simulator on ``dv/formal/tb_gather_fv.f``, top ``tb_gather_fv``

@@ -543,7 +543,7 @@ The table gives each step alone on eight cores, and the coverage step twice. The
      - not sampled, 8.5 GB
      - not sampled, 3,871 s
 
-The proofs took 203 s (``qos_weights``), 161 s (``qos``), 103 s (``qos_table``) and 4 s (``gather``) when run alone. The chain adder's proof (``fp32_add``) is a single SAT call on a miter without state. It took 70 s alone while the machine's load average was near 20, and earlier versions of the adder took 38 to 149 s. The lanes' adder has a proof of the same form (``fp32_lane``), which also checks that a result known in the align stage passes the accumulate stage unchanged. Both compare against the earlier two-stage add of the lanes, kept as a reference package beside the proofs (``elk_fp32_ref_pkg``). Run one after the other at a load average near 20, ``fp32_add`` took 82 s and ``fp32_lane`` 50 s, each in about 100 MB. None of their depths or scopes was changed. The formal step is therefore not the one that bounds the run. Coverage is, and within it the top level's model: its verilation is one thread of about 2.5 minutes (5.7 minutes in the second run, when the machine was busier), and its 2,100 files are most of the step's compile. The steps above add up to 24 to 29 minutes, with the proofs run beside the tests rather than after them. Without other jobs, 3,871 s of processor time on eight cores would make the coverage step about eight minutes, which we have not measured.
+The proofs took 203 s (``qos_weights``), 161 s (``qos``), 103 s (``qos_table``) and 4 s (``gather``) when run alone. The FP32 adder's proof (``fp32_add``) is a single SAT call on a miter without state. The lanes' accumulate adder and the score buffer's adders are both built from ``fp32_add_prepare`` and ``fp32_add_complete``, and the proof shows the pair equal to the earlier two-stage add of the lanes for every operand pair. It also shows that a value passed through ``fp32_add_known`` leaves ``fp32_add_complete`` unchanged. The earlier add is kept as a reference package beside the proof (``elk_fp32_ref_pkg``). The proof took 44 s in 91 MB at a load average near 6, and earlier proofs of the adders took 38 to 149 s. None of their depths or scopes was changed. The formal step is therefore not the one that bounds the run. Coverage is, and within it the top level's model: its verilation is one thread of about 2.5 minutes (5.7 minutes in the second run, when the machine was busier), and its 2,100 files are most of the step's compile. The steps above add up to 24 to 29 minutes, with the proofs run beside the tests rather than after them. Without other jobs, 3,871 s of processor time on eight cores would make the coverage step about eight minutes, which we have not measured.
 
 On the design with quantize-on-write and before the two-path adders, the whole ``.ci/run`` passed on a clean clone with an empty home folder in 1,661 s (28 minutes) on eight cores, on the design with quantize-on-write. Its steps printed lint 105 s, test 402 s, elab 8 s, mutants 141 s, the proofs 973 s beside those four, and coverage 678 s. The resident memory of all its processes, sampled every two seconds, peaked at 10.3 GB, during the tests. The equivalence checks of the layout ran beside it for its first 22 minutes, on four more cores, which is why the proofs took twice as long as the steps beside them. The scheduler's proof with every weight (``qos_weights``) is the longest of them, so the proofs, not the tests, decide when coverage starts.
 

@@ -1,4 +1,4 @@
-// Equivalence of the one-cycle FP32 adder and the reference two-stage add.
+// Equivalence of the two-stage FP32 add and the reference add.
 module elk_fp32_add_fv
   import elk_pkg::*;
   import elk_mac_pkg::*;
@@ -9,16 +9,16 @@ module elk_fp32_add_fv
 
   logic [31:0] reference;
   logic [31:0] result;
-  logic [31:0] seeded;
+  logic [31:0] known;
 
   assign reference = elk_fp32_ref_pkg::fp32_add_finish(elk_fp32_ref_pkg::fp32_add_align(a_i, b_i));
-  assign result    = fp32_add_dual(a_i, b_i);
-  assign seeded    = fp32_add_dual(FP32_NEG_ZERO, b_i);
+  assign result    = fp32_add_complete(fp32_add_prepare(a_i, b_i));
+  assign known     = fp32_add_complete(fp32_add_known(a_i));
 
   // PROPERTIES
   always_comb begin
     assert (result == reference);
-    assert (!fp32_canonical(b_i) || seeded == b_i);
+    assert (known == a_i);
   end
 
 endmodule

@@ -61,7 +61,7 @@ The specification is [doc/interface.rst](doc/interface.rst), the inside of the b
 make lint       # Verilator -Wall and slang on both builds
 make test       # unit and top-level tests on fixed seeds, both builds, and the NumPy checks
 make elab       # synthesis reads the design: no latch, loop, undriven or multiply driven net
-make formal     # proofs of read-tag reuse, of the scheduler and of the FP32 adders
+make formal     # proofs of read-tag reuse, of the scheduler and of the FP32 adder
 make mutants    # deliberate one-line test bugs, each run against its test
 make coverage   # line and branch coverage under Verilator
 make model      # Murphi models of the read-tag and store-ordering rules (outside CI)
@@ -89,7 +89,7 @@ The design is not yet released, because the large build misses its clock by the 
 | Line and branch coverage | 90% | 99.3% lines, 97.8% branches; all 133 cover points hit (the MAC package's functions left out, see the verification notes) | `make coverage` |
 | Mutants | every one caught, at most two waived | 39 rows: 37 killed, 2 waived | `make mutants` |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
-| FP32 adders of the token chain and the lanes | equal to the reference add of the specification's numerics | proved for every operand pair | `make formal` (formal-fp32_add, formal-fp32_lane) |
+| FP32 adder of the lanes and the score buffer (`fp32_add_prepare`, `fp32_add_complete`) | equal to the reference add of the specification's numerics; a value already known passes unchanged | proved for every operand pair and every value | `make formal` (formal-fp32_add) |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 88 ps (the score buffer's token chain in the MAC array); -330.0 ps under an ideal clock, information only; 3.24 million cells | `make synth` |
 | Layout, small build | routed, no DRC, no negative slack | all 1,386,189 nets routed, no router DRC violation, setup +225.7 ps (slow corner) and +363.8 ps (fast), hold +36.7 ps (slow) and +8.3 ps (fast); 1,252,945 cells | `make pnr`, `make pnr-report` |
