@@ -242,19 +242,23 @@ module elk_mac
   end
 
   // SCORES
-  logic                     score_valid;
-  elk_vrf_ewr_t             score_wr;
-  logic         [ROB_W-1:0] score_rob;
-  logic                     score_last;
-  logic                     score_ready;
+  // The tree of token sums takes the slot of each level's input, two stages apart.
+  mac_slot_t    [TREE_LEVELS:0] tree_slot;
+  logic                         score_valid;
+  elk_vrf_ewr_t                 score_wr;
+  logic         [    ROB_W-1:0] score_rob;
+  logic                         score_last;
+  logic                         score_ready;
+
+  for (genvar k = 0; k <= TREE_LEVELS; k++) begin : g_tree_slot
+    assign tree_slot[k] = slot_q[ST_GSUM+2*k];
+  end
 
   elk_mac_score u_score (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .gsum_i       (gsum),
-      .pre_slot_i   (slot_q[ST_GSUM-1]),
-      .gsum_slot_i  (slot_q[ST_GSUM]),
-      .token_slot_i (slot_q[ST_TOKEN]),
+      .tree_slot_i  (tree_slot),
       .free_o       (sbuf_free),
       .free_idx_o   (sbuf_idx),
       .alloc_i      (sbuf_alloc),

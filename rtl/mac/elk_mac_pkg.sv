@@ -8,6 +8,7 @@ package elk_mac_pkg;
   localparam int unsigned LANE_ELEMS = 4;  // KV elements a lane takes per group (8-bit formats)
   localparam int unsigned TOKEN_GROUPS_MAX = 256 / GROUP_BYTES;  // BF16 token
   localparam int unsigned TGRP_W = (TOKEN_GROUPS_MAX > 1) ? $clog2(TOKEN_GROUPS_MAX) : 1;
+  localparam int unsigned TREE_LEVELS = $clog2(TOKEN_GROUPS_MAX);  // token sums, deepest tree
   localparam int unsigned OFF_W = $clog2(GROUP_BYTES);
   localparam int unsigned MAX_TOKENS = MAX_GROUP_REGS * REG_BYTES / 128;
   localparam int unsigned TOK_W = (MAX_TOKENS > 1) ? $clog2(MAX_TOKENS) : 1;
@@ -33,7 +34,7 @@ package elk_mac_pkg;
   localparam int unsigned ST_ACC = ST_ALIGN + 1;  // accumulator row write, readout
   localparam int unsigned ST_RD = ST_ACC + 1;  // readout words at the lane outputs
   localparam int unsigned ST_GSUM = ST_MUL + 8;  // group sums out of the reduction tree
-  localparam int unsigned ST_TOKEN = ST_GSUM + 1;  // token dot products
+  localparam int unsigned ST_TOKEN = ST_GSUM + 2 * TREE_LEVELS;  // tree roots, K scale
   localparam int unsigned NUM_STAGES = ST_TOKEN;
 
   // SLOTS
@@ -114,7 +115,6 @@ package elk_mac_pkg;
   } qk_rec_t;
 
   localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
-  localparam logic [31:0] FP32_NEG_ZERO = 32'h8000_0000;
   localparam logic [15:0] BF16_QNAN = 16'h7fc0;
 
   // KV UNPACK
@@ -296,13 +296,6 @@ package elk_mac_pkg;
     return lead;
   endfunction
 
-  // Form of the reduction tree's group sums, with no denormal encoding and no NaN but FP32_QNAN.
-  // Adding -0 returns such a value unchanged.
-  function automatic logic fp32_canonical(input logic [31:0] v);
-    return (v[30:23] != 8'd0 || v[22:0] == 23'd0) &&
-        (v[30:23] != 8'hff || v[22:0] == 23'd0 || v == FP32_QNAN);
-  endfunction
-
   // The lanes split the two paths between the align and accumulate stages. The first stage
   // orders the operands by exponent, aligns the minor operand, and forms the near differences
   // with their leading-zero counts, so it already knows which path holds the result and keeps only
@@ -424,8 +417,8 @@ package elk_mac_pkg;
   endfunction
 
   // Far sums and near shift
-  // Rounding is injected as in the chain adder. The far exponent and its range checks are formed
-  // for every normalization beside the sums, so the carries only pick among them.
+  // Rounding is injected as half an ulp in the sums. The far exponent and its range checks are
+  // formed for every normalization beside the sums, so the carries only pick among them.
   function automatic logic [31:0] fp32_add_complete(input fadd_mid_t m);
     logic                    sub;
     logic [PREFIX_ADD_W-1:0] minor_op;
@@ -483,11 +476,6 @@ package elk_mac_pkg;
       MID_NEAR: return near_result;
       default:  return far_result;
     endcase
-  endfunction
-
-  // The token chain runs both halves in one cycle.
-  function automatic logic [31:0] fp32_add_dual(input logic [31:0] a, input logic [31:0] b);
-    return fp32_add_complete(fp32_add_prepare(a, b));
   endfunction
 
   // RESCALE

@@ -7,13 +7,9 @@ module elk_mac_score
     input logic rst_ni,
 
     // GROUP SUMS
-    input logic      [QHEADS-1:0][31:0] gsum_i,
+    input logic      [   QHEADS-1:0][31:0] gsum_i,
     /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
-    input mac_slot_t                    pre_slot_i,
-    input mac_slot_t                    gsum_slot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */  // a stage reads only its own fields of the slot
-    input mac_slot_t                    token_slot_i,
+    input mac_slot_t [TREE_LEVELS:0]       tree_slot_i, // slot at each level, root last
     /* verilator lint_on UNUSEDSIGNAL */
 
     // BUFFER ALLOCATION
@@ -48,52 +44,89 @@ module elk_mac_score
   } buf_state_e;
 
   // TOKEN SUMS
-  // Each context keeps its own partial sums, because the groups of one token may be interleaved
-  // with other contexts' groups. The next group of the same token can follow in the next cycle,
-  // so the chain is one FP32 adder a cycle. The step's partial sum is selected one stage ahead,
-  // and the sum written in that cycle is forwarded into that select, so the adder's input needs
-  // no multiplexer. A token's first group is added to -0 selected there, which returns every
-  // group sum of the reduction tree unchanged and keeps a select off the adder's output.
-  logic [NUM_CTX-1:0][QHEADS-1:0][31:0] token_q;
-  logic [ QHEADS-1:0][      31:0]       chain_q;  // last sum of the chain, of any context
-  logic [ QHEADS-1:0][      31:0]       select_q;
-  logic [ QHEADS-1:0][      31:0]       sum;
-  logic                                 same;
-  logic [NUM_CTX-1:0]                   open_q;  // a token of the context is partly summed
-  logic                                 gsum_live;
+  // A token's group sums are added as a pairwise tree in group order, a level every two stages.
+  // Level k takes the nodes whose groups below bit k are all ones. With bit k clear the node is a
+  // left half and waits for its context, and with bit k set it is added to that left half. A
+  // token of a shallower tree passes its unused levels through the same registers as a known
+  // value, so every root leaves the last level at one stage, and the K scale and the score write
+  // take one token a cycle. The sideband is the slot pipeline of the array beside the tree.
+  localparam int unsigned LEVELS = TREE_LEVELS;
 
-  assign gsum_live = gsum_slot_i.valid && gsum_slot_i.live && gsum_slot_i.kind == SLOT_QK;
-  assign same = gsum_live && gsum_slot_i.ctx == pre_slot_i.ctx;
+  logic      [NUM_CTX-1:0][LEVELS-1:0][QHEADS-1:0][31:0] left_q;
+  logic      [NUM_CTX-1:0][LEVELS-1:0]                   wait_q;  // a left half waits
+  fadd_mid_t [ LEVELS-1:0][QHEADS-1:0]                   mid_q;
+  logic      [ LEVELS-1:0][QHEADS-1:0][      31:0]       node_q;
+  logic      [ LEVELS-1:0]                               mid_valid_q;
+  logic      [ LEVELS-1:0]                               node_valid_q;
+  logic      [   LEVELS:0][QHEADS-1:0][      31:0]       node_in;
+  logic      [   LEVELS:0]                               reach;  // the slot's node is at the level
+  logic      [ LEVELS-1:0]                               left;
+  logic      [ LEVELS-1:0]                               right;
+  logic      [ LEVELS-1:0]                               pass;
 
-  always_comb begin
-    for (int h = 0; h < QHEADS; h++) begin
-      sum[h] = fp32_add_dual(select_q[h], gsum_i[h]);
-    end
+  function automatic int unsigned tree_depth(input elk_kv_fmt_e fmt);
+    return (fmt == KV_BF16) ? $clog2(256 / GROUP_BYTES) : $clog2(128 / GROUP_BYTES);
+  endfunction
+
+  assign node_in[0] = gsum_i;
+  for (genvar k = 1; k <= LEVELS; k++) begin : g_node_in
+    assign node_in[k] = node_q[k-1];
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int h = 0; h < QHEADS; h++) begin
-      if (pre_slot_i.tok_first) begin
-        select_q[h] <= FP32_NEG_ZERO;
-      end else begin
-        select_q[h] <= same ? sum[h] : token_q[pre_slot_i.ctx][h];
+  // Level decode
+  always_comb begin
+    for (int k = 0; k <= LEVELS; k++) begin
+      int unsigned              depth;
+      logic        [TGRP_W-1:0] below;
+      depth = tree_depth(tree_slot_i[k].fmt);
+      below = TGRP_W'((1 << ((k < depth) ? k : depth)) - 1);
+      reach[k] = tree_slot_i[k].valid && tree_slot_i[k].kind == SLOT_QK &&
+          (tree_slot_i[k].grp & below) == below;
+      if (k < LEVELS) begin
+        pass[k]  = reach[k] && k >= depth;
+        left[k]  = reach[k] && k < depth && !tree_slot_i[k].grp[k];
+        right[k] = reach[k] && k < depth && tree_slot_i[k].grp[k];
       end
     end
-    if (gsum_live) begin
-      token_q[gsum_slot_i.ctx] <= sum;
-      chain_q <= sum;
+  end
+
+  // Adders, prepare then complete
+  always_ff @(posedge clk_i) begin
+    for (int k = 0; k < LEVELS; k++) begin
+      if (left[k] && tree_slot_i[k].live) begin
+        left_q[tree_slot_i[k].ctx][k] <= node_in[k];
+      end
+      if (right[k] || pass[k]) begin
+        for (int h = 0; h < QHEADS; h++) begin
+          mid_q[k][h] <= pass[k] ? fp32_add_known(node_in[k][h]) :
+              fp32_add_prepare(left_q[tree_slot_i[k].ctx][k][h], node_in[k][h]);
+        end
+      end
+      if (mid_valid_q[k]) begin
+        for (int h = 0; h < QHEADS; h++) begin
+          node_q[k][h] <= fp32_add_complete(mid_q[k][h]);
+        end
+      end
     end
   end
 
+  // A flush drops its context's waiting halves. Its sums in flight go on beside slots that are no
+  // longer live, and the scale stage drops them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_q <= '0;
+      wait_q       <= '0;
+      mid_valid_q  <= '0;
+      node_valid_q <= '0;
     end else begin
-      if (gsum_live) begin
-        open_q[gsum_slot_i.ctx] <= !gsum_slot_i.tok_last;
+      mid_valid_q  <= right | pass;
+      node_valid_q <= mid_valid_q;
+      for (int k = 0; k < LEVELS; k++) begin
+        if (tree_slot_i[k].live && (left[k] || right[k])) begin
+          wait_q[tree_slot_i[k].ctx][k] <= left[k];
+        end
       end
       if (flush_valid_i) begin
-        open_q[flush_ctx_i] <= 1'b0;
+        wait_q[flush_ctx_i] <= '0;
       end
     end
   end
@@ -101,20 +134,23 @@ module elk_mac_score
   // SCORES
   // The K scale is multiplied in its own stage and the score is written a cycle later. The
   // buffer turns ready with that write, and a flush of the context drops it.
-  logic [NUM_SBUF-1:0][SCORES-1:0][31:0] score_q;
-  logic                                  token_done;
-  logic                                  scale_valid_q;
-  logic                                  scale_last_q;
-  logic [  SBUF_W-1:0]                   scale_sbuf_q;
-  logic [   TOK_W-1:0]                   scale_token_q;
-  logic [   CTX_W-1:0]                   scale_ctx_q;
-  logic                                  scale_int8_q;
-  mul_raw_t [QHEADS-1:0]                 scale_raw_q;  // INT8 score times the K scale
-  logic [  QHEADS-1:0][      31:0]       scale_plain_q;  // score of another format
+  logic      [NUM_SBUF-1:0][SCORES-1:0][31:0] score_q;
+  logic                                       token_done;
+  logic                                       scale_valid_q;
+  logic                                       scale_last_q;
+  logic      [  SBUF_W-1:0]                   scale_sbuf_q;
+  logic      [   TOK_W-1:0]                   scale_token_q;
+  logic      [   CTX_W-1:0]                   scale_ctx_q;
+  logic                                       scale_int8_q;
+  mul_raw_t  [  QHEADS-1:0]                   scale_raw_q;  // INT8 score times the K scale
+  logic      [  QHEADS-1:0][      31:0]       scale_plain_q;  // score of another format
 
-  // The token's last sum left the chain in the cycle before, so chain_q holds it.
-  assign token_done = token_slot_i.valid && token_slot_i.live && token_slot_i.kind == SLOT_QK &&
-      token_slot_i.tok_last;
+  /* verilator lint_off UNUSEDSIGNAL */  // the scale stage reads only its own fields
+  mac_slot_t                                  token_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign token_slot = tree_slot_i[LEVELS];
+  assign token_done = reach[LEVELS] && token_slot.live;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -125,13 +161,13 @@ module elk_mac_score
       scale_ctx_q   <= '0;
       scale_int8_q  <= 1'b0;
     end else begin
-      scale_valid_q <= token_done && !(flush_valid_i && flush_ctx_i == token_slot_i.ctx);
+      scale_valid_q <= token_done && !(flush_valid_i && flush_ctx_i == token_slot.ctx);
       if (token_done) begin
-        scale_last_q  <= token_slot_i.last;
-        scale_sbuf_q  <= token_slot_i.sbuf;
-        scale_token_q <= token_slot_i.token;
-        scale_ctx_q   <= token_slot_i.ctx;
-        scale_int8_q  <= token_slot_i.fmt == KV_INT8;
+        scale_last_q  <= token_slot.last;
+        scale_sbuf_q  <= token_slot.sbuf;
+        scale_token_q <= token_slot.token;
+        scale_ctx_q   <= token_slot.ctx;
+        scale_int8_q  <= token_slot.fmt == KV_INT8;
       end
     end
   end
@@ -141,8 +177,8 @@ module elk_mac_score
   always_ff @(posedge clk_i) begin
     if (token_done) begin
       for (int h = 0; h < QHEADS; h++) begin
-        scale_raw_q[h]   <= fp32_mul_bf16_raw(chain_q[h], token_slot_i.kscale);
-        scale_plain_q[h] <= chain_q[h];
+        scale_raw_q[h]   <= fp32_mul_bf16_raw(node_in[LEVELS][h], token_slot.kscale);
+        scale_plain_q[h] <= node_in[LEVELS][h];
       end
     end
   end
@@ -150,8 +186,8 @@ module elk_mac_score
   always_ff @(posedge clk_i) begin
     if (scale_valid_q) begin
       for (int h = 0; h < QHEADS; h++) begin
-        score_q[scale_sbuf_q][32'(scale_token_q)*QHEADS+h] <=
-            scale_int8_q ? fp32_mul_round(scale_raw_q[h]) : scale_plain_q[h];
+        score_q[scale_sbuf_q][32'(scale_token_q)*QHEADS+h] <= scale_int8_q ?
+            fp32_mul_round(scale_raw_q[h]) : scale_plain_q[h];
       end
     end
   end
@@ -291,17 +327,42 @@ module elk_mac_score
   `ELK_ASSERT(AllocFree, alloc_i |-> free_o)
   `ELK_ASSERT(WriteBufRange, 32'(wbuf_q) < NUM_SBUF)
   `ELK_ASSERT(ActiveReady, active_q |-> state_q[wbuf_q] == BUF_READY)
-  `ELK_ASSERT(TokenBusy, token_done |-> state_q[token_slot_i.sbuf] == BUF_BUSY)
+  `ELK_ASSERT(TokenBusy, token_done |-> state_q[token_slot.sbuf] == BUF_BUSY)
   `ELK_ASSERT(
       TokenOwner,
-      token_done |-> ctx_q[token_slot_i.sbuf] == token_slot_i.ctx && epoch_q[token_slot_i.sbuf] == token_slot_i.epoch)
+      token_done |-> ctx_q[token_slot.sbuf] == token_slot.ctx && epoch_q[token_slot.sbuf] == token_slot.epoch)
   `ELK_ASSERT(
       ScaleBusy,
       scale_valid_q |-> state_q[scale_sbuf_q] == BUF_BUSY && ctx_q[scale_sbuf_q] == scale_ctx_q)
-  `ELK_ASSERT(TokenOpen, gsum_live && !gsum_slot_i.tok_first |-> open_q[gsum_slot_i.ctx])
 
-  for (genvar h = 0; h < QHEADS; h++) begin : g_head_check
-    `ELK_ASSERT(GroupSumCanonical, gsum_live |-> fp32_canonical(gsum_i[h]))
+  for (genvar k = 0; k < LEVELS; k++) begin : g_level_check
+    `ELK_ASSERT(RightAfterLeft, right[k] && tree_slot_i[k].live |-> wait_q[tree_slot_i[k].ctx][k])
+    `ELK_ASSERT(LeftOnce, left[k] && tree_slot_i[k].live |-> !wait_q[tree_slot_i[k].ctx][k])
+    `ELK_ASSERT(NodeBesideSlot, node_valid_q[k] == reach[k+1])
   end
+
+`ifndef SYNTHESIS
+  // Tokens of a buffer reach the scale stage once each and in order.
+  logic [NUM_SBUF-1:0][TOK_W:0] tokens_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tokens_q <= '0;
+    end else begin
+      if (alloc_i) begin
+        tokens_q[free_idx_o] <= '0;
+      end
+      if (token_done) begin
+        tokens_q[token_slot.sbuf] <= tokens_q[token_slot.sbuf] + 1'b1;
+      end
+    end
+  end
+
+  `ELK_ASSERT(TokenOrder,
+              token_done |-> (TOK_W + 1)'(token_slot.token) == tokens_q[token_slot.sbuf])
+  `ELK_ASSERT(TokenCount,
+              scale_valid_q && scale_last_q |-> tokens_q[scale_sbuf_q] == ntok_q[scale_sbuf_q])
+`endif
+  `ELK_ASSERT_INIT(TreeDepth, TREE_LEVELS >= 1 && TREE_LEVELS <= TGRP_W)
 
 endmodule
