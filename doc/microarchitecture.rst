@@ -981,7 +981,7 @@ The MAC array (``elk_mac``) streams one element group of K or V a cycle from the
    * - ``elk_mac_reduce``
      - one head's block-aligned group sum, one instance per head
    * - ``elk_mac_score``
-     - per-context token chain of group sums, INT8 K scale, score buffers (two more than contexts) and their writes
+     - tree of each token's group sums, INT8 K scale, score buffers (two more than contexts) and their writes
    * - ``elk_mac_out``
      - readout crossbar and queue, lane-state completion queue, write register, completions
    * - ``elk_mac_pkg``
@@ -1080,12 +1080,16 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
      - QK adder tree, 64 terms to one in the large build, four terms a stage
    * - 9, 10
      - QK group sum normalized, then rounded to FP32
-   * - 11
-     - token chain of the step's context, each group added in FP32 to the partial sum, or to -0 for a token's first group
-   * - 12
+   * - 11 + 2k
+     - level ``k`` of the token tree (``k`` from 0 to ``L - 1``), a left half kept for its context, a right half aligned against it, or a root passed on
+   * - 12 + 2k
+     - level ``k`` add completed, normalized and rounded
+   * - 11 + 2L
      - INT8 K scale multiplied into a significand product register
-   * - 13
+   * - 12 + 2L
      - the product rounded to FP32 and written to the score buffer, the buffer ready after the token's last score
+
+``L`` is the depth of the build's deepest tree, 2 in the large build and 4 in the small one.
 
 .. list-table::
    :header-rows: 1
@@ -1095,7 +1099,7 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - ``ACCRD``, last write request
      - 9
    * - ``QK``, first of four write requests
-     - 16
+     - 15 + 2L (19 large, 23 small)
    * - lane-state instruction, completion
      - 7
    * - accepted last write to completion
@@ -1115,9 +1119,8 @@ The results are defined in the specification, section Numerics. The array comput
 - Unpack converts every KV element to BF16 exactly. FP8 E4M3 subnormals become normal BF16 by their leading one, and INT8 becomes sign, exponent ``127 + p`` of the leading one, and the remaining bits.
 - A QK product is kept as a record (nonzero, special, sign, ``x = eq + ek - 268``, ``M = Mq * Mk``) rather than as a float. The largest ``x`` of a group is found in two steps, within a lane and then across lanes.
 - Every product is aligned with ``floor(M * 2^14 >> (X - x))`` and its sign, zero at a shift of 30 or more, and the terms are summed exactly as 40-bit integers. The sum is converted to FP32 once, with one rounding, and a special operand forces NaN.
-- The group sums of a token arrive in group order, but other contexts' groups may come between them. Each context keeps its own partial sums, and they are chained through one single-cycle FP32 adder, since the next group of the same token can follow in the next cycle. The partial sum of the next step is selected a stage ahead, and a sum written in that cycle is forwarded into that register, so the adder's operands come straight from registers.
-- A token's first group is added to -0, which that select chooses in place of a partial sum. This returns the group sum unchanged, because the rounding stage of the reduction tree gives only normal numbers, signed zeros, infinities and ``0x7FC00000``, and an assertion in the score buffer checks that form. The adder's output therefore goes to the registers through a single select.
-- FP32 additions use two paths, picked at the end. The lanes split them over two stages, and the chain adder (``fp32_add_dual``) runs the same two halves in one cycle. The operands are ordered by their exponents alone, and both exponent differences are formed side by side.
+- The group sums of a token are added as a pairwise tree in group order (see Token sums as a tree below).
+- FP32 additions use two paths, picked at the end. The lanes and the token tree split them over two stages. The operands are ordered by their exponents alone, and both exponent differences are formed side by side.
 - The far path takes an addition, a subtraction of exponents more than one apart, and a subtraction one apart whose difference keeps its top bit. Both operands are aligned at once, and a subtrahend is inverted before its shift. Two sums are formed, each already holding half an ulp for one normalization, so rounding needs no increment after the add. The top bit of the lower sum picks one of them, a tie clears its last bit, and the result is shifted by at most one bit.
 - The near path takes the other subtractions of exponents at most one apart. The differences for an exponent one above in either operand, and both orders for equal exponents, are formed from the significands with their leading-zero counts before the exponents pick one. The chosen difference is normalized without rounding, because it is exact.
 - In the lanes, the align stage (``fp32_add_prepare``) aligns and inverts the minor operand and forms the near differences with their leading-zero counts, beside each other. It then knows which path holds the result, and ``mid_q`` keeps the fields of that path alone. The far path keeps the fraction of the larger operand and the aligned operand, and the near path keeps the chosen difference in the same bits with its count.
@@ -1127,6 +1130,19 @@ The results are defined in the specification, section Numerics. The array comput
 - The PV multiplier forms a 24 x 8 significand product in one stage and normalizes and rounds it to FP32 in the next.
 - ``RESCALE`` adds the latched factor to the exponent of every accumulator of one row a cycle. The factor is converted to an integer by the rule of the specification, section Rescale, as it is latched.
 - Every NaN produced is ``0x7FC00000``.
+
+Token sums as a tree
+~~~~~~~~~~~~~~~~~~~~
+
+A token has 2 or 4 groups in the large build and 8 or 16 in the small one, always a power of two, and its dot product is the pairwise tree of the group sums in group order (specification, section QK). The earlier design added them in a chain, and since the next group of the same token can follow in the next cycle, that chain was an FP32 add closing a loop in one cycle. It was the large build's latest path in every whole-block run after the MAC array's second timing pass. No pipelining of one adder keeps the chain's order at one group a cycle, so the order changed.
+
+Level ``k`` of the tree handles the step whose group index has every bit below ``k`` set. If bit ``k`` is clear, the value is a left half and waits in ``left_q`` for its context, level and head. If it is set, the value is added to that left half. The adder is the lanes' pair of halves, ``fp32_add_prepare`` into ``mid_q`` and ``fp32_add_complete`` into ``node_q``, so each level takes one addition a cycle and no adder's output returns to its own input. Contexts interleave at group granularity, and every level sees at most one value a cycle, because the level before it does.
+
+A token of a shallower tree (INT8 and FP8, and in the small build also the depths in between) passes the levels it does not use as a known value through the same two registers. Every root therefore leaves the last level ``2L`` cycles after its last group sum, and two contexts in different formats never bring roots to the K-scale stage in one cycle. The tree has no sideband of its own. Each level reads its step from the array's slot pipeline at the matching stage, so context, token, score buffer, K scale and last flag run beside the values. The left halves are 2,048 flops in either build (4 contexts, 2 levels and 8 heads, or 2 contexts, 4 levels and 8 heads, at 32 bits).
+
+A flush clears its context's waiting marks, and its sums still in the tree go on beside slots that are no longer live, so the scale stage drops them as it dropped the chain's. Stale left halves are never read, because a context's next token starts with a left half at every level. Assertions check that a right half always finds its left half waiting and a left half never overwrites one (``RightAfterLeft``, ``LeftOnce``), that a node reaches each level in the cycle its slot does (``NodeBesideSlot``), and that the tokens of a score buffer reach the scale stage once each, in order, and all of them (``TokenOrder``, ``TokenCount``).
+
+The tree adds ``2L - 1`` cycles to the ``QK`` latency (3 in the large build, 7 in the small) and none to its throughput. ``make top-large-attn_perf`` still gives a read-beat busy fraction of 0.916.
 
 Flush, writes and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2161,6 +2177,8 @@ The unit runs do not show the whole-block miss, because the search had over 680 
 Token chain adder
 ~~~~~~~~~~~~~~~~~
 
+The chain and its one-cycle adder have since been replaced by the tree of MAC array, Token sums as a tree, after this adder still missed the whole-block estimate by 88 ps. The figures below are of the chain.
+
 The last whole-block run (see Whole block) missed the clock on the token chain, from a head's group sum (``sum_o``) through the chain adder into ``select_q``. The chain must add one group sum a cycle, and the numerics of the specification (section Numerics) fix the order and the rounding of each addition. We replaced the chain's adder with the one-cycle two-path adder described in MAC array, Arithmetic, and dropped the select of a token's first group after it, which is now an addition to -0.
 
 The results stay bit-exact. ``make formal-fp32_add`` proves that the new adder equals the two-stage add of the lanes for every pair of FP32 operands, and that adding -0 returns every operand of the form the reduction tree gives. With one rounding decision of the far path changed in a copy, the proof fails with a counterexample. The MAC unit tests and the top-level smoke, format and attention tests of both builds pass, and those cover QK in BF16, FP8 and INT8 against the model.
@@ -2290,9 +2308,14 @@ The latest path of the estimate moved between units from run to run as the desig
    * - also with quantize-on-write, rename's identical count modules and the chain's two-path adder
      - -166
      - a MAC lane's ``mid_q`` into ``result_q``, the accumulate stage
-   * - also with the two-path adder split over the lanes' align and accumulate stages (present)
+   * - also with the two-path adder split over the lanes' align and accumulate stages
      - -88
      - a head's reduced group sum (``sum_o``) into the score buffer's token chain (``select_q``)
+   * - also with the token sums as a pairwise tree (present)
+     - +20
+     - a MAC lane's element register (``elem_q``) into its product register (``mul_q``)
+
+On the present design, with the token sums as a tree (see MAC array, Token sums as a tree), ``make synth`` meets the clock by 20 ps by the estimate. It gives 3,254,476 cells, 548,977 of them registers, and 485,281 um2 of cell area, in 5.4 minutes on four threads with a peak of 11.8 GB. The tree adds 17,629 cells and 2,108 registers to the run before it. Under the ideal clock the worst slack is -207.2 ps, and the 2,000 worst endpoints are spread over the vector ALU (288, -207.2 ps, an adder's first stage), commit (43, -188.4 ps), the scheduler (122, -149.6 ps), the translator (801, -110.2 ps), the gather unit (128, -95.8 ps), the MAC lanes (338, -69.8 ps) and the scatter unit (2, -64.5 ps). No endpoint of the score buffer is among them. The runs before it are described below.
 
 Each of the first nine paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, and the lanes' accumulate stage, see Accumulate stage), and the next run found another. On the present design ``make synth`` gives 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders add 275,740 cells to the run before them. The estimate misses the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints are in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The score buffer synthesized alone has -128 ps on the chain under the ideal clock, against -330.0 ps in the whole block (see Token chain adder), so the whole-block run does not build the chain as short as synthesis can. In the synthesized netlist of the small build the chain's latest path runs through 20 full adders in series from ``sum_o`` in its first 1.4 ns, a ripple carry that synthesis built for one of the plain subtractions of the adder's first half (the exponent differences and the near differences), where the far sums use the package's prefix adder (``prefix_add``). Writing those subtractions with the prefix adder is the next step for the chain. Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
 
