@@ -477,6 +477,8 @@ The query image holds query head ``h``, dimension ``d`` at BF16 element ``h * 12
 
 ``QK`` computes, for every token ``j < T`` of the K group in ``vs1`` and every head ``h``, the score defined under Numerics and writes it as FP32 element ``j * 8 + h`` of ``vd``. Later elements of ``vd`` are zero. If ``fmt`` differs from the query's format the instruction is illegal. In INT8, ``so + T > RB / 2`` is illegal.
 
+The first score write of a ``QK`` is requested 19 cycles (large build) or 23 cycles (small build) after the register file grants the read of its last K group, in every format. The array takes one K group a cycle, so a ``QK`` costs no more cycles of the array than it has groups.
+
 ``PV`` adds, for every token ``j < T`` of the V group in order, the probability times the token's V vector into the accumulators of every head. The probability of token ``j`` and head ``h`` is BF16 element ``(po + j) * 8 + h`` of ``vs2``. ``(po + T) * 16 > RB`` is illegal, and so are a format that differs from the accumulators' format and, in INT8, ``so + T > RB / 2``.
 
 ``RESCALE`` multiplies every accumulator of head ``h`` by ``2^k(h)``, where ``k(h)`` is taken from FP32 element ``h`` of ``vs2`` as Rescale defines.
