@@ -574,7 +574,22 @@ For one head ``h`` and one element group ``g`` of a token, let ``E = GB / elemen
 
 The group sum is the integer ``S = sum A_i``, converted once to FP32 as ``S * 2^(X - 14)``, with the rounding and flushing above. All products zero gives +0.
 
-The token's dot product is the group sums added in group order, ``((G_0 + G_1) + G_2) + ...``, each addition rounded. In INT8 it is then multiplied by the K scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded.
+The token's dot product adds its ``N = 128 * element_bytes / GB`` group sums as a pairwise tree in group order, each addition rounded. Adjacent sums are added first and the results again in pairs until one value is left: ``G_0 + G_1`` for two groups, ``(G_0 + G_1) + (G_2 + G_3)`` for four, ``((G_0 + G_1) + (G_2 + G_3)) + ((G_4 + G_5) + (G_6 + G_7))`` for eight, and the same for sixteen. ``N`` is a power of two in every build and format:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Large build
+     - Small build
+   * - INT8, FP8 E4M3
+     - 2
+     - 8
+   * - BF16
+     - 4
+     - 16
+
+In INT8 the tree's root is then multiplied by the K scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded.
 
 Quantization
 ~~~~~~~~~~~~
