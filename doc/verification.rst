@@ -133,7 +133,7 @@ Reference model
 The model follows the interface specification instruction by instruction. Notes on how it is built:
 
 - FP32 and BF16 arithmetic is integer code, not the simulator's floating point, so flushing, rounding with an unbounded exponent and the canonical NaN are exact. One rounding routine serves FP32 and BF16.
-- QK forms each group sum from the integer significand products aligned to the largest exponent and truncated to 30 bits, converts the sum once, and adds the group sums of a token in group order.
+- QK forms each group sum from the integer significand products aligned to the largest exponent and truncated to 30 bits, converts the sum once, and adds the group sums of a token as a pairwise tree in group order.
 - exp2 and the reciprocal run the specification's integer steps, with their tables computed from the formulas at run time.
 - Gathers translate through the block table in the model's memory. Caching is not modelled, since software must write ``XLATE_INV`` after changing a table. A walk that is to see an AXI error is given to the model as a faulting line.
 - Bursts, tags and splits are not modelled. The model reads a token's bytes at the address formula when it runs the gather.

@@ -474,19 +474,25 @@ class elk_model;
     int offset = j * token_bytes(c);
     bf16_t q[];
     bf16_t k[];
+    f32_t sums[];
     f32_t dot;
     q = new[per_group];
     k = new[per_group];
+    sums = new[groups];
     for (int g = 0; g < groups; g++) begin
-      f32_t gsum;
       for (int i = 0; i < per_group; i++) begin
         int d = g * per_group + i;
         q[i] = get_bf16(ctx[c].query, h * HEAD_DIM + d);
         k[i] = kv_elem(kgroup, offset, d, fmt);
       end
-      gsum = qk_group_sum(q, k);
-      dot  = (g == 0) ? gsum : f32_add(dot, gsum);
+      sums[g] = qk_group_sum(q, k);
     end
+
+    // Pairwise tree in group order
+    for (int width = groups / 2; width > 0; width /= 2) begin
+      for (int i = 0; i < width; i++) sums[i] = f32_add(sums[2*i], sums[2*i+1]);
+    end
+    dot = sums[0];
     if (fmt == KV_INT8) dot = f32_mul(dot, bf16_to_f32(get_bf16(scales, so + j)));
     return dot;
   endfunction

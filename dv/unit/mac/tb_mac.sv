@@ -151,6 +151,18 @@ module tb_mac;
       return round_f32(real'(sum) * (2.0 ** (big - 14)));
     endfunction
 
+    // Group sums of a token added in pairs, level by level, in group order
+    static function bit [31:0] tree_sum(bit [31:0] parts[$]);
+      bit [31:0] level[$];
+      level = parts;
+      while (level.size() > 1) begin
+        bit [31:0] next[$];
+        for (int i = 0; i < level.size(); i += 2) next.push_back(add(level[i], level[i+1]));
+        level = next;
+      end
+      return level[0];
+    endfunction
+
     function void qload(int ctx, int slice, ref byte unsigned bytes[$]);
       for (int i = 0; i < bytes.size() / 2; i++) begin
         int e;
@@ -175,19 +187,19 @@ module tb_mac;
       for (int j = 0; j < ntok; j++) begin
         for (int h = 0; h < 8; h++) begin
           bit [31:0] token;
+          bit [31:0] parts[$];
           for (int g = 0; g < 128 / elems; g++) begin
             bit [15:0] qv[$];
             bit [15:0] kv[$];
-            bit [31:0] part;
             for (int i = 0; i < elems; i++) begin
               int d;
               d = g * elems + i;
               qv.push_back(query[ctx][h][d]);
               kv.push_back(kv_elem(kbytes, j * 128 + d, fmt));
             end
-            part  = group_sum(qv, kv);
-            token = (g == 0) ? part : add(token, part);
+            parts.push_back(group_sum(qv, kv));
           end
+          token = tree_sum(parts);
           if (fmt == KV_INT8) token = mul(token, {kscale[j], 16'd0});
           for (int b = 0; b < 4; b++) result[(j*8+h)*4+b] = token[8*b+:8];
         end
