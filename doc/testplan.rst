@@ -106,6 +106,8 @@ Tests from the design review
      - R17. Context 0 gathers a K group with bursts at 100 to 400 cycles, loads a register at 270 to 305 cycles (one step of 5 per round, eight rounds), moves it with ``VMOV``, then has a gather that traps on bounds and a ``QK`` of the K group. The trap must fall between the ``QK``'s first and last group read in at least one round, as the probe shows. Both contexts have their register caps raised, so that context 0's ``QK`` renames before context 1 starts. Context 1 has every free register tied up behind a ``FENCE``, and ALU work that renames as soon as any register returns and is exposed only after its slow load. The bounds record and context 1's results match the model.
    * - ``streams_flush_drain``
      - R18. R beats are held while context 0's committed gathers, an error burst and a younger four-register gather are granted, all behind a ``VMOV`` that waits on a slow load. R is released oldest first with no gaps, so the beats of the squashed gather arrive right behind the ``SLVERR`` beat and at least one of them before the interrupt, while context 1 waits for registers as in ``streams_flush_qk``. The imprecise record names the ``VMOV``, the committed gathers' data reaches their registers, and context 1's results match the model.
+   * - ``unit-mac``, token trees
+     - R32. Two contexts in different formats (BF16 with INT8, BF16 with FP8, INT8 with FP8) each run a four-register ``QK`` whose last group is written late. The two last groups are written from 8 cycles apart in one order to 8 in the other, so their reads at the KV port come at every distance up to 8 cycles, and the test fails unless reads one tree level (2 cycles) apart were seen in both orders. The large build also runs three contexts at once. Then, for every pair of formats, one context is flushed while its own token and the other context's token each have the first half of their groups summed, and the survivor's second half is written from 4 cycles before the flush to 8 after it. The survivor's scores match the model, the flushed ``QK`` reads no further group and no write of it reaches the register file, and a new ``QK`` of the flushed context matches the model. A ``QK`` that has not completed 2,000 cycles after its last group was written fails its case, and its context is flushed.
    * - ALU beats of the kernel
      - Every attention test counts the lane beats of each softmax block from the words of the program it built (one beat for every ``GB / 4`` elements of ``vl``) and fails a large-build INT8 or FP8 program above 64.
 

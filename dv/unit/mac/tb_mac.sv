@@ -187,7 +187,7 @@ module tb_mac;
       for (int j = 0; j < ntok; j++) begin
         for (int h = 0; h < 8; h++) begin
           bit [31:0] token;
-          bit [31:0] parts[$];
+          bit [31:0] parts [$];
           for (int g = 0; g < 128 / elems; g++) begin
             bit [15:0] qv[$];
             bit [15:0] kv[$];
@@ -711,20 +711,32 @@ module tb_mac;
     LATE_SPACED
   } late_mode_e;
 
+  // A QK's source groups from hold_from on are held until release_held gives them due cycles.
+  localparam longint HELD = 64'h7fff_ffff_ffff_ffff;
+
   late_mode_e late_mode = LATE_NONE;
   int         late_pct = 0;
   int         late_lo = 1;
   int         late_hi = 40;
   int         late_first_reg = 0;  // registers before it are written at once
+  int         hold_from = -1;
 
-  function automatic void put_bytes(int regs[$], ref byte unsigned bytes[$]);
+  function automatic void put_bytes(int regs[$], ref byte unsigned bytes[$], input int hold = -1);
     late_mode_e mode;
     mode = ($urandom_range(99) < late_pct) ? late_mode : LATE_NONE;
     foreach (regs[r]) begin
       for (int g = 0; g < 4; g++) begin
         bit [GROUP_W-1:0] data;
         for (int b = 0; b < GB; b++) data[b*8+:8] = bytes[r*RB+g*GB+b];
-        if (mode == LATE_NONE || r < late_first_reg) begin
+        if (hold >= 0 && r * 4 + g >= hold) begin
+          late_write_t lw;
+          lw.preg  = regs[r];
+          lw.group = g;
+          lw.data  = data;
+          lw.due   = HELD;
+          bit_q.push_back('{regs[r], g, 1'b0});
+          late_q.push_back(lw);
+        end else if (mode == LATE_NONE || r < late_first_reg) begin
           rf[regs[r]][g] = data;
           bit_q.push_back('{regs[r], g, 1'b1});
         end else begin
@@ -738,6 +750,13 @@ module tb_mac;
           late_q.push_back(lw);
         end
       end
+    end
+  endfunction
+
+  // Held groups of a context are written one a cycle from cycle due, in group order.
+  function automatic void release_held(int ctx, longint due);
+    foreach (late_q[i]) begin
+      if (late_q[i].due == HELD && reg_ctx[late_q[i].preg] == ctx) late_q[i].due = due++;
     end
   endfunction
 
@@ -868,7 +887,7 @@ module tb_mac;
       it.regs.push_back(p);
     end
     fill_kv(fmt, mode, ntok, bytes);
-    put_bytes(src, bytes);
+    put_bytes(src, bytes, hold_from);
     take_reg(0, ctx, sreg);
     it.regs.push_back(sreg);
     so = $urandom_range(RB / 2 - ntok);
@@ -1172,22 +1191,63 @@ module tb_mac;
 
   // KV GRANT RECORD
   // Cycle and context of every KV grant while recording, for the stream and interleave checks.
+  // Write requests are kept as well, with their epoch check.
   bit     rec_on = 1'b0;
   longint rec_cycle     [$];
   int     rec_ctx       [$];
+  longint rec_wr_cycle  [$];
+  int     rec_wr_ctx    [$];
+  bit     rec_wr_stale  [$];
 
   always @(posedge clk) begin
     if (rst_n && rec_on && kv_valid && kv_gnt) begin
       rec_cycle.push_back(cycle);
       rec_ctx.push_back(reg_ctx[kv_addr.preg]);
     end
+    if (rst_n && rec_on && wr_valid) begin
+      rec_wr_cycle.push_back(cycle);
+      rec_wr_ctx.push_back(int'(wr.ctx));
+      rec_wr_stale.push_back(stale_write());
+    end
   end
 
   task automatic record_start();
     rec_cycle.delete();
     rec_ctx.delete();
+    rec_wr_cycle.delete();
+    rec_wr_ctx.delete();
+    rec_wr_stale.delete();
     rec_on = 1'b1;
   endtask
+
+  function automatic int grants_of(int ctx);
+    int count;
+    count = 0;
+    foreach (rec_ctx[i]) if (rec_ctx[i] == ctx) count++;
+    return count;
+  endfunction
+
+  // Cycle of the first or last grant of a context from grant number from on, -1 if none
+  function automatic longint grant_cycle(int ctx, bit last, int from = 0);
+    longint found;
+    int     count;
+    found = -1;
+    count = 0;
+    foreach (rec_ctx[i]) begin
+      if (rec_ctx[i] != ctx) continue;
+      if (count++ < from) continue;
+      found = rec_cycle[i];
+      if (!last) break;
+    end
+    return found;
+  endfunction
+
+  function automatic longint first_write(int ctx, longint after);
+    foreach (rec_wr_ctx[i]) begin
+      if (rec_wr_ctx[i] == ctx && rec_wr_cycle[i] > after) return rec_wr_cycle[i];
+    end
+    return -1;
+  endfunction
 
   // Idle cycles between the first grant and the last grant of context last_ctx (any context for
   // -1), and the number of context switches in between.
@@ -1284,6 +1344,138 @@ module tb_mac;
 
   task automatic wait_idle();
     while (kv_valid || dut.u_ctrl.busy_o) @(posedge clk);
+  endtask
+
+  // TOKEN TREES
+  // The cases below hold the later groups of a QK, so that its token's first groups are summed
+  // and wait in the tree, and then write them at chosen cycles.
+  function automatic int token_groups(elk_kv_fmt_e fmt);
+    return 128 * ((fmt == KV_BF16) ? 2 : 1) / GB;
+  endfunction
+
+  task automatic wait_grants(int ctx[$], int count[$], string what);
+    longint start;
+    bit     short;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      short = 1'b0;
+      foreach (ctx[i]) if (grants_of(ctx[i]) < count[i]) short = 1'b1;
+      if (cycle - start > 2000) begin
+        fail($sformatf("%s: groups before the held ones never read", what));
+        break;
+      end
+    end while (short);
+  endtask
+
+  // A QK that does not complete in time is reported and its context flushed, so that a lost root
+  // costs its own case and not the rest of the run.
+  task automatic wait_done(mac_inst its[$], string what);
+    longint start;
+    bit     open;
+    start = cycle;
+    do begin
+      @(posedge clk);
+      open = 1'b0;
+      foreach (its[i]) if (!its[i].done && !its[i].killed) open = 1'b1;
+      if (open && cycle - start > 2000) begin
+        foreach (its[i]) begin
+          if (its[i].done || its[i].killed) continue;
+          fail($sformatf(
+               "%s: QK id %0d of ctx %0d (%s) hangs", what, its[i].id, its[i].ctx, its[i].fmt.name()
+               ));
+          @(negedge clk);
+          flush_now(its[i].ctx);
+        end
+        retire_killed();
+        for (int c = 0; c < NUM_CTX; c++) ctx_dead[c] = 1'b0;
+        break;
+      end
+    end while (open);
+  endtask
+
+  // QKs of several contexts, each with its last group held. The last groups are written at
+  // the given cycles from now, and the cycles of their reads at the KV port come back in picks.
+  // latency is the number of cycles from that read to the QK's first score write request.
+  task automatic tree_roots(int ctx[$], int due[$], data_mode_e mode, output longint picks[$],
+                            output int latency[$]);
+    mac_inst its  [$];
+    int      count[$];
+    string   what;
+    what = "tree roots";
+    record_start();
+    hold_from = 15;
+    foreach (ctx[i]) begin
+      do_qk(ctx[i], ctx_fmt[ctx[i]], 4, mode);
+      its.push_back(newest(ctx[i]));
+      count.push_back(15);
+      what = {what, " ", ctx_fmt[ctx[i]].name()};
+    end
+    hold_from = -1;
+    wait_grants(ctx, count, what);
+    repeat (20) @(negedge clk);
+    foreach (ctx[i]) release_held(ctx[i], cycle + 2 + due[i]);
+    wait_done(its, what);
+    rec_on = 1'b0;
+    picks.delete();
+    latency.delete();
+    foreach (ctx[i]) begin
+      longint last;
+      last = grant_cycle(ctx[i], 1'b1);
+      picks.push_back(last);
+      latency.push_back(int'(first_write(ctx[i], last) - last));
+    end
+  endtask
+
+  // The victim is flushed while the survivor's token has its first half summed, and the
+  // survivor's second half is written from delay cycles after the flush (before it if negative).
+  // The victim also has half a token summed. distance is the cycles from the flush to the read of
+  // the survivor's first released group.
+  task automatic tree_flush(int survivor, int victim, int delay, output int distance,
+                            output int stale);
+    mac_inst     kept;
+    elk_kv_fmt_e fmt_s;
+    elk_kv_fmt_e fmt_v;
+    int          hold_s;
+    int          hold_v;
+    longint      flush_cycle;
+    string       what;
+    fmt_s = ctx_fmt[survivor];
+    fmt_v = ctx_fmt[victim];
+    hold_s = 16 - token_groups(fmt_s) / 2;
+    hold_v = 16 - token_groups(fmt_v) / 2;
+    what =
+        $sformatf("tree flush %s kept, %s flushed, delay %0d", fmt_s.name(), fmt_v.name(), delay);
+    record_start();
+    hold_from = hold_s;
+    do_qk(survivor, fmt_s, 4, MODE_NORMAL);
+    kept      = newest(survivor);
+    hold_from = hold_v;
+    do_qk(victim, fmt_v, 4, MODE_NORMAL);
+    hold_from = -1;
+    wait_grants({survivor, victim}, {hold_s, hold_v}, what);
+    repeat (20) @(negedge clk);
+    release_held(survivor, cycle + 8 + delay);
+    repeat (8) @(negedge clk);
+    flush_cycle = cycle;
+    flush_now(victim);
+    wait_done({kept}, what);
+    retire_killed();
+    ctx_dead[victim] = 1'b0;
+    rec_on = 1'b0;
+    distance = int'(grant_cycle(survivor, 1'b0, hold_s) - flush_cycle);
+    if (grants_of(victim) != hold_v) fail($sformatf("%s: flushed QK read on", what));
+    stale = 0;
+    foreach (rec_wr_ctx[i]) begin
+      if (rec_wr_ctx[i] != victim) continue;
+      if (!rec_wr_stale[i])
+        fail($sformatf("%s: write of the flushed QK in cycle %0d", what, rec_wr_cycle[i]));
+      else stale++;
+    end
+
+    // The victim starts again on an empty tree
+    do_qk(victim, fmt_v, 4, MODE_CANCEL);
+    wait_done({newest(victim)}, {what, ", restart"});
   endtask
 
   // TEST SEQUENCE
@@ -1663,6 +1855,118 @@ module tb_mac;
     for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_SPECIAL, 2, 1'b1);
     run_programs();
     drain("after flush");
+
+    // R32: roots of trees of different depths. The last groups of two QKs in different formats
+    // are written from 8 cycles apart in one order to 8 in the other, which puts their reads at
+    // the KV port one tree level (2 cycles) apart among others.
+    aux_pct  = 100;
+    wr_pct   = 100;
+    gap_max  = 0;
+    late_pct = 0;
+    begin
+      elk_kv_fmt_e pairs     [3]   [2];
+      int          fewest    [3];
+      int          most      [3];
+      int          seen      [int];
+      longint      picks     [$];
+      int          latency   [$];
+      string       distances;
+      pairs = '{'{KV_BF16, KV_INT8}, '{KV_BF16, KV_FP8}, '{KV_INT8, KV_FP8}};
+      foreach (fewest[f]) begin
+        fewest[f] = 1 << 30;
+        most[f]   = 0;
+      end
+      foreach (pairs[p]) begin
+        set_up(0, pairs[p][0]);
+        set_up(1, pairs[p][1]);
+        drain("tree roots setup");
+        seen.delete();
+        for (int offset = -8; offset <= 8; offset++) begin
+          tree_roots({0, 1}, {(offset < 0) ? -offset : 0, (offset > 0) ? offset : 0},
+                     data_mode_e'((offset + 8) % 5), picks, latency);
+          seen[int'(picks[1]-picks[0])]++;
+          foreach (latency[i]) begin
+            int f;
+            f = int'(ctx_fmt[i]);
+            if (latency[i] < 0) continue;
+            if (latency[i] < fewest[f]) fewest[f] = latency[i];
+            if (latency[i] > most[f]) most[f] = latency[i];
+          end
+        end
+        drain("tree roots");
+        distances = "";
+        foreach (seen[d]) distances = {distances, $sformatf(" %0d", d)};
+        $display("phase tree roots %s then %s: last reads apart by%s cycles, %0d errors",
+                 pairs[p][0].name(), pairs[p][1].name(), distances, errors);
+        if (!seen.exists(2) || !seen.exists(-2)) begin
+          fail($sformatf(
+               "last reads of %s and %s never one tree level apart",
+               pairs[p][0].name(),
+               pairs[p][1].name()
+               ));
+        end
+      end
+
+      // Three formats at once, BF16 first
+      if (NUM_CTX >= 3) begin
+        for (int c = 0; c < 3; c++) set_up(c, fmts[c]);
+        drain("tree roots setup");
+        for (int step = 1; step <= 3; step++) begin
+          tree_roots({0, 1, 2}, {0, 2 * step, 4 * step}, MODE_NORMAL, picks, latency);
+          $display("phase tree roots BF16, FP8, INT8: last reads in cycles +0 +%0d +%0d",
+                   picks[1] - picks[0], picks[2] - picks[0]);
+        end
+        drain("tree roots three");
+      end
+      distances = "";
+      foreach (fewest[f]) begin
+        elk_kv_fmt_e fmt;
+        fmt = elk_kv_fmt_e'(f);
+        distances = {distances, $sformatf(" %s %0d-%0d", fmt.name(), fewest[f], most[f])};
+      end
+      $display("phase tree roots: last group read to first score write,%s cycles", distances);
+    end
+
+    // A flush of one context while both its tree and another context's tree hold half a token,
+    // with the survivor's second half read from 4 cycles before the flush to 8 after it
+    begin
+      int seen[int];
+      int cases;
+      int stale_total;
+      string distances;
+      seen.delete();
+      cases = 0;
+      stale_total = 0;
+      foreach (fmts[s]) begin
+        foreach (fmts[v]) begin
+          int survivor;
+          int victim;
+          survivor = cases % 2;
+          victim   = 1 - survivor;
+          set_up(survivor, fmts[s]);
+          set_up(victim, fmts[v]);
+          drain("tree flush setup");
+          for (int delay = -4; delay <= 8; delay++) begin
+            int distance;
+            int stale;
+            tree_flush(survivor, victim, delay, distance, stale);
+            seen[distance]++;
+            stale_total += stale;
+          end
+          cases++;
+        end
+      end
+      drain("tree flush");
+      distances = "";
+      foreach (seen[d]) distances = {distances, $sformatf(" %0d", d)};
+      $display("phase tree flush: %0d format pairs, %0d stale write requests, %0d errors", cases,
+               stale_total, errors);
+      $display("phase tree flush: survivor's second half read at%s cycles from the flush",
+               distances);
+    end
+    aux_pct = 80;
+    wr_pct  = 70;
+    gap_max = 2;
 
     // Reset in the middle of traffic, then an instruction in the first cycle out of reset
     for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_NORMAL, 2, 1'b0);
