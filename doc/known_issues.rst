@@ -6,13 +6,13 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- The large build misses 360 MHz by the layout estimate, the criterion for the clock. ``make synth`` of the present design (3,236,847 cells, with quantize-on-write) misses by 88 ps, from a head's reduced group sum (``u_mac.g_head[4].u_reduce.sum_o``) into the score buffer's token chain (``u_score.select_q``), and by 330.0 ps under an ideal clock on the same path. The latest path moved between units from run to run: ten runs during the last changes missed by 10, 65, 127, 72, 163, 184, 107, 159, 166 and 88 ps, and each of the first nine paths was fixed in the RTL before the next run (microarchitecture, Timing, Whole block). The chain now has a one-cycle two-path adder, which met the estimate in a module of one head's loop, but the whole-block run does not build it as short. Under the ideal clock the gather unit's read tags (-326.6 ps) and the scheduler's table (-204.0 ps) also fail. The ideal-clock figures are information only, because the small build's layouts closed larger ideal-clock misses of the same array.
 - ``.ci/run`` has not passed whole on the present design. On a clean clone its lint, test, elab, mutant and proof steps passed, and its coverage step was stopped after 26 minutes of verilation, because Verilator's line points on the two-path adders' unrolled functions blew up the MAC array's model. The coverage build now leaves the MAC package's functions out of line coverage (``dv/coverage.vlt``), so their lines are not counted. With it the coverage step alone passed in 926 s. The steps add up to about 29 minutes, which no single run has measured yet.
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 
 Weaknesses and open points
 --------------------------
 
+- The large build meets 360 MHz by 20 ps by the layout estimate (``make synth``), and whole-block runs of nearly the same RTL have moved by up to 80 ps from one run to the next, so a small change elsewhere in the block can turn the estimate negative again. Under an ideal clock, which is information only, the vector ALU's adder (-207.2 ps), commit (-188.4 ps), the scheduler (-149.6 ps) and the translator (-110.2 ps) fail.
 - The two-path adders of the MAC lanes grew the sixteen lanes of the large build from 1,875,968 to 2,151,840 cells and from 269,814 to 300,991 um2 (``make synth``), from the four near differences with their leading-zero counts and the two far sums of every element.
 - ``make elab`` prints one warning in each build, at the power unit's lane enable register, which feeds the boxed clock gate. It is a false alarm of the check (tools notes, Elaboration check).
 - At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. In the run at 100 to 250 cycles (0.920, ``make top-large-attn_perf``) decode still waits for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
