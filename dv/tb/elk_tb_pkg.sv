@@ -46,6 +46,7 @@ package elk_tb_pkg;
   `include "elk_test_rows.svh"
   `include "elk_test_release.svh"
   `include "elk_test_qscatter.svh"
+  `include "elk_test_mixed.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -162,6 +163,10 @@ package elk_tb_pkg;
       end
       "qscatter_int8", "qscatter_fp8", "qscatter_flush", "qscatter_sat", "qscatter_ring": begin
         elk_test_qscatter test = new(env, name);
+        return test;
+      end
+      "mixed_formats": begin
+        elk_test_mixed_formats test = new(env, name);
         return test;
       end
       "rand_release": begin

@@ -258,6 +258,7 @@ module tb_elk;
     void'($value$plusargs("lat_max=%d", env.axi.read_latency_max));
     elk_test_streams::vrf = vrf_if;
     elk_row_monitor::vrf = vrf_if;
+    elk_root_probe::vrf = vrf_if;
     test = make_test(test_name, env);
     if (test == null) begin
       $display("FAIL %s (no such test)", test_name);
