@@ -477,6 +477,8 @@ The query image holds query head ``h``, dimension ``d`` at BF16 element ``h * 12
 
 ``QK`` computes, for every token ``j < T`` of the K group in ``vs1`` and every head ``h``, the score defined under Numerics and writes it as FP32 element ``j * 8 + h`` of ``vd``. Later elements of ``vd`` are zero. If ``fmt`` differs from the query's format the instruction is illegal. In INT8, ``so + T > RB / 2`` is illegal.
 
+The first score write of a ``QK`` is requested 19 cycles (large build) or 23 cycles (small build) after the register file grants the read of its last K group, in every format. The array takes one K group a cycle, so a ``QK`` costs no more cycles of the array than it has groups.
+
 ``PV`` adds, for every token ``j < T`` of the V group in order, the probability times the token's V vector into the accumulators of every head. The probability of token ``j`` and head ``h`` is BF16 element ``(po + j) * 8 + h`` of ``vs2``. ``(po + T) * 16 > RB`` is illegal, and so are a format that differs from the accumulators' format and, in INT8, ``so + T > RB / 2``.
 
 ``RESCALE`` multiplies every accumulator of head ``h`` by ``2^k(h)``, where ``k(h)`` is taken from FP32 element ``h`` of ``vs2`` as Rescale defines.
@@ -574,7 +576,22 @@ For one head ``h`` and one element group ``g`` of a token, let ``E = GB / elemen
 
 The group sum is the integer ``S = sum A_i``, converted once to FP32 as ``S * 2^(X - 14)``, with the rounding and flushing above. All products zero gives +0.
 
-The token's dot product is the group sums added in group order, ``((G_0 + G_1) + G_2) + ...``, each addition rounded. In INT8 it is then multiplied by the K scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded.
+The token's dot product adds its ``N = 128 * element_bytes / GB`` group sums as a pairwise tree in group order, each addition rounded. Adjacent sums are added first and the results again in pairs until one value is left: ``G_0 + G_1`` for two groups, ``(G_0 + G_1) + (G_2 + G_3)`` for four, ``((G_0 + G_1) + (G_2 + G_3)) + ((G_4 + G_5) + (G_6 + G_7))`` for eight, and the same for sixteen. ``N`` is a power of two in every build and format:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Format
+     - Large build
+     - Small build
+   * - INT8, FP8 E4M3
+     - 2
+     - 8
+   * - BF16
+     - 4
+     - 16
+
+In INT8 the tree's root is then multiplied by the K scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded.
 
 Quantization
 ~~~~~~~~~~~~
