@@ -86,6 +86,20 @@ class elk_test_rand extends elk_test;
     end
   endtask
 
+  // KV FORMATS
+  // With mix_formats set, the last context takes the other tree depth when every context before
+  // it drew the same depth as it did. No number is drawn for that, so a seed whose formats were
+  // mixed already runs as before.
+  bit mix_formats;
+
+  function int mixed_format(int c, int drawn);
+    bit deep = drawn == KV_BF16;
+    if (!mix_formats || c != NUM_CTX - 1) return drawn;
+    for (int k = 0; k < c; k++) if ((progs[k].fmt == KV_BF16) != deep) return drawn;
+    if (!deep) return KV_BF16;
+    return (progs[0].ntokens % 2 == 0) ? KV_INT8 : KV_FP8;
+  endfunction
+
   // PHASES
   virtual task run_phase(int number);
     bit invalidate[NUM_CTX];
@@ -190,7 +204,7 @@ class elk_test_rand extends elk_test;
     void'($value$plusargs("phase_words=%d", words_per_phase));
 
     for (int c = 0; c < NUM_CTX; c++) begin
-      progs[c] = new(env, c, formats[$urandom_range(2)]);
+      progs[c] = new(env, c, mixed_format(c, formats[$urandom_range(2)]));
       progs[c].build_memory();
       env.apb.read(APB_CAPS + 4 * c, caps_reset[c]);
     end

@@ -480,6 +480,7 @@ class elk_test_rand_release extends elk_test_rand;
   function new(elk_env env, string name, int seed);
     super.new(env, name, seed);
     trap_pct = 50;
+    mix_formats = 1;
   endfunction
 
   // Tokens of a context's phase that a gather already reads, by K or V and head
