@@ -108,6 +108,8 @@ Tests from the design review
      - R18. R beats are held while context 0's committed gathers, an error burst and a younger four-register gather are granted, all behind a ``VMOV`` that waits on a slow load. R is released oldest first with no gaps, so the beats of the squashed gather arrive right behind the ``SLVERR`` beat and at least one of them before the interrupt, while context 1 waits for registers as in ``streams_flush_qk``. The imprecise record names the ``VMOV``, the committed gathers' data reaches their registers, and context 1's results match the model.
    * - ``unit-mac``, token trees
      - R32. Two contexts in different formats (BF16 with INT8, BF16 with FP8, INT8 with FP8) each run a four-register ``QK`` whose last group is written late. The two last groups are written from 8 cycles apart in one order to 8 in the other, so their reads at the KV port come at every distance up to 8 cycles, and the test fails unless reads one tree level (2 cycles) apart were seen in both orders. The large build also runs three contexts at once. Then, for every pair of formats, one context is flushed while its own token and the other context's token each have the first half of their groups summed, and the survivor's second half is written from 4 cycles before the flush to 8 after it. The survivor's scores match the model, the flushed ``QK`` reads no further group and no write of it reaches the register file, and a new ``QK`` of the flushed context matches the model. A ``QK`` that has not completed 2,000 cycles after its last group was written fails its case, and its context is flushed.
+   * - ``mixed_formats``
+     - R32. Eight rounds of attention on every context at once, each context in its own format, with a BF16 context beside an INT8 or FP8 one in every round (BF16, INT8, FP8 and BF16 or another mix on the large build, BF16 with INT8 and BF16 with FP8 on the small one, each pair in both context orders). A BF16 context runs 64 tokens and the others 128, so every kernel has the same number of KV groups. Each kernel gathers one KV group ahead of its reader, so its ``QK`` waits for the data. R is held until the number of held bursts has not changed for 24 cycles (400 cycles at most), and the held bursts of all contexts are then made ready together, one burst of each context at a time in grant order, and sent with no gaps in random beat order. In each release the first burst of an INT8 or FP8 context is made ready 0, 1, 2, 3, 4 or 6 cycles after those of the BF16 contexts, the offset stepping from round to round. The register-file probe and the register monitor give the pick of every token's last K group. Every result matches the model, the dumps are held to 2^-7 of float64 by ``py-attn``, and the test fails unless a shallow token's last group was picked one tree level (2 cycles) after a deep one's.
    * - ALU beats of the kernel
      - Every attention test counts the lane beats of each softmax block from the words of the program it built (one beat for every ``GB / 4`` elements of ``vl``) and fails a large-build INT8 or FP8 program above 64.
 
@@ -284,7 +286,7 @@ The end-of-program checks compare ``CNT_QSAT`` with the model in every test in w
 Random programs
 ---------------
 
-``rand1``, ``rand2`` and ``rand3`` run random programs on every context at once, as the verification notes describe, with planned traps and ``RESUME``, mid-run APB writes, blocked classes, table mode and AXI errors. One of the planned traps is a block-table walk that gets an error response on every read of its line, which the gather that needs the line sees as a block-table fault at the first block of that line. ``large_tables`` runs the same generator on sequences of ``160 / contexts`` pages a context, so the logical blocks in use are far more than the 64 the translator caches, and it fails unless more than 64 distinct blocks were gathered. The AXI slave checks in every test that each walk reads a line between the first and the last entry of a table that a ``CFG_SEQ`` has named, so a next-line fetch past the end of a table fails. ``rand_pressure`` steers the same generator at a full reorder buffer, stores that commit between gathers of two read generations, and ALU results that meet gather drains and MAC writes at the register file. ``rand_release`` crowds ALU results onto ten registers, makes one KV page of each context slow, plans a trap for each context in half the phases on average, and ends each phase on one context without a planned trap with a gather that gets a late error response behind ALU work that reads it. The commit, drain and sharing monitors check every register these programs write.
+``rand1``, ``rand2`` and ``rand3`` run random programs on every context at once, as the verification notes describe, with planned traps and ``RESUME``, mid-run APB writes, blocked classes, table mode and AXI errors. One of the planned traps is a block-table walk that gets an error response on every read of its line, which the gather that needs the line sees as a block-table fault at the first block of that line. ``large_tables`` runs the same generator on sequences of ``160 / contexts`` pages a context, so the logical blocks in use are far more than the 64 the translator caches, and it fails unless more than 64 distinct blocks were gathered. The AXI slave checks in every test that each walk reads a line between the first and the last entry of a table that a ``CFG_SEQ`` has named, so a next-line fetch past the end of a table fails. ``rand_pressure`` steers the same generator at a full reorder buffer, stores that commit between gathers of two read generations, and ALU results that meet gather drains and MAC writes at the register file. ``rand_release`` crowds ALU results onto ten registers, runs a BF16 context beside an INT8 or FP8 one, makes one KV page of each context slow, plans a trap for each context in half the phases on average, and ends each phase on one context without a planned trap with a gather that gets a late error response behind ALU work that reads it. The commit, drain and sharing monitors check every register these programs write.
 
 Status
 ------

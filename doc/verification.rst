@@ -120,7 +120,7 @@ The body mixes gathers and scatter gathers over random tokens, loads, scatters, 
 
 While a phase runs, a second thread writes ``XLATE_INV`` for live sequences, lowers ``CAPS`` fields, changes weights and credits, blocks a class for 2,200 to 4,000 cycles, and runs a spell in table mode with every class listed, reading back each scheduler register it writes. The last phase ends with an error response on one context's last store or on the read of its last gather. The AXI slave's latency range and the backpressure on AR, AW, W, R and B are drawn per run. The tests ``rand1``, ``rand2`` and ``rand3`` run eight phases of 120 words a context, each on its own seed derived from the simulator's seed. ``large_tables`` runs four phases of 150 words, weighted toward gathers, on sequences of ``160 / contexts`` pages a context, which is more than twice the translator's 64 entries over all contexts.
 
-``rand_release`` aims the generator at the release of physical registers. ALU results go to v0 to v9, so they overwrite each other while their sources are drawn from every register, one random page of each context answers after 1,000 to 2,500 cycles, and a trap is planned for each context in half the phases on average. Each phase also ends one context without a planned trap with a tail: a ``FENCE``, a gather that gets an error response after 1,500 to 2,500 cycles on a token no other gather of the phase reads, and four to twelve ALU instructions that read the gathered register or old ones and write the crowded registers. The tail holds no store and no configuration word, so the model needs no rewinding. The record must name an instruction of the tail, or the number after it, and after ``RESUME`` every register the tail names is loaded again. The generator also draws ``QSCATTER`` here, of random length, format and multiplier, and half the planned ring traps are then a ``QSCATTER`` whose write pointer equals the ring size. A ``QSCATTER`` leaves the pointer at any byte, and ``SCATTER`` picks its element size from the pointer as before. The run fails if the model ran no ``QSCATTER``.
+``rand_release`` aims the generator at the release of physical registers. ALU results go to v0 to v9, so they overwrite each other while their sources are drawn from every register, one random page of each context answers after 1,000 to 2,500 cycles, and a trap is planned for each context in half the phases on average. Each phase also ends one context without a planned trap with a tail: a ``FENCE``, a gather that gets an error response after 1,500 to 2,500 cycles on a token no other gather of the phase reads, and four to twelve ALU instructions that read the gathered register or old ones and write the crowded registers. The tail holds no store and no configuration word, so the model needs no rewinding. The record must name an instruction of the tail, or the number after it, and after ``RESUME`` every register the tail names is loaded again. Every context draws its KV format, and when every context has drawn the same tree depth (all BF16, or all INT8 and FP8), the last context takes the other depth, INT8 or FP8 by the parity of context 0's sequence length. No number is drawn for that, so a seed whose formats were already mixed runs as before. The generator also draws ``QSCATTER`` here, of random length, format and multiplier, and half the planned ring traps are then a ``QSCATTER`` whose write pointer equals the ring size. A ``QSCATTER`` leaves the pointer at any byte, and ``SCATTER`` picks its element size from the pointer as before. The run fails if the model ran no ``QSCATTER``.
 
 Start state
 -----------
@@ -305,7 +305,7 @@ Each test runs on fixed seeds, the large build first and then the small one.
    * - ``r27_bus_error_restart``
      - Review row R27. An error response on a gather after younger ALU results have committed, with a reader and overwrites waiting behind it. The registers that no instruction at or after the record names must hold their committed values, and the program then runs again
    * - ``rand_release``
-     - Random programs with ALU results crowded onto ten registers, slow KV pages and a bus error in every phase behind younger ALU work, with ``QSCATTER`` beside ``SCATTER``
+     - Random programs with ALU results crowded onto ten registers, slow KV pages and a bus error in every phase behind younger ALU work, with ``QSCATTER`` beside ``SCATTER`` and a BF16 context beside an INT8 or FP8 one
    * - ``qscatter_int8``, ``qscatter_fp8``
      - Review row R29. A decode loop in which every token is written by ``QSCATTER`` and each step's attention is bit-exact against the model and, through ``py-qattn``, within the specification's bound of float64 over the unquantized tokens
    * - ``qscatter_flush``
@@ -314,6 +314,8 @@ Each test runs on fixed seeds, the large build first and then the small one.
      - Review row R31. ``CNT_QSAT`` after each of the edge values, and nothing counted for a squashed ``QSCATTER``. Every pair of the special-case table and random registers also go through the design in both formats. With the model's ties rounded away from zero, the run failed on 63 bytes
    * - ``qscatter_ring``
      - Ring wraps inside an output group at every offset, odd lengths and pointers, a read back by ``GATHER``, the illegal ``vl`` and format values and every ring misalignment
+   * - ``mixed_formats``
+     - Review row R32. Attention on every context at once in different KV formats, over eight rounds, with R held and then released for all contexts together so that the last groups of BF16 tokens and of INT8 or FP8 tokens are picked a few cycles apart. Bit-exact against the model and within 2^-7 of float64. Fails unless a shallow token's last group was picked one tree level (2 cycles) after a deep one's
 
 Status
 ------
@@ -432,6 +434,12 @@ The model and the NumPy checks were first brought up against a stand-in for the 
    * - ``rand_release`` with ``QSCATTER``
      - pass
      - On seeds 1 to 3 the model ran 209 to 261 ``QSCATTER`` in the large build and 81 to 122 in the small one, and ``CNT_QSAT`` matched it at the end of every phase
+   * - ``mixed_formats``
+     - pass
+     - On the design with the token tree, seeds 1 to 3 of both builds. Every ``QK`` result, register and output matched the model, and the 96 dumps of each seed (design and model, both builds) were within 2^-7 of float64 (relative L2 error 2.0e-3 to 3.6e-3, by check_attn.py). A shallow token's last group was picked one tree level after a deep one's 79 to 93 times a run on the large build and 11 to 15 times on the small one (``make top-large-mixed_formats SEED=N``, ``make top-small-mixed_formats SEED=N``). With the model's chain order put back in place of the tree, the large build failed at its first BF16 ``QK`` commit, so the scores of the tree are checked bit for bit. In trial runs before the tree, with each kernel gathering five KV groups ahead as in ``attn_4ctx``, the small build's two contexts were seldom both waiting in ``QK`` for data, and a run of six rounds saw at most one such pair, so the test gathers one group ahead
+   * - ``rand_release`` with mixed formats
+     - pass
+     - On the design with the token tree, seeds 1 to 3 of both builds. Seed 1 had mixed formats on both builds and runs as before. On seeds 2 and 3 every context had drawn INT8 or FP8, so the last context now runs BF16. ``rand1`` on the large build and ``rand2`` on the small one also pass on seeds 1 to 3
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
 
