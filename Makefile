@@ -41,7 +41,8 @@ ALL_TESTS := $(UNIT_TESTS) $(TOP_TESTS) $(PY_TESTS) $(FV_TESTS)
 # Started first, so that none of them is left running alone at the end
 LONG_TESTS := top-large-attn_perf top-large-attn_perf250 top-large-rand2 top-large-rand3 top-large-rand1 \
   top-large-commit_and_flush_same_cycle top-large-rand_pressure top-large-large_tables top-large-corner \
-  top-large-qos_top top-small-corner top-large-counters top-small-large_tables top-large-streams_flush_qk
+  top-large-qos_top top-small-corner top-large-counters top-small-large_tables top-large-streams_flush_qk \
+  top-large-mixed_formats top-small-mixed_formats
 
 .PHONY: lint test elab formal mutants coverage model synth pnr pnr-report clean \
   signoff signoff-equiv signoff-smoke signoff-reset signoff-equiv-synth signoff-smoke-synth \
