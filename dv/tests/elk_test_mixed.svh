@@ -16,7 +16,6 @@ class elk_root_probe;
   int recent_depth[$];
   longint unsigned roots[NUM_CTX];
   longint unsigned apart[int];  // shallow root's pick minus the deep root's, by cycles
-  longint unsigned unowned;
 
   function new(elk_env env);
     this.env = env;
@@ -50,10 +49,7 @@ class elk_root_probe;
     longint unsigned key;
     int offset;
     int groups;
-    if (rec == null) begin
-      unowned++;
-      return;
-    end
+    if (rec == null) return;
     key = elk_reg_monitor::entry_key(rec.ctx, rec.inum);
     if (!is_v.exists(key) || is_v[key]) return;
     for (int r = 0; r < rec.n; r++) if (rec.pdst[r] == preg) offset = r * REG_BYTES + group * GROUP_BYTES;
@@ -99,10 +95,10 @@ endclass
 // land. The last groups of deep and shallow tokens are then picked a few cycles apart.
 class elk_test_mixed_formats extends elk_test_directed;
   localparam int HOLD_MAX = 400;  // cycles R is held at most
-  localparam int HOLD_QUIET = 24;  // cycles without a new AR that end a hold
+  localparam int HOLD_QUIET = 24;  // cycles with no new burst held that end a hold
   localparam int ONE_LEVEL = 2;  // cycles of one level of the tree
   elk_root_probe probe;
-  int tokens = 128;
+  int tokens = 128;  // of an INT8 or FP8 kernel, and half as many in BF16
   int rounds = 8;
   int offset[NUM_CTX];
   bit pulsing;
@@ -115,11 +111,11 @@ class elk_test_mixed_formats extends elk_test_directed;
     void'($value$plusargs("rounds=%d", rounds));
   endfunction
 
-  // Formats of a round, with a deep tree and a shallow one in every round.
   static function string format_name(int fmt);
     return (fmt == KV_BF16) ? "BF16" : (fmt == KV_FP8) ? "FP8" : "INT8";
   endfunction
 
+  // Formats of a round, with a deep tree and a shallow one in every round
   function void round_formats(int round, ref int formats[$]);
     if (NUM_CTX == 4) begin
       case (round % 4)
