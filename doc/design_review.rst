@@ -198,7 +198,7 @@ The plan was reviewed against the requirements before design work started, by wo
    * - R32
      - Roots of token trees of different depths reached the one K-scale stage and score write in the same cycle. Context 0 (BF16, four groups in the large build) had its last group picked two cycles before context 1's (INT8, two groups), so the BF16 root left level 1 in the cycle the INT8 root left level 0. One of the two was lost, and context 0's ``QK`` never completed (a hang) or context 1 got a wrong score. The small build meets the same case with 16 and 8 groups.
      - high
-     - Every root leaves at one fixed stage of the build. A token of a shallower tree (INT8 and FP8) passes the levels it does not use through delay registers as long as their adders, so two roots never leave in the same cycle, and the step's sideband (context, flush epoch, score buffer, token, last flag, K scale) runs beside the root.
+     - Every root leaves at one fixed stage of the build. A token of a shallower tree (INT8 and FP8) passes the levels it does not use through their adders' two registers as a known value, so two roots never leave in the same cycle, and the step's sideband (context, flush epoch, score buffer, token, last flag, K scale) runs beside the root.
      - * MAC unit test, two contexts in different formats (three as well in the large build) whose last groups are read 0 to 8 cycles apart in either order, one tree level apart among them, and a flush while the flushed and the surviving context each have a half-summed tree
        * ``mixed_formats``, attention on every context in different formats with R held and then released for all contexts together, so that the last groups of deep and shallow tokens are picked a tree level apart, in both builds
        * ``rand_release``, a BF16 context beside an INT8 or FP8 one in every run, in both builds
