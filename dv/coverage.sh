@@ -27,6 +27,15 @@ done
 for file in "$waivers" dv/tb/tb_large.f; do
   [[ -f $file ]] || fail "$file not found"
 done
+# Line ranges left out of coverage must still span the functions their comments name, so that an
+# edit above them cannot shift the ranges onto other code.
+while read -r file first last name; do
+  [[ $(sed -n "${first}p" "$file") =~ function\ automatic.*[[:space:]]$name\( &&
+    $(sed -n "${last}p" "$file") =~ ^[[:space:]]*endfunction &&
+    $(sed -n "${first},${last}p" "$file" | grep -c endfunction) == 1 ]] ||
+    fail "dv/coverage.vlt: lines $first-$last of $file are no longer function $name"
+done < <(sed -n 's|^coverage_off -file "\([^"]*\)" -lines \([0-9]*\)-\([0-9]*\) *// *\([a-z0-9_]*\).*|\1 \2 \3 \4|p' \
+  dv/coverage.vlt)
 rm -rf "$out"/*.dat "$out"/run "$out"/annotate "$out"/obj_*/verilated "$out"/obj_*/built
 mkdir -p "$out/run"
 
