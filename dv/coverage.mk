@@ -9,10 +9,10 @@ TOP_TESTS ?=
 VFLAGS := --main --exe --timing --coverage-line --coverage-user --assert -O3 -Wno-fatal -Wno-lint \
   -Wno-style --x-initial unique --x-assign unique
 
-# The MAC package's functions are left out of line coverage (dv/coverage.vlt). Its two-path FP32
-# adders unroll into every element of every lane, and their line points kept the verilation of the
-# MAC array busy for over 25 minutes, against 4 without them. The adders are proved for every
-# operand pair by make formal.
+# The two-path FP32 adder's functions of the MAC package are left out of line coverage
+# (dv/coverage.vlt). They unroll into every element of every lane, and their line points kept the
+# verilation of the MAC array busy for over 25 minutes, against 5 without them. make formal proves
+# the adder for every operand pair.
 VFLAGS += dv/coverage.vlt
 RUNFLAGS := +verilator+error+limit+1000000 +verilator+seed+$(SEED) +verilator+rand+reset+2
 

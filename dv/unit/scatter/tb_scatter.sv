@@ -744,7 +744,7 @@ module tb_scatter;
   end
 
   always @(posedge clk) begin
-    if (qc_out_valid) begin
+    if (rst_n && qc_out_valid) begin
       logic [8*QELEMS-1:0] want_bytes;
       logic [  QELEMS-1:0] want_sat;
       want_bytes = qc_want_bytes.pop_front();
