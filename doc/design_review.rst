@@ -21,7 +21,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - The MAC array also had to read probabilities, rescale factors and scales through its KV port, 38 cycles per 32 KV beats, which capped read busy near 84%. A consumer that stalled on an interleaved R beat held the only array.
      - high
      - An auxiliary read port fills per-context operand latches while the previous instruction streams. The rescale became a power-of-two exponent change. A consumer issues only when every beat of its source bursts is in the read reorder buffer.
-     - ``attn_perf``, the read-busy target run (target missed, see Known issues), which reports MAC busy and wait cycles
+     - ``attn_perf``, the read-busy target run, which reports MAC busy and wait cycles
    * - R3
      - The query (2 KiB) and the accumulators (4 KiB) do not fit one register group (1 KiB), and lane query positions depend on the KV format.
      - medium
@@ -72,7 +72,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - Walks started only on a miss, so each context lost about 175 cycles per block-table line, 7% of the time or more.
      - high
      - The translator fetches the next line of a sequence when a line is first used.
-     - ``attn_perf`` (walks were seen hidden when probed; the run does not yet report walk counts)
+     - ``attn_perf``, which reports the walks and the cycles that gathers waited for them (walks were also seen hidden when probed)
    * - R12
      - INT8 at head dimension 64 revisits each accumulator every cycle, so a two-stage adder ran ``PV`` at half rate and capped read busy at 67%.
      - high
@@ -82,7 +82,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - The register budget left out queueing on R and in the MAC array. A register is held about 221 cycles, so 11 registers a context gave 80% read busy.
      - medium
      - The kernel keeps 17 registers of gathers in flight per context with 32-token softmax blocks, and the class quotas allow 62 tags.
-     - ``attn_perf`` at latency 100 to 250 (target missed) and ``attn_perf250`` at 250
+     - ``attn_perf`` at latency 100 to 250 and ``attn_perf250`` at 250
    * - R14
      - Lane state is about 98,000 flops in the small build, read as over the 40,000-cell limit on a whole-block layout.
      - low

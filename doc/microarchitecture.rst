@@ -1140,7 +1140,7 @@ Level ``k`` of the tree handles the step whose group index has every bit below `
 
 A token of a shallower tree (INT8 and FP8, and in the small build also the depths in between) passes the levels it does not use as a known value through the same two registers. Every root therefore leaves the last level ``2L`` cycles after its last group sum, and two contexts in different formats never bring roots to the K-scale stage in one cycle. The tree has no sideband of its own. Each level reads its step from the array's slot pipeline at the matching stage, so context, token, score buffer, K scale and last flag run beside the values. The left halves are 2,048 flops in either build (4 contexts, 2 levels and 8 heads, or 2 contexts, 4 levels and 8 heads, at 32 bits).
 
-A flush clears its context's waiting marks, and its sums still in the tree go on beside slots that are no longer live, so the scale stage drops them as it dropped the chain's. Stale left halves are never read, because a context's next token starts with a left half at every level. Assertions check that a right half always finds its left half waiting and a left half never overwrites one (``RightAfterLeft``, ``LeftOnce``), that a node reaches each level in the cycle its slot does (``NodeBesideSlot``), and that the tokens of a score buffer reach the scale stage once each, in order, and all of them (``TokenOrder``, ``TokenCount``).
+A flush clears its context's waiting marks, and its sums still in the tree go on beside slots that are no longer live, so the scale stage drops them. Stale left halves are never read, because a context's next token starts with a left half at every level. Assertions check that a right half always finds its left half waiting and a left half never overwrites one (``RightAfterLeft``, ``LeftOnce``), that a node reaches each level in the cycle its slot does (``NodeBesideSlot``), and that the tokens of a score buffer reach the scale stage once each, in order, and all of them (``TokenOrder``, ``TokenCount``).
 
 The tree adds ``2L - 1`` cycles to the ``QK`` latency (3 in the large build, 7 in the small) and none to its throughput. ``make top-large-attn_perf`` still gives a read-beat busy fraction of 0.916.
 
@@ -1407,7 +1407,7 @@ Departures from the architecture
 Cell count
 ----------
 
-The small build is 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of cell area (the netlist of ``make pnr``, on the design before the early register release and the ALU timing pass), and the large build is 2,946,873 cells with 541,911 registers (``make synth``, on the present design before the rename and dispatch registers were narrowed). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, rename, commit, issue, the translator, the gather unit, the scheduler, the scatter unit and the register file are from the present design, that of the ALU from the present design after its timing pass (see Timing, Vector ALU timing pass), that of the MAC array from its lane-state redesign before the second timing pass, and that of the power controller from the design before the execution streams. Rename and commit were run last, after their stage registers were narrowed (see Rename and commit fields). The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
+The small build is 1,118,330 cells, 231,236 of them registers, in 167,067 um2 of cell area (the netlist of ``make pnr``, on the design before the early register release and the ALU timing pass), and the large build is 2,946,873 cells with 541,911 registers (``make synth``, on the design before the rename and dispatch registers were narrowed). Two thirds of the small build's registers and about 70% of the cells are in the MAC array, and most of those hold lane state in flops. The table gives each unit synthesized alone (``make synth-units-small`` and ``make synth-units-large``). The rows of the front end, rename, commit, issue, the translator, the gather unit, the scheduler, the scatter unit and the register file are from the present design, that of the ALU from the present design after its timing pass (see Timing, Vector ALU timing pass), that of the MAC array from its lane-state redesign before the second timing pass, and that of the power controller from the design before the execution streams. Rename and commit were run last, after their stage registers were narrowed (see Rename and commit fields). The large MAC array is synthesized with its lanes kept as one module, because flat it needs some 14 GB. A unit alone keeps registers and logic whose outputs the rest of the block never reads, so the sum is above the whole-block count. The translator of 8 tagged lines that the present one replaced was 15,997 cells in the large build and 23,474 in the small.
 
 .. list-table::
    :header-rows: 1
@@ -1950,7 +1950,7 @@ The table gives the front end alone before and after, from ``make synth-units-la
 MAC array, second pass
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The second timing pass on the MAC array left every result bit-exact and changed four things. The INT8 K scale now has a product register of its own, and the score is written a cycle later, which adds a cycle to the ``QK`` latency and none to its throughput. The token chain forwards a sum into the select register of the next step's partial sum instead of into the adder's operand, so the chain adder is fed from registers alone. The lanes decode the row of the accumulator write a stage early. FP32 rounding, shared by the accumulate adder, the chain, the PV products and the K scale, now forms the carry out of the rounding increment beside it and checks the exponent range on both outcomes in parallel.
+The second timing pass on the MAC array left every result bit-exact and changed four things. The INT8 K scale now has a product register of its own, and the score is written a cycle later, which adds a cycle to the ``QK`` latency and none to its throughput. The token chain, since replaced by the tree (see MAC array, Token sums as a tree), forwarded a sum into the select register of the next step's partial sum instead of into the adder's operand, so the chain adder was fed from registers alone. The lanes decode the row of the accumulator write a stage early. FP32 rounding, then shared by the accumulate adder, the chain, the PV products and the K scale, now forms the carry out of the rounding increment beside it and checks the exponent range on both outcomes in parallel.
 
 The whole array was not synthesized again. The modules that hold these paths were synthesized alone before and after, with the command of ``make synth-units-small`` (``elk_mac_score``) and ``make synth-units-large`` (``elk_mac_lane``) run for one module. A module alone has 40% of the period outside at every port, so a path from an input is pessimistic. In the array, ``gsum_i`` comes from the reduction tree's rounding register and ``token_slot_i`` from the slot pipeline.
 
@@ -2179,11 +2179,11 @@ Token chain adder
 
 The chain and its one-cycle adder have since been replaced by the tree of MAC array, Token sums as a tree, after this adder still missed the whole-block estimate by 88 ps. The figures below are of the chain.
 
-The last whole-block run (see Whole block) missed the clock on the token chain, from a head's group sum (``sum_o``) through the chain adder into ``select_q``. The chain must add one group sum a cycle, and the numerics of the specification (section Numerics) fix the order and the rounding of each addition. We replaced the chain's adder with the one-cycle two-path adder described in MAC array, Arithmetic, and dropped the select of a token's first group after it, which is now an addition to -0.
+A whole-block run (see Whole block) missed the clock on the token chain, from a head's group sum (``sum_o``) through the chain adder into ``select_q``. The chain must add one group sum a cycle, and the numerics of the specification (section Numerics) fix the order and the rounding of each addition. We replaced the chain's adder with the one-cycle two-path adder described in MAC array, Arithmetic, and dropped the select of a token's first group after it, which is now an addition to -0.
 
-The results stay bit-exact. ``make formal-fp32_add`` proves that the new adder equals the two-stage add of the lanes for every pair of FP32 operands, and that adding -0 returns every operand of the form the reduction tree gives. With one rounding decision of the far path changed in a copy, the proof fails with a counterexample. The MAC unit tests and the top-level smoke, format and attention tests of both builds pass, and those cover QK in BF16, FP8 and INT8 against the model.
+The results stayed bit-exact. The adder proof of that design showed that the new adder equals the two-stage add of the lanes for every pair of FP32 operands, and that adding -0 returns every operand of the form the reduction tree gives. With one rounding decision of the far path changed in a copy, the proof failed with a counterexample. The MAC unit tests and the top-level smoke, format and attention tests of both builds passed, and those cover QK in BF16, FP8 and INT8 against the model.
 
-We synthesized the score buffer alone for the large build (``make synth-one-elk_mac_score``) on the design before the change, after it, and on the present design, where the chain adder runs the lanes' two halves in one cycle. A module alone has 40% of the period outside every port, so its paths from ``gsum_i`` are pessimistic, and its estimate names the latest path of the module, which after the change is no longer the chain.
+We synthesized the score buffer alone for the large build (``make synth-one-elk_mac_score``) on the design before the change, after it, and on the design after the lanes' split (see Accumulate stage), where the chain adder ran the lanes' two halves in one cycle. A module alone has 40% of the period outside every port, so its paths from ``gsum_i`` are pessimistic, and its estimate names the latest path of the module, which after the change is no longer the chain.
 
 .. list-table::
    :header-rows: 1
@@ -2191,7 +2191,7 @@ We synthesized the score buffer alone for the large build (``make synth-one-elk_
    * - Run
      - Before
      - After
-     - Present
+     - Two halves
    * - layout estimate
      - -76 ps (``gsum_i`` into the chain)
      - +6 ps
@@ -2209,14 +2209,14 @@ We synthesized the score buffer alone for the large build (``make synth-one-elk_
      - 70,471
      - 73,137
 
-Most of the gain came from the near path, whose differences no longer wait for the exponents. In the whole block the chain is still the latest path (see Whole block).
+Most of the gain came from the near path, whose differences no longer wait for the exponents. In the whole block the chain stayed the latest path until the tree replaced it (see Whole block).
 
 Accumulate stage
 ~~~~~~~~~~~~~~~~
 
 A whole-block run missed the clock by 166 ps by the estimate on a lane's accumulate stage, from ``mid_q`` into ``result_q``. That stage ran the 28-bit add, the leading-zero count and shift of the exact near case, and the rounding increment with its range checks, in series. It cannot take a third stage, because ``result_q`` is forwarded into the align stage of a ``PV`` that returns to its row two steps later. We split the chain adder's two paths over the lanes' two stages (see MAC array, Arithmetic). The align stage forms the near differences and their leading-zero counts beside the alignment shift, and the accumulate stage holds the two far sums with their select and the near shift.
 
-The results stay bit-exact. The earlier two-stage add is kept unchanged as the reference of the proofs. ``make formal-fp32_add`` proves the chain adder equal to it, and ``make formal-fp32_lane`` proves the same of the lanes' pair, for every pair of FP32 operands. The lane proof also checks that a value known in the align stage (``RESCALE``, ``ACCCLR`` and the positions a ``PV`` leaves alone) passes the accumulate stage unchanged. With the tie rule of the far path removed in a copy of the new accumulate half, the lane proof fails in 7 s with a counterexample. The MAC unit tests and the top-level smoke, format, attention, row and stream-flush tests of both builds pass, and ``make top-large-attn_perf`` gives the same figures as before (read-beat busy fraction 0.916, MAC busy 0.905, ALU busy 0.423).
+The results stay bit-exact. The earlier two-stage add is kept unchanged as the reference of the proof. ``make formal-fp32_add`` proves the lanes' pair equal to it for every pair of FP32 operands, and checks that a value known in the align stage (``RESCALE``, ``ACCCLR`` and the positions a ``PV`` leaves alone) passes the accumulate stage unchanged (formal proofs, FP32 adder). With the tie rule of the far path removed in a copy of the new accumulate half, the proof fails with a counterexample. The MAC unit tests and the top-level smoke, format, attention, row and stream-flush tests of both builds pass, and ``make top-large-attn_perf`` gives the same figures as before (read-beat busy fraction 0.916, MAC busy 0.905, ALU busy 0.423).
 
 We synthesized ``elk_mac_lane`` of the large build alone before and after, at the clock of 2,778 ps (``make synth-one-elk_mac_lane``) and with the period cut to 2,000 ps (the same with ``SYNTH_PERIOD=2000``). The second run shows how short each stage can be made, because at the clock synthesis spends spare time on area. The layout estimate lists only the latest paths, and the accumulate stage was never among them, so the table gives it under the ideal clock alone. The align stage is taken from its registers (``fwd_align_q``, ``result_q``, ``row_rd_q``, ``addend_q``), because paths from the ports of a module synthesized alone start late in the period.
 
@@ -2264,12 +2264,12 @@ Failing paths
 
 The paths below still fail in the unit runs above. Each is a case for the unit's owner, with the change we suggest.
 
-- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain adds a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``), and it now has a one-cycle two-path adder (see Token chain adder). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage. After a later whole-block miss of 166 ps by the estimate on ``mid_q`` into ``result_q``, the near differences and their leading-zero counts moved into the align stage, and the accumulate stage now holds only the far sums with their select and the near shift (see Accumulate stage). In the lane synthesized alone for the large build, the accumulate stage went from -77 ps to +943 ps under the ideal clock of 2,778 ps. In the whole-block run on the present design the accumulate stage no longer fails, and the chain is the latest path again (see Whole block).
+- MAC array, after the lane-state redesign. The paths that failed before now pass on the small build: the probability register into the ``PV`` multipliers (-580 ps estimated), now a multiply stage and a rounding stage, and the lane multiply to ``prod_o`` (-386 ps ideal), whose query operands are now registered. Three paths still failed under an ideal clock in the whole array. The INT8 K scale multiplied and rounded the token's dot product in the cycle of the score-buffer write (-304 ps, ``slot_q`` to ``score_q``), and it now has a product stage. The token chain added a group sum to its context's partial sum in one cycle, because the next group of the same token can follow in the next cycle (-317 ps, ``same_q`` to ``token_q``). It was given a one-cycle two-path adder (see Token chain adder) and then replaced by the tree (see MAC array, Token sums as a tree). The accumulate stage normalizes, rounds and writes a row (-224 ps on the small build and -317 ps in the large array, ``mid_q`` to ``acc_q``), and it cannot take a third stage, because a ``PV`` returns to its row two steps later in the large build. The second pass (see MAC array, second pass) shortened the chain and the accumulate stage. After a later whole-block miss of 166 ps by the estimate on ``mid_q`` into ``result_q``, the near differences and their leading-zero counts moved into the align stage, and the accumulate stage now holds only the far sums with their select and the near shift (see Accumulate stage). In the lane synthesized alone for the large build, the accumulate stage went from -77 ps to +943 ps under the ideal clock of 2,778 ps. In the whole-block run after that change the accumulate stage no longer failed, and the chain was the latest path again. The present run meets the clock by the estimate, with no endpoint of the score buffer among its 2,000 worst (see Whole block).
 
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. The criterion for the clock is the layout estimate after repair, which synthesis gives in its closing note and ``make synth`` prints as the estimated slack. The slack under an ideal clock is information only. The small build's layout met setup by +230 ps at the slow corner with the same MAC accumulate stage that missed the ideal clock by 344 ps in its synthesis, and the present layout met it by +169.7 ps after an ideal-clock miss of 631 ps (see Layout of the small build), so repair closes far more than a tenth of the period.
+``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. The criterion for the clock is the layout estimate after repair, which synthesis gives in its closing note and ``make synth`` prints as the estimated slack. The slack under an ideal clock is information only. The small build's layout met setup by +230 ps at the slow corner with the same MAC accumulate stage that missed the ideal clock by 344 ps in its synthesis, and the present layout met it by +225.7 ps after an ideal-clock miss of 409.1 ps (see Layout of the small build), so repair closes far more than a tenth of the period.
 
 On the design before the change of the scheduler's table search, ``make synth`` gave 2,923,729 cells, 542,243 of them registers, 88 macros and 447,428 um2 of cell area, of which the sixteen MAC lanes take 1,875,360 cells and 329,680 registers and the sixteen ALU lanes 126,176 cells. The layout estimate misses the clock by 72 ps, on the table search of the scheduler (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). Under the ideal clock the worst slack is -297.2 ps, and all of the 2,000 worst endpoints are in the MAC array, the worst a lane's ``mid_q`` into ``acc_q``, the accumulate stage. The run took about 7 minutes on six threads and peaked at 9.0 GB.
 
@@ -2317,9 +2317,9 @@ The latest path of the estimate moved between units from run to run as the desig
 
 On the present design, with the token sums as a tree (see MAC array, Token sums as a tree), ``make synth`` meets the clock by 20 ps by the estimate. It gives 3,254,476 cells, 548,977 of them registers, and 485,281 um2 of cell area, in 5.4 minutes on four threads with a peak of 11.8 GB. The tree adds 17,629 cells and 2,108 registers to the run before it. Under the ideal clock the worst slack is -207.2 ps, and the 2,000 worst endpoints are spread over the vector ALU (288, -207.2 ps, an adder's first stage), commit (43, -188.4 ps), the scheduler (122, -149.6 ps), the translator (801, -110.2 ps), the gather unit (128, -95.8 ps), the MAC lanes (338, -69.8 ps) and the scatter unit (2, -64.5 ps). No endpoint of the score buffer is among them. The runs before it are described below.
 
-Each of the first nine paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, and the lanes' accumulate stage, see Accumulate stage), and the next run found another. On the present design ``make synth`` gives 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders add 275,740 cells to the run before them. The estimate misses the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints are in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The score buffer synthesized alone has -128 ps on the chain under the ideal clock, against -330.0 ps in the whole block (see Token chain adder), so the whole-block run does not build the chain as short as synthesis can. In the synthesized netlist of the small build the chain's latest path runs through 20 full adders in series from ``sum_o`` in its first 1.4 ns, a ripple carry that synthesis built for one of the plain subtractions of the adder's first half (the exponent differences and the near differences), where the far sums use the package's prefix adder (``prefix_add``). Writing those subtractions with the prefix adder is the next step for the chain. Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
+Each of the first ten paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, the lanes' accumulate stage, see Accumulate stage, and the chain itself, see MAC array, Token sums as a tree), and each run but the last found another. On the design before the tree ``make synth`` gave 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders added 275,740 cells to the run before them. The estimate missed the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints were in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The score buffer synthesized alone had -128 ps on the chain under the ideal clock, against -330.0 ps in the whole block (see Token chain adder), so the whole-block run did not build the chain as short as synthesis can. In the synthesized netlist of the small build the chain's latest path ran through 20 full adders in series from ``sum_o`` in its first 1.4 ns, a ripple carry that synthesis built for one of the plain subtractions of the adder's first half (the exponent differences and the near differences), where the far sums use the package's prefix adder (``prefix_add``). Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
 
-The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 92 ps by its estimate, from a front-end counter's low bit into its top bit, and by 631.0 ps under an ideal clock. The layout repairs both (see Layout of the small build).
+The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 113 ps by its estimate, from a front-end counter's low bit into its top bit, and by 409.1 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~

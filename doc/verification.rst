@@ -73,13 +73,13 @@ Three monitors check registers while a program runs, so that a wrong value is ca
      - Ports
      - Used for
    * - ``elk_vrf``
-     - equal, 7 s, 240 MB
+     - ``gw_valid_i``/``gw_i``, ``mw_i``, ``aw_i``, ``wr_done_valid_o``
      - a shadow of every physical register group, updated by each accepted write, and the context of each MAC and ALU write. A ``gw`` write is a drain write
    * - ``elk_commit``
-     - equal, 82 s, 919 MB
+     - ``dsp_valid_o``/``dsp_o``/``dsp_ready_i``, ``map_valid_o``/``map_o``, ``cmt_valid_o``/``cmt_o``, ``flush_valid_o``/``flush_ctx_o``, ``trap_valid_o``/``trap_ctx_o``/``trap_rec_o``, ``ren_valid_i``/``ren_i``/``ren_ready_o``
      - the owner of each destination register, map commits, commits, flushes and bus errors. The dispatch register does not carry the destination base and the previous mappings, so they are taken from the renamed word of the same context and number
    * - ``elk_gather``
-     - equal, 35 s, 685 MB
+     - ``grant_valid_i``/``grant_i``
      - the address, register and groups of each granted burst, to find the groups a bus error leaves undefined
    * - ``elk_mac``
      - ``cnt_busy_o``
@@ -430,7 +430,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - On seeds 1 to 3 of both builds the interrupt fell from about 30 cycles before the load's last beat to between 33 and 42 cycles after it, over the 48 rounds
    * - ``qscatter_sat``, ``qscatter_ring``
      - pass
-     - Seeds 1 to 3 of both builds. ``CNT_QSAT`` matched the model after every case, and the squashed ``QSCATTER`` counted nothing. The coverage runs include the five ``QSCATTER`` tests, and ``qscatter_ring`` is meant to hit ``cover_qscatter_wrap_in_group``, but we have not made a coverage run with them
+     - Seeds 1 to 3 of both builds. ``CNT_QSAT`` matched the model after every case, and the squashed ``QSCATTER`` counted nothing. The coverage runs include the five ``QSCATTER`` tests, and ``qscatter_ring`` is meant to hit ``cover_qscatter_wrap_in_group``. Every cover point was hit in the coverage step on the design with the two-path adders (see Continuous integration)
    * - ``rand_release`` with ``QSCATTER``
      - pass
      - On seeds 1 to 3 the model ran 209 to 261 ``QSCATTER`` in the large build and 81 to 122 in the small one, and ``CNT_QSAT`` matched it at the end of every phase
@@ -454,9 +454,9 @@ The translator testbench runs four directed pin cases before its random phases. 
 
 After each retry or flush, further installs must take the released entries where the replacement model takes them. The random phases check every retry of a parked gather against the pin rule, whatever other gathers of its context looked up meanwhile. The four cases and the random phases pass on seeds 1 to 8 of both builds (``make unit-xlate-large SEED=N``, ``make unit-xlate-small SEED=N``).
 
-On the design with quantize-on-write, before the token chain's two-path adder, we ran the random tests and the quantize-on-write tests on seeds 2 to 25 of both builds: ``rand1``, ``rand2``, ``rand3``, ``rand_pressure``, ``rand_release`` and the five ``qscatter_*`` tests, 480 runs (``make top-<build>-<test> SEED=N BUILD_DIR=...``). All passed, and a second run of a seed gave the same log. ``py-qattn`` passed on each of those seeds, with the worst head at 9.5e-3 to 2.2e-2 from float64 in INT8 (bound 7.0e-2) and 3.4e-2 to 7.2e-2 in FP8 (bound 0.133), and ``py-quant`` on seeds 2 to 8. In ``qscatter_flush`` the interrupt fell at least 25 cycles on each side of the load's last beat on every seed.
+On the design with quantize-on-write, before the two-path adders, we ran the random tests and the quantize-on-write tests on seeds 2 to 25 of both builds: ``rand1``, ``rand2``, ``rand3``, ``rand_pressure``, ``rand_release`` and the five ``qscatter_*`` tests, 480 runs (``make top-<build>-<test> SEED=N BUILD_DIR=...``). All passed, and a second run of a seed gave the same log. ``py-qattn`` passed on each of those seeds, with the worst head at 9.5e-3 to 2.2e-2 from float64 in INT8 (bound 7.0e-2) and 3.4e-2 to 7.2e-2 in FP8 (bound 0.133), and ``py-quant`` on seeds 2 to 8. In ``qscatter_flush`` the interrupt fell at least 25 cycles on each side of the load's last beat on every seed.
 
-``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` passes: its output is bit-exact, and the read-beat busy fraction is 0.920 against the target of 0.90 (``make top-large-attn_perf``).
+``make test`` runs every test above on seed 1 of both builds, ``attn_perf`` on the large build and ``room_blocked_class`` on the small build. The monitors on unit ports and the random start state apply to every top-level test, and ``traps`` and the review tests load each register they expose before reading it, since register contents are undefined after reset. A run passes only if the simulator exits without an error and the testbench prints its PASS line, so a failed assertion fails the test. ``attn_perf`` passes: its output is bit-exact, and the read-beat busy fraction is 0.916 against the target of 0.90 (``make top-large-attn_perf``).
 
 Mutants
 -------
