@@ -14,6 +14,7 @@ Weaknesses and open points
 
 - The large build meets 360 MHz by 20 ps by the layout estimate (``make synth``), and whole-block runs of nearly the same RTL have moved by up to 80 ps from one run to the next, so a small change elsewhere in the block can turn the estimate negative again. Under an ideal clock, which is information only, the vector ALU's adder (-207.2 ps), commit (-188.4 ps), the scheduler (-149.6 ps) and the translator (-110.2 ps) fail.
 - The two-path adders of the MAC lanes grew the sixteen lanes of the large build from 1,875,968 to 2,151,840 cells and from 269,814 to 300,991 um2 (``make synth``), from the four near differences with their leading-zero counts and the two far sums of every element.
+- The coverage build leaves the four functions of the MAC package's two-path FP32 adder out of line coverage (``dv/coverage.vlt``), because their line points in every element of every lane kept the MAC array's verilation busy for over 25 minutes. The package's other functions get no line points from Verilator in these builds either, so no line of the MAC package is counted in ``make coverage``. ``make formal-fp32_add`` proves the adder for every operand pair, and the other functions are checked only through the results of the unit and top-level tests.
 - ``make elab`` prints one warning in each build, at the power unit's lane enable register, which feeds the boxed clock gate. It is a false alarm of the check (tools notes, Elaboration check).
 - At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. The run at 100 to 250 cycles reaches 0.916 (``make top-large-attn_perf``). On the design before the late reader decrement it reached 0.920, and decode still waited for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen on that design from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
@@ -36,4 +37,4 @@ Weaknesses and open points
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - The rename register and the reorder buffer's dispatch register keep the fields of all three issue queues side by side, so a gather still carries the 88-bit ring and a scatter the 84 bits of sequence and geometry. Only the issue queue entries keep the fields of one unit (see the microarchitecture, section Issue queues).
 - The small build is 1,252,945 cells in the synthesis of the last layout (microarchitecture, Layout of the small build), two thirds of its registers in the MAC array's lane state. After the lane-state redesign the MAC array alone is 792,759 cells (synthesized whole, see the microarchitecture's Cell count) with 151,962 registers in the small build, against 891,885 and 128,629 before, because its accumulator rows and query stay in flops and the row stages added pipeline registers. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
-- Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 39 rows, of which 37 are killed and these 2 waived.
+- Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 42 rows, of which 40 are killed and these 2 waived.
