@@ -2269,7 +2269,7 @@ The paths below still fail in the unit runs above. Each is a case for the unit's
 Whole block
 ~~~~~~~~~~~
 
-``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. The criterion for the clock is the layout estimate after repair, which synthesis gives in its closing note and ``make synth`` prints as the estimated slack. The slack under an ideal clock is information only. The small build's layout met setup by +230 ps at the slow corner with the same MAC accumulate stage that missed the ideal clock by 344 ps in its synthesis, and the present layout met it by +225.7 ps after an ideal-clock miss of 409.1 ps (see Layout of the small build), so repair closes far more than a tenth of the period.
+``make synth`` synthesizes the whole large build with the MAC and ALU lanes kept. The criterion for the clock is the layout estimate after repair, which synthesis gives in its closing note and ``make synth`` prints as the estimated slack. The slack under an ideal clock is information only. The small build's layout met setup by +230 ps at the slow corner with the same MAC accumulate stage that missed the ideal clock by 344 ps in its synthesis, and the present layout met it by +228.9 ps after an ideal-clock miss of 295.4 ps (see Layout of the small build), so repair closes far more than a tenth of the period.
 
 On the design before the change of the scheduler's table search, ``make synth`` gave 2,923,729 cells, 542,243 of them registers, 88 macros and 447,428 um2 of cell area, of which the sixteen MAC lanes take 1,875,360 cells and 329,680 registers and the sixteen ALU lanes 126,176 cells. The layout estimate misses the clock by 72 ps, on the table search of the scheduler (``u_qos.u_table``, ``cur_index_q`` into ``next_index_q``). Under the ideal clock the worst slack is -297.2 ps, and all of the 2,000 worst endpoints are in the MAC array, the worst a lane's ``mid_q`` into ``acc_q``, the accumulate stage. The run took about 7 minutes on six threads and peaked at 9.0 GB.
 
@@ -2319,7 +2319,7 @@ On the present design, with the token sums as a tree (see MAC array, Token sums 
 
 Each of the first ten paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, the lanes' accumulate stage, see Accumulate stage, and the chain itself, see MAC array, Token sums as a tree), and each run but the last found another. On the design before the tree ``make synth`` gave 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders added 275,740 cells to the run before them. The estimate missed the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints were in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The score buffer synthesized alone had -128 ps on the chain under the ideal clock, against -330.0 ps in the whole block (see Token chain adder), so the whole-block run did not build the chain as short as synthesis can. In the synthesized netlist of the small build the chain's latest path ran through 20 full adders in series from ``sum_o`` in its first 1.4 ns, a ripple carry that synthesis built for one of the plain subtractions of the adder's first half (the exponent differences and the near differences), where the far sums use the package's prefix adder (``prefix_add``). Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
 
-The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 113 ps by its estimate, from a front-end counter's low bit into its top bit, and by 409.1 ps under an ideal clock. The layout repairs both (see Layout of the small build).
+The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 113 ps by its estimate, from a front-end counter's low bit into its top bit, and by 295.4 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2343,40 +2343,33 @@ Every signal pin of these macros sits on M4 along one long edge, 210 pins in 32 
 
 This floorplan replaces the automatic macro placer, which packed the eight bank macros into three columns 0.7 um apart. Up to 636 pins of a column then faced the back of the next column across a 10 um channel, and the router left 1,199 violations there (229 with 2 um halos). Note that the blockage must stay inside the rows' halo, because the cut rows end in fixed endcaps and a fixed cell under a hard blockage fails detailed placement.
 
-Global placement runs without its timing and routability modes (``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``). With them the placer grew past 10 GB and was stopped for lack of memory three times on the machine the layout shares. Timing is repaired from placement on. Detailed routing peaked at 14.0 GB.
+Global placement runs without its timing and routability modes (``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``). With them the placer grew past 10 GB and was stopped for lack of memory three times on the machine the layout shares. Timing is repaired from placement on. Detailed routing peaked at 15.0 GB in the present layout.
 
 The ports are timed against ``port_clk``, a clock of the same period whose source latency of 450 ps stands for the SoC's tree to the registers beside the block (see Ports in the specification). The layout's tree reaches the block's registers after about 450 ps at the fast corner and about 620 ps at the slow one. Before this, the port delays were counted from the clock at ``clk_i``, and hold repair padded every input path by the whole insertion delay, which cost the slow corner its setup on ``psel_i``. Hold repair also aims 10 ps past the requirement (``HOLD_SLACK_MARGIN``), because extraction took up to 6 ps from paths it had left just met.
 
 The estimates of placement, clock tree synthesis and global routing now use the extraction rules of the final step, where they used the platform's layer values alone (see Tools, Layout). With the layer values the estimate put the fast-corner clock tree later than extraction did. A path between two registers loses only the change in skew, but an output is timed against the fixed latency of ``port_clk`` and loses the whole shift. Hold repair of the last layout therefore found every endpoint met by its margin after global routing (+10.0 ps in the table below), left the outputs alone, and extraction found them short. A macro pin fed by a long wire lost a few picoseconds in the same way. The requirement, the uncertainty and the port delays are unchanged. With the extraction rules, hold repair after clock tree synthesis found 1,363 failing endpoints, down to -119.3 ps, among them outputs such as ``m_axi_bready_o`` and the data pins of the register-file macros, and padded all of them.
 
-The present layout ran on the design with quantize-on-write, rename's identical count modules and the two-path adders of the token chain and the lanes. Its synthesis gives 1,252,945 cells, 240,410 of them registers, in 183,189 um2 of cell area, and misses the clock by 113 ps by its estimate, from a front-end counter's low bit into its top bit, and by 409.1 ps under an ideal clock. Timing is below (``make pnr``, slow corner for setup, fast corner for hold, ``make pnr-report`` for the last row).
+The present layout ran on the design with the token sums as a tree, quantize-on-write, rename's identical count modules and the lanes' two-path adders. Its synthesis gives 1,295,103 cells, 244,655 of them registers, in 188,952 um2 of cell area, and misses the clock by 113 ps by its estimate, from a front-end counter's low bit into its top bit, and by 295.4 ps under an ideal clock before repair. Setup timing is below (``make pnr``, slow corner, and ``make pnr-report`` for the last row).
 
 .. list-table::
    :header-rows: 1
 
    * - Step
      - Worst setup slack (ps)
-     - Worst hold slack (ps)
      - Worst endpoint
    * - Synthesis, ideal clock
-     - -409.1
-     - not timed
-     - the score buffer's token chain, ``u_mac/u_score.token_q``
+     - -295.4
+     - before repair
    * - Clock tree, after repair
-     - +179.6
-     - +10.0
-     - ``u_mac/g_lane[3].u_lane/mul_q`` for setup
+     - +206.0
+     - ``u_mac/u_out.rd_fifo_q``, from the reset synchronizer
    * - Global route, after repair
-     - +226.7
-     - +10.0
-     - ``u_mac/g_head[0].u_reduce.sum2_q`` for setup
+     - +280.5
+     - ``u_mac/u_ctrl.entry_q``, from the reset synchronizer
    * - Routed, extracted (sign-off)
-     - +225.7
-     - +8.3
-     - the slow corner for setup, the fast corner for hold
+     - +228.9
+     - the slow corner
 
-At the slow corner hold has +36.7 ps, and at the fast corner setup has +363.8 ps. The router connected all 1,386,189 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock tree has 239,544 sinks and 6,172 buffers. Hold repair added 5,677 buffers after clock tree synthesis and 3,371 after global routing. The block ends at 192,029 um2 of cells, 47% of the core. The steps from floorplan to GDS took about 21 minutes on 6 cores, with peaks of 14.5 GB in clock tree synthesis and 14.9 GB in detailed routing. The first run of this layout stopped when the disk filled while the fill cells were written, and the flow went on from the routed database.
+At sign-off hold has +12.9 ps at the slow corner and +9.3 ps at the fast one, and setup has +388.6 ps at the fast corner. The router connected all 1,445,627 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock net has 243,775 sinks and the tree 9,648 buffers. Hold repair found 1,909 failing endpoints after clock tree synthesis and added 4,170 buffers there and 10,997 after global routing. The block ends at 198,542 um2 of cells, 48% of the core. The flow took 1,949 s on 6 cores, with peaks of 15.1 GB in clock tree synthesis and 15.0 GB in detailed routing.
 
-The layout before this one, of the design before quantize-on-write, routed 1,279,883 nets with +124.4 ps of setup at the slow corner and +8.5 ps of hold at the fast one. A layout between the two, with quantize-on-write and rename's count modules but before the two-path adders, routed 1,299,302 nets with +250.5 ps of setup and +8.5 ps of hold, and its routed netlist was proved equal to the RTL module by module.
-
-An earlier layout, of the design before the front end's queue head registers, routed 1,285,920 nets with +169.7 ps of setup at the slow corner and +3.8 ps of hold at the fast one. Extraction took up to 6.2 ps from the margin of 10 ps at the fast corner there, and 1.7 ps in the present layout.
+The layout before this one, of the design with the token chain's one-cycle adder, routed 1,386,189 nets with +225.7 ps of setup at the slow corner and +8.3 ps of hold at the fast one. Earlier layouts routed 1,279,883 nets (before quantize-on-write, +124.4 ps and +8.5 ps) and 1,299,302 nets (before the two-path adders, +250.5 ps and +8.5 ps), and 1,285,920 nets before the front end's queue head registers (+169.7 ps and +3.8 ps), where extraction took up to 6.2 ps from the margin of 10 ps at the fast corner.
