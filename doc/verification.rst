@@ -592,7 +592,7 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
 
 Every array whose depth is not a power of two is read through a view that defines every index code (microarchitecture, Cell count), so no read of the reference can pass the end of an array. A read that did would be unknown in the reference, and the check would take it as a don't-care and list it in its log.
 
-The smoke test and the reset check pass on the routed netlist of the present layout, which has quantize-on-write and the two-path adders (``make signoff-smoke``, ``make signoff-reset``). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the modules are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
+The smoke test and the reset check pass on the routed netlist of the present layout, which has the token sums as a tree, quantize-on-write and the lanes' two-path adders (``make signoff-smoke``, ``make signoff-reset``). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the modules are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
 The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units, the two lane modules, rename's free list and its reader count module. The router keeps them too, with a module of its own for each copy (``\elk_mac_lane_g_lane[1].u_lane``, ``\elk_rename_readers_g_readers[7].u_readers``), and each copy is proved alone. Rename compares the sources with every register itself and gives each count its column of matches, so the 80 counts are one module without a register number, proved once for each copy. The router also removes the logic behind output bits that the parent leaves open, and the drivers of lane or unit inputs that the module below does not read. The proof ties both kinds of bit to 0 in both designs and compares every other bit.
 
@@ -600,7 +600,7 @@ An input bit of a box is tied only where the box's own module in the same netlis
 
 The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
-The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator, three checks side by side (``EQUIV_JOBS``). On the present layout the 102 checks took 22 minutes, the last half of them beside a continuous-integration run. The second column is the layout before the two-path adders, with quantize-on-write and rename's count modules, which took 30 minutes beside a layout. Rename, which gave no answer in 3,000 s while its counts were flat in it, is proved in seconds with them as boxes.
+The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator, three checks side by side (``EQUIV_JOBS``). On the present layout the 102 checks took 17 minutes with no layout or synthesis beside them, only the netlist's smoke test and reset check and the protocol models. The second column is the layout before the tree, with the token chain's one-cycle adder, whose 102 checks took 22 minutes, the last half of them beside a continuous-integration run. Rename, which gave no answer in 3,000 s while its counts were flat in it, is proved in seconds with them as boxes.
 
 .. list-table::
    :header-rows: 1
@@ -608,58 +608,58 @@ The table gives each module's result, with the seconds of its step and the peak 
 
    * - Module
      - Routed netlist of the present layout (``make signoff-equiv-units``)
-     - Routed netlist of the layout before the two-path adders
+     - Routed netlist of the layout before the tree
    * - ``elk_frontend``
+     - equal, 30 s, 647 MB
      - equal, 24 s, 649 MB
-     - equal, 37 s, 729 MB
    * - ``elk_rename``, free list and counts as boxes
+     - equal, 13 s, 289 MB
      - equal, 9 s, 324 MB
-     - equal, 18 s, 288 MB
    * - ``elk_preg_free_list``
+     - equal, 14 s, 265 MB
      - equal, 9 s, 275 MB
-     - equal, 18 s, 277 MB
    * - ``elk_rename_readers``, 80 copies
+     - equal, 7 to 9 s, 135 to 171 MB
      - equal, 5 to 10 s, 134 to 172 MB
-     - equal, 7 to 13 s
    * - ``elk_commit``
+     - equal, 120 s, 988 MB
      - equal, 95 s, 960 MB
-     - equal, 130 s, 885 MB
    * - ``elk_issue``
+     - equal, 36 s, 750 MB
      - equal, 25 s, 742 MB
-     - equal, 36 s, 721 MB
    * - ``elk_gather``
+     - equal, 49 s, 733 MB
      - equal, 36 s, 718 MB
-     - equal, 59 s, 726 MB
    * - ``elk_qos``
+     - equal, 181 s, 1,226 MB
      - equal, 132 s, 1,211 MB
-     - equal, 223 s, 1,140 MB
    * - ``elk_scatter``
+     - equal, 62 s, 926 MB
      - equal, 42 s, 898 MB
-     - equal, 72 s, 808 MB
    * - ``elk_vrf``
+     - equal, 11 s, 241 MB
      - equal, 7 s, 227 MB
-     - equal, 10 s, 215 MB
    * - ``elk_power``
+     - equal, 9 s, 167 MB
      - equal, 6 s, 172 MB
-     - equal, 8 s, 142 MB
    * - ``elk_valu_lane``, four copies
+     - equal, 24 to 25 s, 379 to 408 MB
      - equal, 23 to 24 s, 365 to 396 MB
-     - equal, 31 to 36 s, 385 to 398 MB
    * - ``elk_mac_lane``, four copies
+     - equal, 164 to 328 s, 1,822 to 2,211 MB
      - equal, 315 to 501 s, 1,686 to 2,083 MB
-     - equal, 371 to 610 s, 2,032 to 2,281 MB
    * - ``elk_mac``, lanes as boxes
+     - equal, 169 s, 1,628 MB
      - equal, 540 s, 1,321 MB
-     - equal, 351 s, 1,314 MB
    * - ``elk_xlate``
+     - equal, 337 s, 1,282 MB
      - equal, 621 s, 1,283 MB
-     - equal, 703 s, 1,210 MB
    * - ``elk_valu``, lanes as boxes
+     - equal, 56 s, 857 MB
      - equal, 116 s, 867 MB
-     - equal, 73 s, 774 MB
    * - ``elk_vpu``, units as boxes
+     - equal with the control rule off, 17 s, 172 MB
      - equal with the control rule off, 14 s, 173 MB
-     - equal with the control rule off, 18 s, 161 MB
 
 The MAC array and the top were refused on the routed netlist before box inputs were tied. The vector ALU's check found no relation between the registers of the two designs, and the checker named 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. We split that proof on a netlist of the vector ALU alone that also kept its slot, pick, beat, reduce and output stages as modules. Each stage, and the ALU's own logic with all of them as boxes, was proved equal, except the output stage (``elk_valu_out``), which gave no answer. That stage read its tag and write queues of 19 entries past their end, which the reference takes as unknown and the netlist as some fixed value, and the checker found no relation between the registers of the two. Those reads are now defined for every index code, and on the same kind of netlist both the output stage alone and the vector ALU with only its lanes as boxes are proved equal. On the present layout, which has that change, the MAC array, the top and the vector ALU are proved equal.
 
