@@ -6,7 +6,7 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- ``.ci/run`` has not passed whole on the present design. On a clean clone its lint, test, elab, mutant and proof steps passed, and its coverage step was stopped after 26 minutes of verilation, because Verilator's line points on the two-path adders' unrolled functions blew up the MAC array's model. The coverage build now leaves the MAC package's functions out of line coverage (``dv/coverage.vlt``), so their lines are not counted. With it the coverage step alone passed in 926 s. The steps add up to about 29 minutes, which no single run has measured yet.
+- ``.ci/run`` takes too long. On a clean clone of the present design with an empty home folder it passed in 2,791 s (47 minutes) against the thirty minutes it must stay within, at 9.3 GB of used memory. The scheduler's proof with every weight (``qos_weights``) ran for 28 minutes beside lint, test and mutants, which themselves took about twice as long as in the earlier runs of 24 to 29 minutes, and coverage (1,114 s) starts only after it. The cause of the slowdown is not known, so release 1.0 is not named (the verification notes, Continuous integration).
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 
 Weaknesses and open points
@@ -16,7 +16,7 @@ Weaknesses and open points
 - The two-path adders of the MAC lanes grew the sixteen lanes of the large build from 1,875,968 to 2,151,840 cells and from 269,814 to 300,991 um2 (``make synth``), from the four near differences with their leading-zero counts and the two far sums of every element.
 - The coverage build leaves the four functions of the MAC package's two-path FP32 adder out of line coverage (``dv/coverage.vlt``), because their line points in every element of every lane kept the MAC array's verilation busy for over 25 minutes. The package's other functions get no line points from Verilator in these builds either, so no line of the MAC package is counted in ``make coverage``. ``make formal-fp32_add`` proves the adder for every operand pair, and the other functions are checked only through the results of the unit and top-level tests.
 - ``make elab`` prints one warning in each build, at the power unit's lane enable register, which feeds the boxed clock gate. It is a false alarm of the check (tools notes, Elaboration check).
-- At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.898 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. The run at 100 to 250 cycles reaches 0.916 (``make top-large-attn_perf``). On the design before the late reader decrement it reached 0.920, and decode still waited for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen on that design from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
+- At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.894 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. The run at 100 to 250 cycles reaches 0.916 (``make top-large-attn_perf``). On the design before the late reader decrement it reached 0.920, and decode still waited for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen on that design from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
 - After an imprecise bus error the registers named as destinations by instructions at or after the record's number are undefined, because their mappings may have committed ahead of the discarded results. Software must write them again before a restart reads them (the specification, Traps and restart).

@@ -500,7 +500,7 @@ The other steps use every core:
 - The mutants run side by side, each in its own copy of the RTL, and their rows are joined in table order at the end. The baselines run the same way first.
 - Coverage is one make (``dv/coverage.mk``) that verilates the top-level testbench and the eleven unit testbenches, compiles them and runs them. The compiles of every model take their slots from the same job server, so the compilers on the machine never outnumber the jobs, and a unit's runs start while the top level is still compiling.
 
-Verilator splits the generated C++ at 4,000 statements a file and 400 a function. Before, single compiler processes reached 5.6 GB and 2.5 GB, and the step had to drop to six jobs. Now the top level is about 2,100 files, and the largest of them (53 files of about 3.5 MB) each take 9 to 17 s and 1.25 GB at ``-O1``, against 4.6 s and 0.54 GB at ``-O0``. Code that runs once is compiled at ``-O0`` and the rest at ``-O1``. We kept ``-O1`` for the rest because the 27 top-level coverage runs take about 600 s of processor time at that level, while ``-O0`` saves only about 5 s on each of those 53 files and nothing we could measure on the others, whose compile is mostly the load of the precompiled header (0.5 s a file). The coverage figures are unchanged (99.2% of lines, 97.8% of branches, 124 cover points hit and one missed).
+Verilator splits the generated C++ at 4,000 statements a file and 400 a function. Before, single compiler processes reached 5.6 GB and 2.5 GB, and the step had to drop to six jobs. Now the top level is about 2,100 files, and the largest of them (53 files of about 3.5 MB) each take 9 to 17 s and 1.25 GB at ``-O1``, against 4.6 s and 0.54 GB at ``-O0``. Code that runs once is compiled at ``-O0`` and the rest at ``-O1``. We kept ``-O1`` for the rest because the 27 top-level coverage runs take about 600 s of processor time at that level, while ``-O0`` saves only about 5 s on each of those 53 files and nothing we could measure on the others, whose compile is mostly the load of the precompiled header (0.5 s a file). The coverage figures did not change with the split.
 
 The table gives each step alone on eight cores, and the coverage step twice. The machine's used memory is MemTotal less MemAvailable, sampled every second, and our own peak is the summed resident size of the step's processes, which counts shared pages once for each process. Other engineers' simulations, equivalence checks and builds ran on the same machine throughout (load average 15 to 50), so the times are longer than on a quiet machine and the machine figures include their memory.
 
@@ -553,11 +553,10 @@ The table gives each step alone on eight cores, and the coverage step twice. The
 
 The proofs took 203 s (``qos_weights``), 161 s (``qos``), 103 s (``qos_table``) and 4 s (``gather``) when run alone. The FP32 adder's proof (``fp32_add``) is a single SAT call on a miter without state. The lanes' accumulate adder and the score buffer's adders are both built from ``fp32_add_prepare`` and ``fp32_add_complete``, and the proof shows the pair equal to the earlier two-stage add of the lanes for every operand pair. It also shows that a value passed through ``fp32_add_known`` leaves ``fp32_add_complete`` unchanged. The earlier add is kept as a reference package beside the proof (``elk_fp32_ref_pkg``). The proof took 44 s in 91 MB at a load average near 6, and earlier proofs of the adders took 38 to 149 s. None of their depths or scopes was changed. The formal step is therefore not the one that bounds the run. Coverage is, and within it the top level's model: its verilation is one thread of about 2.5 minutes (5.7 minutes in the second run, when the machine was busier), and its 2,100 files are most of the step's compile. The steps above add up to 24 to 29 minutes, with the proofs run beside the tests rather than after them. Without other jobs, 3,871 s of processor time on eight cores would make the coverage step about eight minutes, which we have not measured.
 
-On the design with quantize-on-write and before the two-path adders, the whole ``.ci/run`` passed on a clean clone with an empty home folder in 1,661 s (28 minutes) on eight cores, on the design with quantize-on-write. Its steps printed lint 105 s, test 402 s, elab 8 s, mutants 141 s, the proofs 973 s beside those four, and coverage 678 s. The resident memory of all its processes, sampled every two seconds, peaked at 10.3 GB, during the tests. The equivalence checks of the layout ran beside it for its first 22 minutes, on four more cores, which is why the proofs took twice as long as the steps beside them. The scheduler's proof with every weight (``qos_weights``) is the longest of them, so the proofs, not the tests, decide when coverage starts.
+On the present design, with the token sums as a tree, ``.ci/run`` passed on a clean clone of a7258f3 with an empty home folder in 2791 s on eight cores, with nothing else running. Its steps printed lint 277 s, test 774 s (the two known failures only), elab 9 s, mutants 372 s (42 rows, 40 killed and 2 waived), the five proofs 1,667 s beside those four, and coverage 1114 s (99.3% of lines, 97.9% of branches, 133 cover points hit). The machine's used memory, sampled every two seconds, peaked at 9.3 GB, during the tests. This is past the thirty minutes the run should take. The scheduler's proof with every weight (``qos_weights``) ran for 28 minutes beside the other steps, against about 3.5 minutes alone, and coverage starts only when it ends. The tests and mutants also took twice as long as in the runs before (326 s and 121 s), although they gained only the two ``mixed_formats`` runs and three mutant rows of the MAC unit test. We have not found the cause.
 
-With the two-path adders in the MAC lanes, ``.ci/run`` on a clean clone with an empty home folder passed lint (208 s), test (326 s, the two known failures only), elab (6 s), mutants (121 s, 37 killed and 2 waived) and the six proofs (811 s beside those four), but its coverage step was stopped after the verilation of the MAC array and of the top level had run for 26 minutes. The adders' functions are inlined into every element of every lane, and Verilator's line points on their unrolled loops made the verilation of the MAC unit alone take over 25 minutes, against 4 minutes with the MAC package left out of line coverage (``dv/coverage.vlt``). Lint of the large build grew from 82 s to 229 s of Verilator time in the same change. The package's adders are proved for every operand pair instead (``make formal``). With that file the coverage step alone (``dv/coverage.sh``, as ``.ci/run`` calls it) passed on the same clone in 926 s: 99.3% of lines and 97.8% of branches, and all 133 cover points hit.
+Earlier whole runs passed in 1,661 s (28 minutes, quantize-on-write before the two-path adders, 10.3 GB resident) and, step by step, in 24 to 29 minutes with the two-path adders.
 
-We also ran the steps before coverage in the order and arrangement of ``.ci/run``, with load averages of 7 to 43 from other jobs. Lint took 70 s with its two builds side by side, test 377 s, elab 5 s and mutants 143 s. The proofs ended 106 s after mutants, at 701 s, because each solver had about 40% of a core (``qos_weights`` used 278 s of processor time in 700 s). Our own processes peaked at 9.7 GB and the machine at 16.2 GB. On a busy machine the proofs can thus outlast the steps beside them, but only that difference is added to the run. With either coverage figure after these 701 s the run comes to about 27 or 31 minutes before the install of the virtual environment, so under that much load it is near or past thirty minutes. We have not timed the whole ``.ci/run`` since these changes.
 
 Netlist sign-off
 ----------------

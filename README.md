@@ -71,26 +71,27 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 make signoff-equiv-units   # equivalence of the routed netlist one unit at a time (outside CI)
 ```
 
-`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone with an empty home folder it passed in 28 minutes on eight cores, with at most 10.3 GB resident, on the design before the two-path adders. On the present design its steps up to the proofs passed, and the coverage step passed alone in 15 minutes once the MAC package was left out of line coverage ([doc/verification.rst](doc/verification.rst), Continuous integration).
+`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone of a7258f3 with an empty home folder it passed in 47 minutes on eight cores, with at most 9.3 GB of the machine's memory in use, which is past the thirty minutes it is meant to take ([doc/verification.rst](doc/verification.rst), Continuous integration, and [doc/known_issues.rst](doc/known_issues.rst)).
 
 ## Measured results
 
-The design is not yet released, because the large build misses its clock by the layout estimate ([doc/known_issues.rst](doc/known_issues.rst)). On the present design, quantize-on-write included, the small build's layout meets setup and hold at both corners, and its routed netlist is proved equal to the RTL module by module and passes the smoke test and the reset check.
+Every unit of the architecture is in both builds, quantize-on-write included. The large build meets its clock by the layout estimate, and the small build's layout meets setup and hold at both corners with its routed netlist proved equal to the RTL module by module. Release 1.0 is not yet named, because its continuous-integration run took 47 minutes against the thirty it must stay within ([doc/known_issues.rst](doc/known_issues.rst)). Synthesis, layout and netlist sign-off ran on commit 26ef54d, and the commits after it change no RTL, constraint or script of those steps. The other figures are those of one `.ci/run` on a clean clone of the commit named in the table.
 
-| Target | Requirement | Measured | Make target |
-| --- | --- | --- | --- |
-| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.2e-3 to 3.3e-3 | `make test` (top-*-attn_*, py-attn) |
-| Quantize-on-write (`QSCATTER`), INT8 and FP8 E4M3 | bytes and saturation count bit-exact to the model; attention over quantized tokens within the specification's bound of float64 | bit-exact; worst head's relative L2 error 1.6e-2 for INT8 (bound 7.0e-2) and 5.8e-2 for FP8 (bound 0.133) | `make test` (top-*-qscatter_*, py-quant, py-qattn) |
-| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.916 (0.898 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) |
-| Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) |
-| Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) |
-| Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) |
-| Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) |
-| Line and branch coverage | 90% | 99.3% lines, 97.8% branches; all 133 cover points hit (the MAC package's functions left out, see the verification notes) | `make coverage` |
-| Mutants | every one caught, at most two waived | 39 rows: 37 killed, 2 waived | `make mutants` |
-| Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` |
-| FP32 adder of the lanes and the score buffer (`fp32_add_prepare`, `fp32_add_complete`) | equal to the reference add of the specification's numerics; a value already known passes unchanged | proved for every operand pair and every value | `make formal` (formal-fp32_add) |
-| Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required, on the present read path | `make model` |
-| Clock, large build | 360 MHz at the slow corner, by the layout estimate | missed by 88 ps (the score buffer's token chain in the MAC array); -330.0 ps under an ideal clock, information only; 3.24 million cells | `make synth` |
-| Layout, small build | routed, no DRC, no negative slack | all 1,386,189 nets routed, no router DRC violation, setup +225.7 ps (slow corner) and +363.8 ps (fast), hold +36.7 ps (slow) and +8.3 ps (fast); 1,252,945 cells | `make pnr`, `make pnr-report` |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | every module of the routed netlist proved equal to its RTL (102 proofs: the units, lanes, arrays, rename's free list and 80 reader counts, and the top); smoke test and reset check pass | `make signoff-equiv-units`, `make signoff` (signoff-smoke, signoff-reset) |
+| Target | Requirement | Measured | Make target | Commit |
+| --- | --- | --- | --- | --- |
+| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.0e-3 to 3.4e-3, BF16 2.3e-3 to 3.1e-3 | `make test` (top-*-attn_*, top-*-mixed_formats, py-attn) | a7258f3 |
+| Quantize-on-write (`QSCATTER`), INT8 and FP8 E4M3 | bytes and saturation count bit-exact to the model; attention over quantized tokens within the specification's bound of float64 | bit-exact; worst head's relative L2 error 1.6e-2 for INT8 (bound 7.0e-2) and 5.8e-2 for FP8 (bound 0.133) | `make test` (top-*-qscatter_*, py-quant, py-qattn) | a7258f3 |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.916 (0.894 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) | a7258f3 |
+| Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) | a7258f3 |
+| Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) | a7258f3 |
+| Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) | a7258f3 |
+| Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) | a7258f3 |
+| Line and branch coverage | 90% | 99.3% lines, 97.9% branches; all 133 cover points hit (four functions of the MAC package left out, see the known issues) | `make coverage` | a7258f3 |
+| Mutants | every one caught, at most two waived | 42 rows: 40 killed, 2 waived | `make mutants` | a7258f3 |
+| Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` | a7258f3 |
+| FP32 adder of the lanes and the score buffer (`fp32_add_prepare`, `fp32_add_complete`) | equal to the reference add of the specification's numerics; a value already known passes unchanged | proved for every operand pair and every value | `make formal` (formal-fp32_add) | a7258f3 |
+| Continuous-integration run, clean clone, empty home folder | under thirty minutes and 16 GiB | passed in 47 minutes (missed), 9.3 GB of used memory | `.ci/run` | a7258f3 |
+| Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required | `make model` | 26ef54d |
+| Clock, large build | 360 MHz at the slow corner, by the layout estimate | met by 20 ps (a MAC lane's element register into its product register); -207.2 ps under an ideal clock, information only; 3,254,476 cells, 485,281 um2 | `make synth` | 26ef54d |
+| Layout, small build | routed, no DRC, no negative slack | all 1,445,627 nets routed, no router DRC violation, setup +228.9 ps (slow corner) and +388.6 ps (fast), hold +12.9 ps (slow) and +9.3 ps (fast); 1,295,103 cells | `make pnr`, `make pnr-report` | 26ef54d |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | every module of the routed netlist proved equal to its RTL (102 proofs: the units, lanes, arrays, rename's free list and 80 reader counts, and the top); smoke test and reset check pass | `make signoff-equiv-units`, `make signoff` (signoff-smoke, signoff-reset) | 26ef54d |
