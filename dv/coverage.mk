@@ -9,10 +9,7 @@ TOP_TESTS ?=
 VFLAGS := --main --exe --timing --coverage-line --coverage-user --assert -O3 -Wno-fatal -Wno-lint \
   -Wno-style --x-initial unique --x-assign unique
 
-# The two-path FP32 adder's functions of the MAC package are left out of line coverage
-# (dv/coverage.vlt). They unroll into every element of every lane, and their line points kept the
-# verilation of the MAC array busy for over 25 minutes, against 5 without them. make formal proves
-# the adder for every operand pair.
+# Lines left out of line coverage, each with its reason
 VFLAGS += dv/coverage.vlt
 RUNFLAGS := +verilator+error+limit+1000000 +verilator+seed+$(SEED) +verilator+rand+reset+2
 

@@ -29,6 +29,9 @@ for file in "$waivers" dv/tb/tb_large.f; do
 done
 # Line ranges left out of coverage must still span the functions their comments name, so that an
 # edit above them cannot shift the ranges onto other code.
+if grep '^coverage_off .*-lines' dv/coverage.vlt | grep -qv '// *[a-z0-9_]'; then
+  fail "dv/coverage.vlt: a line range names no function"
+fi
 while read -r file first last name; do
   [[ $(sed -n "${first}p" "$file") =~ function\ automatic.*[[:space:]]$name\( &&
     $(sed -n "${last}p" "$file") =~ ^[[:space:]]*endfunction &&
