@@ -113,10 +113,14 @@ coverage:
 	BUILD_DIR=$(BUILD_DIR) SEED=$(SEED) JOBS=$(JOBS) dv/coverage.sh
 
 # ELABORATION CHECK
-elab: $(addprefix elab-,$(BUILDS))
+elab: $(addprefix elab-,$(BUILDS)) elab-qchannel
 
 elab-%:
 	$(ELAB) --top elk_vpu $(ELAB_FLAGS) -f rtl/elk_vpu_$*.f
+
+# The Q-channel answers must leave the power controller straight from registers.
+elab-qchannel:
+	yosys -q -s dv/elab/qchannel_regs.ys
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -1376,6 +1376,8 @@ Q-channel
      - 0
      - to ``RUN`` when ``qreqn_i`` rises
 
+``qacceptn_o`` and ``qdeny_o`` each come straight from a flop of their own, loaded from the next state at the edge that enters it, so they follow the table without a cycle of delay. The SoC power controller samples them on its own clock, and two state bits that switch apart must not show it a false accept or deny (``make elab`` checks that both ports are driven by registers).
+
 ``DRAIN`` gives the scatter unit time to write its partial lines. The four-cycle minimum covers a command accepted in the cycle before ``quiesce_o`` took effect. The answer comes at most 52 cycles after ``qreqn_i`` falls: two synchronizer cycles, the decision, 48 cycles of ``DRAIN`` and the output register. ``qactive_o`` is the OR of a register, set after any cycle with an ``idle_i`` field clear, a command offered or ``PSEL`` high, and of ``cmd_valid_i`` and ``psel_i`` themselves, gated by the internal reset. The two unregistered paths let an offer to a stopped block ask for the clock, and the constraints time them as port-to-port paths.
 
 A write is outstanding until its B response. With memory latency above about 40 cycles, a request that finds partial lines in the scatter unit is therefore denied, because their writes still wait for B when ``DRAIN`` ends. Those writes are already under way, so a later request finds the store side idle and is accepted.

@@ -102,13 +102,22 @@ module elk_power
     endcase
   end
 
+  // QACCEPTn and QDENY have flops of their own, loaded from the next state, because the power
+  // controller samples them on its own clock and a decode of two state bits can glitch.
+  logic qacceptn_q;
+  logic qdeny_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= Q_RUN;
       drain_cnt_q <= '0;
+      qacceptn_q  <= 1'b1;
+      qdeny_q     <= 1'b0;
     end else begin
       state_q     <= state_d;
       drain_cnt_q <= drain_cnt_d;
+      qacceptn_q  <= state_d != Q_STOPPED;
+      qdeny_q     <= state_d == Q_DENIED;
     end
   end
 
@@ -174,8 +183,8 @@ module elk_power
   // OUTPUTS
   assign lane_grp_en_o = lane_en_q;
   assign ret_req_o     = {NUM_BANKS{ret_q}};
-  assign qacceptn_o    = state_q != Q_STOPPED;
-  assign qdeny_o       = state_q == Q_DENIED;
+  assign qacceptn_o    = qacceptn_q;
+  assign qdeny_o       = qdeny_q;
   assign issue_hold_o  = ret_q || wake_cnt_q != '0;
   // Command valid and PSEL reach qactive_o without a clock edge, so an offer to a stopped
   // block asks for the clock. These are the only port-to-port paths of the block.
@@ -198,6 +207,8 @@ module elk_power
   `ELK_ASSERT_KNOWN(a_qreqn_known, qreq_sync)
   `ELK_ASSERT_KNOWN(a_idle_known, idle_i)
   `ELK_ASSERT(a_accept_deny_exclusive, !(!qacceptn_o && qdeny_o))
+  `ELK_ASSERT(a_outputs_follow_state,
+              qacceptn_o == (state_q != Q_STOPPED) && qdeny_o == (state_q == Q_DENIED))
   `ELK_ASSERT(a_accept_fall_legal, check_q && $fell(qacceptn_o) |-> !$past(qreq_sync) && !$past
                                    (qdeny_o))
   `ELK_ASSERT(a_accept_rise_legal, check_q && $rose(qacceptn_o) |-> $past(qreq_sync))

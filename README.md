@@ -60,7 +60,7 @@ The specification is [doc/interface.rst](doc/interface.rst), the inside of the b
 ```
 make lint       # Verilator -Wall and slang on both builds
 make test       # unit and top-level tests on fixed seeds, both builds, and the NumPy checks
-make elab       # synthesis reads the design: no latch, loop, undriven or multiply driven net
+make elab       # synthesis reads the design: no latch, loop, undriven or multiply driven net; Q-channel answers from registers
 make formal     # proofs of read-tag reuse, of the scheduler and of the FP32 adder
 make mutants    # deliberate one-line test bugs, each run against its test
 make coverage   # line and branch coverage under Verilator
