@@ -279,7 +279,7 @@ A word for context ``c`` is accepted in a cycle in which ``cmd_valid_i`` is high
 APB
 ~~~
 
-The APB4 slave completes every access with at most two wait states, except while the block quiesces or is stopped after a Q-channel accept. ``PREADY`` then stays low, and the access completes after the deny or the exit (see Power and quiescence). ``PPROT`` and ``PSTRB`` are ignored. No access inside the QoS window (0x0400 to 0x13ff) answers ``PSLVERR``. A write to a read-only register and a read of a write-only register complete without an error, the write being ignored and the read returning zero.
+The APB4 slave completes every access with at most two wait states, except while the block quiesces or is stopped after a Q-channel accept. ``PREADY`` then stays low, and the access completes after the deny or the exit (see Power and quiescence). ``PPROT`` and ``PSTRB`` are ignored. The cycle of a write is the cycle in which it completes (``PREADY`` high). A read returns the register as it stands in the first cycle of its access phase, and a read held by quiescence returns it as it stands in the cycle in which ``qdeny_o`` or ``qacceptn_o`` rises. No access inside the QoS window (0x0400 to 0x13ff) answers ``PSLVERR``. A write to a read-only register and a read of a write-only register complete without an error, the write being ignored and the read returning zero.
 
 ``irq_o`` is high while ``IRQ_STATUS`` and ``IRQ_ENABLE`` have a set bit in common. It follows a change of either within one cycle.
 
@@ -665,7 +665,7 @@ The bounds come from the step sizes. E4M3 keeps 3 fraction bits, so rounding mov
 PV
 ~~
 
-For token ``j`` and head ``h`` the probability ``p`` is read from ``vs2``. In INT8 it is first multiplied by the V scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded. Then for every dimension ``d``, ``acc[h][d] = acc[h][d] + p * v[d]``, with the product and the sum each rounded, tokens in order. The products are exact in every format unless they overflow or flush.
+For token ``j`` and head ``h`` the probability ``p`` is read from ``vs2``. In INT8 it is first multiplied by the V scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded to FP32. Then for every dimension ``d``, ``acc[h][d] = acc[h][d] + p * v[d]``, with the product and the sum each rounded, tokens in order. The products are exact in every format unless they overflow or flush.
 
 Rescale
 ~~~~~~~
@@ -764,7 +764,7 @@ Registers written by committed instructions keep their values, except the bytes 
 Registers
 ---------
 
-The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, accesses are single words, and ``PSTRB`` is ignored. An access to an address that is not listed reads zero, ignores writes and answers ``PSLVERR`` high. Counters are 64 bits, low word first. A read of a counter's low word latches its high word for the access that follows it, so that the pair reads one value. A high-word read after any other access returns the live high word.
+The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, accesses are single words, and ``PSTRB`` is ignored. An access to an address that is not listed reads zero, ignores writes and answers ``PSLVERR`` high. The addresses of contexts that the build lacks (``CAPS``, ``TRAP`` and ``CNT_COMMITS`` of contexts 2 and 3 in the small build) are not listed, and the ``CTX_STATUS`` bytes of those contexts read zero. Counters are 64 bits, low word first. A read of a counter's low word latches its high word for the access that follows it, so that the pair reads one value. A high-word read after any other access returns the live high word.
 
 .. list-table::
    :header-rows: 1
@@ -792,12 +792,12 @@ The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, ac
    * - 0x000c
      - ``IRQ_ENABLE``
      - RW
-     - bit ``c``: context ``c`` may raise ``irq_o``
-     - all ones
+     - 3:0 (1:0 small), bit ``c``: context ``c`` may raise ``irq_o``, higher bits read zero
+     - 0xf (0x3 small)
    * - 0x0010
      - ``RESUME``
      - WO
-     - bit ``c``: clear context ``c``'s record and accept its words again
+     - bit ``c``: clear context ``c``'s record and accept its words again, no effect for a context that holds no record
      - 0
    * - 0x0014
      - ``XLATE_INV``
@@ -1017,11 +1017,11 @@ Of the architecture's mechanisms for register room, the design uses all three: d
 Counters and targets
 ~~~~~~~~~~~~~~~~~~~~
 
-Every counter counts from reset or from the last write of ``CTRL`` bit 0. Events in the cycle of that write are not counted. An event is seen in its counter from the second cycle after it, and a register-file read for ``CNT_VRF_RD`` from the third. The events are exact for the counters below, and the others depend on the microarchitecture and are only compared against targets or used to explain a miss.
+Every counter counts from reset (the cycles after the 2nd edge, see Reset) or from the last write of ``CTRL`` bit 0. Events in the cycle of that write are not counted. An event is seen in its counter from the second cycle after it, and a register-file read for ``CNT_VRF_RD`` from the third. ``CNT_RBEATS`` and ``CNT_CLASS[k]`` take an R beat as an event of the third cycle after its handshake, and ``CNT_RBUSY`` takes ``RVALID`` as an event of the next cycle. The events are exact for the counters below, and the others depend on the microarchitecture and are only compared against targets or used to explain a miss.
 
 - ``CNT_RBEATS`` counts R handshakes with ``RID`` below the number of read tags, including beats that are discarded. ``CNT_CLASS[k]`` counts the same beats by the class of their burst.
 - ``CNT_RBUSY`` counts cycles with ``RVALID`` high, for any ``RID``.
-- ``CNT_MACS`` grows by ``1024 * T`` for every ``QK`` and ``PV``, where ``T`` is the token capacity of the KV group.
+- ``CNT_MACS`` grows by ``1024 * T`` for every ``QK`` and ``PV``, where ``T`` is the token capacity of the KV group. A ``QK`` or ``PV`` that a flush discards adds the multiply-accumulates of the element groups it had multiplied, from 0 to ``1024 * T``.
 - ``CNT_COMMITS[c]`` counts committed instructions of context ``c``, configuration instructions included and discarded words excluded.
 - ``CNT_QSAT`` grows by the saturated elements of each ``QSCATTER`` (see Quantization), counted as an event of the cycle after the commit. A ``QSCATTER`` that is discarded counts nothing, and one restarted after a trap counts once, when it commits. A commit in the cycle just before a write of ``CTRL`` bit 0 is therefore not counted, and one in the cycle of the write is.
 - ``CNT_KV_CONFLICT`` must stay 0, because the ALU never reads a bank that the MAC array's KV read uses in the same cycle.
@@ -1055,7 +1055,7 @@ The block is one AXI4 master. Reads are data bursts of gathers and loads, and bl
      - 0, 0b0011, 0b000
    * - QOS
      - class of the context, 15 for walks
-     - class of the context
+     - class of the store that opened the line
 
 Read rules:
 
@@ -1424,15 +1424,15 @@ The block counts as idle in a cycle when every command queue is empty, no instru
 - Lane-group clocks. The enable of a lane group falls within 16 cycles of the last commit once no queued or running MAC instruction needs the group, and rises at least one cycle before the group is used. These enables are internal and are observed on the power controller in the testbench.
 - Retention. After ``RET_IDLE`` consecutive idle cycles (never, if ``RET_IDLE`` is 0) every bit of ``ret_req_o`` rises. They fall in the cycle after the first cycle that is not idle. Because an idle block has no read outstanding, no drain write can reach a bank in retention.
 - Wake-up. From the cycle in which ``ret_req_o`` falls, the block does not read or write the register file for ``RET_WAKE`` cycles. Issue from all three queues and the scheduler's grants wait for that time. The SoC must have every bank readable within ``RET_WAKE`` cycles of the fall. The same holds after a Q-channel exit, since retention is requested throughout an accept.
-- ``qactive_o`` is high in every cycle in which ``cmd_valid_i`` or ``psel_i`` is high, and in the cycle after every cycle that is not idle. The paths from ``cmd_valid_i`` and ``psel_i`` to ``qactive_o`` have no register, so a word or an APB transfer offered to a stopped block raises ``qactive_o`` without a clock edge.
+- ``qactive_o`` is high in every cycle out of reset in which ``cmd_valid_i`` or ``psel_i`` is high, and in the cycle after every cycle that is not idle. The paths from ``cmd_valid_i`` and ``psel_i`` to ``qactive_o`` have no register, so a word or an APB transfer offered to a stopped block raises ``qactive_o`` without a clock edge.
 
 The Q-channel follows the AMBA Low Power Interface. Its timing is counted from the edge of ``qreqn_i`` at the pin, so it includes the two synchronizer cycles.
 
 - Request. If, when the request arrives, the block has no command, queued or uncommitted work, no read outstanding and ``psel_i`` low, it starts to quiesce. It drops every ``cmd_ready_o`` within 3 cycles, writes out every partial combining line and waits for its writes. Otherwise it denies at once.
 - Accept. The quiescing block drives ``qacceptn_o`` low once the store buffer is empty and no write is outstanding, and raises every ``ret_req_o`` in the same cycle. A block that is idle when the request arrives therefore always accepts. The clock may then be stopped, and the block keeps its state. The command readies stay low until the exit.
-- Deny. A quiescing block whose writes have not finished 48 cycles after it started, or that finds new work or an APB transfer starting, drives ``qdeny_o`` high instead. Its command readies return at the deny. Either answer comes within 64 cycles of ``qreqn_i`` falling.
+- Deny. A quiescing block whose writes have not finished 48 cycles after it started, or that finds new work or an APB transfer starting, drives ``qdeny_o`` high instead. Its command readies return at the deny. A word offered while the block quiesces is not new work. It waits, with ``qactive_o`` high, until the command readies return. Either answer comes within 64 cycles of ``qreqn_i`` falling.
 - Exit. When ``qreqn_i`` rises, the block raises ``qacceptn_o`` (after an accept) or lowers ``qdeny_o`` (after a deny) within 8 cycles, and after an accept its command readies return in the same cycle. From then on ``ret_req_o`` follows the retention rule above, so it stays high only while the block stays idle.
-- APB. ``PREADY`` stays low from the start of quiescing until the deny or the exit. A transfer in progress when the request arrives makes the block deny, and so does one that starts while it quiesces, and either completes after the deny. A transfer that starts after the accept waits, with the clock running or stopped, and completes after the exit. The SoC restarts the clock when ``qactive_o`` rises and raises ``qreqn_i`` when the transfer is to go ahead.
+- APB. ``PREADY`` stays low from the start of quiescing until the deny or the exit. A transfer in progress when the request arrives makes the block deny at once and completes as usual. One that starts while the block quiesces also makes it deny, and completes after the deny. A transfer that starts after the accept waits, with the clock running or stopped, and completes after the exit. The SoC restarts the clock when ``qactive_o`` rises and raises ``qreqn_i`` when the transfer is to go ahead.
 
 Attention kernel
 ----------------

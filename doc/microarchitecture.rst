@@ -1340,7 +1340,7 @@ Lane-group clock enables are ``lane_grp_req_i`` registered once and forced low w
 
 The idle counter counts cycles with every field of ``idle_i`` set (``cmdq_empty``, ``rob_empty``, ``iq_empty``, ``reads_idle``, ``stores_idle``), no command offered, ``psel_i`` low and no commit. After ``ret_idle_i`` such cycles (0 never) ``ret_req_o`` is raised for all banks. Any activity clears the counter and drops the request in the next cycle.
 
-When the retention request falls, a 16-bit counter is loaded from ``ret_wake_i`` and counts down. ``issue_hold_o`` is high while retention is requested and while the counter is not zero, and holds the issue unit and the scheduler's grants. The issue unit and the scheduler do not take it yet, so the register file can still be read during the wake-up time (see the known issues).
+When the retention request falls, a 16-bit counter is loaded from ``ret_wake_i`` and counts down. ``issue_hold_o`` is high while retention is requested and while the counter is not zero, and holds the issue unit and the scheduler's grants, so both wait for the wake-up time.
 
 Q-channel
 ~~~~~~~~~
@@ -1557,7 +1557,7 @@ The five rerun units changed as below for timing (see Timing, Rerun units) and, 
 
 The issue unit's own timing changes add 839 cells on the large build (101,470 with the registered numbers alone), and the trimmed entries then remove 56,650. On the small build the same steps give 95,860 and 41,221. The register file grows by the registered bank writes, 2,133 registers on the large build.
 
-Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Everything else is in flops.
+Arrays over 4,096 bits sit on the platform's macros behind the RAM wrappers. Everything else is in flops. ``elk_ram_1rw`` writes on a clock edge with ``ce_i`` and ``we_i`` high, returns a read (``ce_i`` high, ``we_i`` low) on ``rdata_o`` after that edge, and holds ``rdata_o`` otherwise, also through a write.
 
 Rename and commit fields
 ~~~~~~~~~~~~~~~~~~~~~~~~
