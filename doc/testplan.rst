@@ -110,6 +110,8 @@ Tests from the design review
      - R32. Two contexts in different formats (BF16 with INT8, BF16 with FP8, INT8 with FP8) each run a four-register ``QK`` whose last group is written late. The two last groups are written from 8 cycles apart in one order to 8 in the other, so their reads at the KV port come at every distance up to 8 cycles, and the test fails unless reads one tree level (2 cycles) apart were seen in both orders. The large build also runs three contexts at once. Then, for every pair of formats, one context is flushed while its own token and the other context's token each have the first half of their groups summed, and the survivor's second half is written from 4 cycles before the flush to 8 after it. The survivor's scores match the model, the flushed ``QK`` reads no further group and no write of it reaches the register file, and a new ``QK`` of the flushed context matches the model. A ``QK`` that has not completed 2,000 cycles after its last group was written fails its case, and its context is flushed.
    * - ``mixed_formats``
      - R32. Eight rounds of attention on every context at once, each context in its own format, with a BF16 context beside an INT8 or FP8 one in every round (BF16, INT8, FP8 and BF16 or another mix on the large build, BF16 with INT8 and BF16 with FP8 on the small one, each pair in both context orders). A BF16 context runs 64 tokens and the others 128, so every kernel has the same number of KV groups. Each kernel gathers one KV group ahead of its reader, so its ``QK`` waits for the data. R is held until the number of held bursts has not changed for 24 cycles (400 cycles at most), and the held bursts of all contexts are then made ready together, one burst of each context at a time in grant order, and sent with no gaps in random beat order. In each release the first burst of an INT8 or FP8 context is made ready 0, 1, 2, 3, 4 or 6 cycles after those of the BF16 contexts, the offset stepping from round to round. The register-file probe and the register monitor give the pick of every token's last K group. Every result matches the model, the dumps are held to 2^-7 of float64 by ``py-attn``, and the test fails unless a shallow token's last group was picked one tree level (2 cycles) after a deep one's.
+   * - ``qload_formats``
+     - The whole query image is loaded under BF16 and slice 3 again with the same bytes under FP8 E4M3, then the same from FP8 to BF16 and from BF16 to INT8, each followed by a ``QK`` of one K group of up to four tokens in the new format, scattered to a ring. Every context then runs six rounds, the first loading the image in chunks of one to four slices in random order, and each reloading one to five chunks with the bytes they hold or with new values, every ``QLOAD`` under a random format, before a ``QK`` and often a ``PV`` in the last format. Every score must match the model bit for bit, and the model's scores must equal those of the loaded bytes, because the image is BF16 whatever the format of each load.
    * - ALU beats of the kernel
      - Every attention test counts the lane beats of each softmax block from the words of the program it built (one beat for every ``GB / 4`` elements of ``vl``) and fails a large-build INT8 or FP8 program above 64.
 

@@ -47,6 +47,7 @@ package elk_tb_pkg;
   `include "elk_test_release.svh"
   `include "elk_test_qscatter.svh"
   `include "elk_test_mixed.svh"
+  `include "elk_test_qload.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -167,6 +168,10 @@ package elk_tb_pkg;
       end
       "mixed_formats": begin
         elk_test_mixed_formats test = new(env, name);
+        return test;
+      end
+      "qload_formats": begin
+        elk_test_qload_formats test = new(env, name);
         return test;
       end
       "rand_release": begin
