@@ -196,11 +196,12 @@ module elk_scatter_lines
   always_comb begin
     for (int i = 0; i < NUM_LINES; i++) begin
       // Open lines are also closed when a store finds no free line, so the merge never waits
-      // for the idle time.
+      // for the idle time. A new line closes every open line of its address in any ring or
+      // context, because bytes merged into the older line would be written first and lost.
       close_now[i] = (state_q[i] == LS_OPEN) &&
                      (probe_lines_o[i] || close_ctx_i[ctx_q[i]] || quiesce_i ||
                       timer_q[i] == TIMER_W'(IDLE_CLOSE) ||
-                      (p_alloc && p_open && p_open_idx == LINE_W'(i)) ||
+                      (p_alloc && ((p_open && p_open_idx == LINE_W'(i)) || p_same_addr[i])) ||
                       (piece_valid_i && !p_match && !free_found));
     end
   end
@@ -298,6 +299,8 @@ module elk_scatter_lines
       if (i != j) begin : g_other
         `ELK_ASSERT(OneWritePerAddress,
                     state_q[i] == LS_ISSUED && state_q[j] == LS_ISSUED |-> laddr_q[i] != laddr_q[j])
+        `ELK_ASSERT(NoBytesBehindYounger,
+                    p_merge && p_open_idx == LINE_W'(i) && busy[j] |-> !dep_q[j][i])
       end
     end
   end

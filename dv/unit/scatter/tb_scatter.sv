@@ -991,6 +991,41 @@ module tb_scatter;
       $display("same line twice: last AW at %0d, last B at %0d", aw_cycle[base], b_cycle[base]);
     end
 
+    // TWO RINGS OVER ONE LINE ADDRESS
+    // Ring 1 opens a second line at the address of ring 2's open line. Ring 2's next store must
+    // not merge into its older line, which is written first, or ring 1's line puts back older
+    // bytes. Ring 1 meets the line directly, then through a ring wrap, and the last store is
+    // also tried as a QSCATTER.
+    begin
+      logic [ADDR_W-1:0] base;
+      int sat_one;
+      base = 40'hc0000;
+      do_store(2, base, 4096, 'h30, 48, 72);
+      do_store(1, base, 4096, 'h34, 48, 73);
+      do_store(2, base, 4096, 'h60, 48, 74);
+      do_fence(fence_done);
+      expect_ring(base, 4096, 'h30, 72, 4);
+      expect_ring(base, 4096, 'h34, 73, 'h2c);
+      expect_ring(base, 4096, 'h60, 74, 48);
+
+      base = 40'hc1000;
+      do_store(2, base, 4096, 0, 32, 75);
+      do_store(1, base, 128, 'h70, 64, 76);
+      do_store(2, base, 4096, 'h20, 32, 77);
+      do_fence(fence_done);
+      expect_ring(base, 128, 'h70, 76, 48);
+      expect_ring(base, 4096, 'h20, 77, 32);
+
+      base = 40'hc2000;
+      do_store(2, base, 4096, 'h30, 48, 72);
+      do_store(1, base, 4096, 'h34, 48, 73);
+      do_qstore(2, base, 4096, 'h60, RB / 2, 74, 1'b1, 16'h3f80, sat_one);
+      do_fence(fence_done);
+      expect_ring(base, 4096, 'h34, 73, 'h2c);
+      expect_ref_ring(base, 4096, 'h60, RB / 2, "QSCATTER after a store of another ring");
+      $display("two rings over one line: last B at %0d, fence at %0d", b_cycle[base], fence_done);
+    end
+
     // FLUSH OF AN UNCOMMITTED STORE, QUIESCENCE
     // The squashed store is never written, the context restarts from its number, and a partial
     // line of a committed store is written on quiescence well before the idle time.
