@@ -19,6 +19,11 @@
 `define ELK_ASSERT_HS(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni) \
   `ELK_ASSERT(name, (valid) && !(ready) |=> (valid) && $stable(payload), clk, rst_n)
 
+// As above, but the valid may also fall in a cycle where drop holds. Use it only where the
+// receiver keeps no state for a refused request.
+`define ELK_ASSERT_HS_DROP(name, valid, ready, payload, drop, clk = clk_i, rst_n = rst_ni) \
+  `ELK_ASSERT(name, (valid) && !(ready) |=> ((valid) ? $stable(payload) : (drop)), clk, rst_n)
+
 `define ELK_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
   name: cover property (@(posedge clk) disable iff (!rst_n) (prop));
 `else
@@ -26,6 +31,7 @@
 `define ELK_ASSERT_INIT(name, cond)
 `define ELK_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
 `define ELK_ASSERT_HS(name, valid, ready, payload, clk = clk_i, rst_n = rst_ni)
+`define ELK_ASSERT_HS_DROP(name, valid, ready, payload, drop, clk = clk_i, rst_n = rst_ni)
 `define ELK_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
 `endif
 

@@ -706,8 +706,10 @@ module elk_commit
   `ELK_ASSERT_INIT(a_ctx_pow2, (1 << CTX_W) == NUM_CTX)
   `ELK_ASSERT_INIT(a_rob_size, NUM_ROB == (1 << ROB_W))
 
-  `ELK_ASSERT(a_ren_hold, ren_valid_i && !ren_ready_o && !flush_valid_o |=> ren_valid_i && $stable
-                          (ren_i))
+  // Rename withdraws a word in the flush cycle of its context, which may come while the word
+  // waits for an entry or for dispatch space. A refused word leaves no state here.
+  `ELK_ASSERT_HS_DROP(a_ren_hold, ren_valid_i, ren_ready_o, ren_i,
+                      flush_valid_o && flush_ctx_o == $past(ren_i.ctx))
   `ELK_ASSERT(a_dsp_hold, dsp_valid_o && !dsp_ready_i |=> (dsp_valid_o && $stable(dsp_o)
                           ) || dsp_kill)
   `ELK_ASSERT_KNOWN(a_ren_valid_known, ren_valid_i)

@@ -464,8 +464,10 @@ module elk_issue
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  `ELK_ASSERT(a_dsp_hold, dsp_valid_i && !dsp_ready_o && !flush_valid_i |=> dsp_valid_i && $stable
-                          (dsp_i))
+  // Commit withdraws a dispatch in the flush cycle of its context. A refused dispatch leaves
+  // no state here.
+  `ELK_ASSERT_HS_DROP(a_dsp_hold, dsp_valid_i, dsp_ready_o, dsp_i,
+                      flush_valid_i && flush_ctx_i == $past(dsp_i.dec.ctx))
   `ELK_ASSERT(a_dsp_queue, dsp_valid_i |-> dsp_i.dec.queue != Q_NONE)
   `ELK_ASSERT(
       a_store_sources,

@@ -574,7 +574,10 @@ module elk_scatter_store
   `ELK_ASSERT(ReturnExpected, vrf_rd_rvalid_i |-> ret_count_q != '0)
   `ELK_ASSERT(MergeQueueNoOverflow, cmt_found |-> mq_count_q != (SID_W + 1)'(NUM_STORES))
   `ELK_ASSERT(EntriesFree, accept |-> (ebusy_q & in_mask) == '0)
-  `ELK_ASSERT_HS(VrfReadHs, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_addr_o)
+  // A flush of the head's context withdraws its read in the flush cycle itself. The register
+  // file keeps nothing of a refused read, so the withdrawal is allowed.
+  `ELK_ASSERT_HS_DROP(VrfReadHs, vrf_rd_valid_o, vrf_rd_ready_i, vrf_rd_addr_o,
+                      flush_valid_i && flush_ctx_i == rq_ctx_q[rq_head_q])
   `ELK_ASSERT(OneEntryWriter, !(ret_copy && pack_valid))
   `ELK_ASSERT(OneCompletion, !(ret_done && pack_done))
   `ELK_ASSERT(QuantCountInRange, ret_quant_count_q <= ret_count_q)

@@ -198,8 +198,10 @@ module elk_valu_out
   `ELK_ASSERT(a_no_overflow, !(push && count_q == OCNT_W'(OUT_DEPTH)))
   `ELK_ASSERT(a_rd_ptr_range, 32'(rd_ptr_q) < OUT_DEPTH)
   `ELK_ASSERT(a_wr_ptr_range, 32'(wr_ptr_q) < OUT_DEPTH)
-  `ELK_ASSERT(a_wr_handshake, wr_valid_o && !wr_ready_i && !flush_valid_i |=> wr_valid_o && $stable
-                              (wr_o))
+  // A refused write of a flushed context is dropped in the cycle after the flush. The register
+  // file takes a stale write in the flush cycle and keeps nothing of a refused one.
+  `ELK_ASSERT_HS_DROP(a_wr_handshake, wr_valid_o, wr_ready_i, wr_o,
+                      $past(flush_valid_i && flush_ctx_i == wr_o.ctx))
   `ELK_ASSERT(a_pack_hi_after_lo, live && beat_i.pack_hi |-> !beat_i.pack_lo)
   `ELK_ASSERT(a_zero_range, push && beat_i.last |-> beat_i.zero_from <= beat_i.zero_to)
   `ELK_ASSERT_KNOWN(a_wr_valid_known, wr_valid_o)
