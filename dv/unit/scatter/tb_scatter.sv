@@ -49,6 +49,7 @@ module tb_scatter;
   elk_ord_s2g_t                   ord_s2g;
   logic                           vrf_rd_valid;
   elk_vrf_addr_t                  vrf_rd_addr;
+  logic                           vrf_rd_ready = 1'b1;
   logic                           vrf_rd_rvalid;
   logic          [   GROUP_W-1:0] vrf_rd_rdata;
   logic                           awvalid;
@@ -131,7 +132,7 @@ module tb_scatter;
       .si_ready_o       (si_ready),
       .vrf_rd_valid_o   (vrf_rd_valid),
       .vrf_rd_addr_o    (vrf_rd_addr),
-      .vrf_rd_ready_i   (1'b1),
+      .vrf_rd_ready_i   (vrf_rd_ready),
       .vrf_rd_rvalid_i  (vrf_rd_rvalid),
       .vrf_rd_rdata_i   (vrf_rd_rdata),
       .cmt_valid_i      (cmt_valid),
@@ -219,7 +220,7 @@ module tb_scatter;
       vrf_write_cycle[vrf_wr.preg] <= cycle;
       vrf_cnt[vrf_wr.preg]++;
     end
-    rd_pipe_v <= {rd_pipe_v[VRF_RD_LAT-2:0], vrf_rd_valid};
+    rd_pipe_v <= {rd_pipe_v[VRF_RD_LAT-2:0], vrf_rd_valid && vrf_rd_ready};
     rd_pipe_a[0] <= vrf_rd_addr;
     for (int i = 1; i < VRF_RD_LAT; i++) rd_pipe_a[i] <= rd_pipe_a[i-1];
     rd_data <= reg_group(rd_pipe_a[VRF_RD_LAT-2].preg, rd_pipe_a[VRF_RD_LAT-2].group);
@@ -1207,6 +1208,59 @@ module tb_scatter;
       end
     end
     qreg.delete();
+
+    // FLUSH OF A STORE WAITING FOR ITS BANK
+    // The register file refuses context 0's source read until context 0 is flushed, so the read
+    // is withdrawn while refused. It must never be issued, and context 1's store that follows
+    // must be written whole.
+    begin
+      logic [ADDR_W-1:0] base_a;
+      logic [ADDR_W-1:0] base_b;
+      int my_rob;
+      int my_inum;
+      int preg;
+      int issued;
+      elk_uop_t u;
+      base_a = 40'hb0000;
+      base_b = 40'hb1000;
+      preg = 93 % NUM_PREGS;
+      my_rob = new_rob();
+      my_inum = inum[0];
+      u = make_uop(0, OP_SCATTER, {28'd0, 2'd0, 2'd0, 32'd0}, 1, preg, my_rob);
+      u.dec.cfg.vl = VL_W'(RB);
+      u.dec.cfg.ring.base = base_a;
+      u.dec.cfg.ring.size = RING_SIZE_W'(4 * RB);
+      u.dec.cfg.ring.wptr = '0;
+      issued = 0;
+      fork
+        begin : count_reads
+          forever begin
+            @(posedge clk);
+            if (vrf_rd_valid && vrf_rd_ready && vrf_rd_addr.preg == PREG_W'(preg)) issued++;
+          end
+        end
+      join_none
+      @(negedge clk);
+      vrf_rd_ready <= 1'b0;
+      issue_si(u);
+      while (!vrf_rd_valid) @(posedge clk);
+      repeat (3) @(posedge clk);
+      do_flush(0);
+      inum[0] = my_inum;
+      vrf_rd_ready <= 1'b1;
+      do_store(0, base_b, 4 * RB, 0, RB, (preg + 1) % NUM_PREGS, 1);
+      do_fence(fence_done, 1);
+      disable count_reads;
+      expect_ring(base_b, 4 * RB, 0, (preg + 1) % NUM_PREGS, RB);
+      if (issued != 0) fail("a read withdrawn by its flush was issued later");
+      for (int b = 0; b < 4 * RB; b++) begin
+        if (mem.exists(base_a + ADDR_W'(b))) begin
+          fail("bytes of a store flushed while waiting for its bank reached memory");
+          break;
+        end
+      end
+      $display("flush of a refused read: store behind it written, fence at %0d", fence_done);
+    end
 
     // RANDOM PHASE
     for (int p = 0; p < NUM_PREGS; p++) vrf_cnt[p] = 0;
