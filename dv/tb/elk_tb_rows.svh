@@ -149,6 +149,8 @@ class elk_row_monitor;
       for (int g = 0; g < GROUPS_PER_REG; g++) begin
         int row = (uop.dec.op == OP_PV) ? pv_row(fmt, (4 * r + g) * GROUP_BYTES) : -1;
         pending[c].push_back(new_step(uop, 1, uop.psrc_a[r], g, row));
+        // A query group is read once for each lane layout.
+        if (uop.dec.op == OP_QLOAD) pending[c].push_back(new_step(uop, 1, uop.psrc_a[r], g, row));
       end
       OP_RESCALE, OP_ACCCLR: begin
         for (int row = 0; row < ROWS; row++) pending[c].push_back(new_step(uop, 0, 0, 0, row));

@@ -74,6 +74,7 @@ module elk_mac_ctrl
   logic        [    NUM_CTX-1:0][     SBUF_W-1:0] cur_sbuf_q;
   logic        [    NUM_CTX-1:0]                  kv_ok_q;  // next KV group is written
   logic        [    NUM_CTX-1:0]                  qload_wait_q;  // query load picked last cycle
+  logic        [    NUM_CTX-1:0]                  qload_byte_q;  // 8-bit pass of the group next
   logic        [    NUM_CTX-1:0]                  credit_q;
   elk_kv_fmt_e [    NUM_CTX-1:0]                  q_fmt_q;
   elk_kv_fmt_e [    NUM_CTX-1:0]                  acc_fmt_q;
@@ -228,7 +229,8 @@ module elk_mac_ctrl
 
       nslots = (head[c].kind == SLOT_RESCALE || head[c].kind == SLOT_CLEAR) ?
           (SLOT_CNT_W + 1)'(ACC_ROWS) : (SLOT_CNT_W + 1)'({head[c].nreg, 2'b00});
-      last_slot[c] = (SLOT_CNT_W + 1)'(cnt) == nslots - (SLOT_CNT_W + 1)'(1);
+      last_slot[c] = (SLOT_CNT_W + 1)'(cnt) == nslots - (SLOT_CNT_W + 1)'(1) &&
+          (head[c].kind != SLOT_QLOAD || qload_byte_q[c]);
       needs_kv[c] = head[c].kind inside {SLOT_QK, SLOT_PV, SLOT_QLOAD};
       lane_state[c] = head[c].kind != SLOT_QK && head[c].kind != SLOT_ACCRD;
       credit_ok[c] = !(head[c].kind == SLOT_QK && cnt == '0 && !sbuf_free_i) &&
@@ -274,9 +276,11 @@ module elk_mac_ctrl
       end
       s.kscale = scale_q[head_entry[c]][s.token];
 
-      // Query load and readout place a run of dimensions of one head
+      // Query load and readout place a run of dimensions of one head. Every query group is
+      // loaded twice, in the BF16 layout and then in the 8-bit one, because the lanes keep the
+      // query in both and a later QLOAD may change the format.
       img_group = 9'({head[c].slice, 2'b00}) + 9'(cnt);
-      layout = head[c].fmt;
+      layout = qload_byte_q[c] ? KV_FP8 : KV_BF16;
       if (head[c].kind == SLOT_ACCRD) begin
         layout = acc_fmt_q[c];
         first_elem = 10'(img_group) * 10'(GROUP_BYTES / 4);
@@ -382,6 +386,7 @@ module elk_mac_ctrl
       cur_sbuf_q   <= '0;
       kv_ok_q      <= '0;
       qload_wait_q <= '0;
+      qload_byte_q <= '0;
       credit_q     <= '0;
       q_fmt_q      <= {NUM_CTX{KV_BF16}};
       acc_fmt_q    <= {NUM_CTX{KV_BF16}};
@@ -397,6 +402,7 @@ module elk_mac_ctrl
           cnt_q[c]        <= '0;
           kv_ok_q[c]      <= 1'b0;
           qload_wait_q[c] <= 1'b0;
+          qload_byte_q[c] <= 1'b0;
           credit_q[c]     <= 1'b0;
         end else begin
           count_q[c] <= count_q[c] + (SLOT_PTR_W + 1)'(enq_c) - (SLOT_PTR_W + 1)'(pop_c);
@@ -404,6 +410,8 @@ module elk_mac_ctrl
             head_q[c]  <= head_q[c] + SLOT_PTR_W'(1);
             cnt_q[c]   <= '0;
             kv_ok_q[c] <= has_next[c] && look_new[c];
+          end else if (fire[c] && head[c].kind == SLOT_QLOAD && !qload_byte_q[c]) begin
+            kv_ok_q[c] <= look_stay[c];
           end else if (fire[c]) begin
             cnt_q[c]   <= cnt_q[c] + SLOT_CNT_W'(1);
             kv_ok_q[c] <= look_next[c];
@@ -414,6 +422,9 @@ module elk_mac_ctrl
             tail_q[c] <= tail_q[c] + SLOT_PTR_W'(1);
           end
           qload_wait_q[c] <= fire[c] && head[c].kind == SLOT_QLOAD;
+          if (fire[c] && head[c].kind == SLOT_QLOAD) begin
+            qload_byte_q[c] <= !qload_byte_q[c];
+          end
           credit_q[c] <= pop_c;
         end
         if (take[c] && head[c].kind == SLOT_QK && cnt_q[c] == '0) begin
@@ -491,6 +502,11 @@ module elk_mac_ctrl
   `ELK_ASSERT(SlotContext, has[pick_ctx] && pick != '0 |-> head[pick_ctx].ctx == pick_ctx)
   `ELK_ASSERT(RdCredit, rd_cred_q <= RDC_W'(RD_CREDITS))
   `ELK_ASSERT(LcCredit, lc_cred_q <= LCC_W'(LC_CREDITS))
+
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_qload_check
+    `ELK_ASSERT(QloadBothLayouts, qload_byte_q[c] |-> has[c] && head[c].kind == SLOT_QLOAD)
+  end
+
   `ELK_COVER(CoverSwitch, take_any && issue_q.valid && issue_q.ctx != pick_ctx)
   `ELK_COVER(CoverStalledWhileOtherGoes, take_any && (has & needs_kv & ~kv_ok_q) != '0)
   `ELK_COVER(CoverBubble, bubble != '0 && pick != '0)

@@ -64,23 +64,43 @@ module elk_mac_lane
   endfunction
 
   // LANE STATE, DATA ONLY
-  logic     [   NUM_CTX-1:0][    QHEADS-1:0][LANE_DIMS-1:0][15:0] query_q;
+  // The two layouts meet different dimensions in a lane, so the query is kept in both, and every
+  // query group is loaded once in each.
+  logic     [   NUM_CTX-1:0][    QHEADS-1:0][LANE_DIMS-1:0][15:0] query_bf16_q;  // BF16 layout
+  logic     [   NUM_CTX-1:0][    QHEADS-1:0][LANE_DIMS-1:0][15:0] query_byte_q;  // 8-bit layout
   acc_row_t [   NUM_CTX-1:0][  ACC_ROWS-1:0]                      acc_q;
 
   // STAGE DATA, QUERY ROW SELECT
   // The query operands of the next multiply are selected here and registered. A QK slot never
-  // follows a query load of its own context in the next cycle, so no write is missed.
+  // follows a query load of its own context in the next cycle, so no write is missed. BF16 masks
+  // elements 2 and 3, which therefore come from the 8-bit layout alone.
   logic     [    QHEADS-1:0][LANE_ELEMS-1:0][         15:0]       query_op_q;
   logic     [LANE_ELEMS-1:0][          15:0]                      elem_q;
   logic     [LANE_ELEMS-1:0]                                      mask_q;
+  logic     [LANE_ELEMS-1:0][          15:0]                      load_elem_q;
+  logic     [LANE_ELEMS-1:0]                                      load_mask_q;
+
+  // Query load data has its own register, so that the writes of both query images load neither
+  // elem_q nor mask_q, which start the multiply path.
+  always_ff @(posedge clk_i) begin
+    if (data_slot_i.valid && data_slot_i.kind == SLOT_QLOAD) begin
+      load_elem_q <= elem_i;
+      load_mask_q <= mask_i;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     elem_q <= elem_i;
     mask_q <= mask_i;
     for (int h = 0; h < QHEADS; h++) begin
       for (int k = 0; k < LANE_ELEMS; k++) begin
-        query_op_q[h][k] <=
-            query_q[data_slot_i.ctx][h][dim_index(data_slot_i.fmt, data_slot_i.grp, k)];
+        if (k < 2 && data_slot_i.fmt == KV_BF16) begin
+          query_op_q[h][k] <=
+              query_bf16_q[data_slot_i.ctx][h][dim_index(KV_BF16, data_slot_i.grp, k)];
+        end else begin
+          query_op_q[h][k] <=
+              query_byte_q[data_slot_i.ctx][h][dim_index(KV_FP8, data_slot_i.grp, k)];
+        end
       end
     end
   end
@@ -141,13 +161,17 @@ module elk_mac_lane
     end
   end
 
-  // Query load
+  // Query load, into the image of the slot's layout
   always_ff @(posedge clk_i) begin
     if (mul_live && mul_slot_i.kind == SLOT_QLOAD) begin
       for (int k = 0; k < LANE_ELEMS; k++) begin
-        if (mask_q[k]) begin
-          query_q[mul_slot_i.ctx][mul_slot_i.head][dim_index(mul_slot_i.fmt, mul_slot_i.grp, k)] <=
-              elem_q[k];
+        if (k < 2 && load_mask_q[k] && mul_slot_i.fmt == KV_BF16) begin
+          query_bf16_q[mul_slot_i.ctx][mul_slot_i.head][dim_index(KV_BF16, mul_slot_i.grp, k)] <=
+              load_elem_q[k];
+        end
+        if (load_mask_q[k] && mul_slot_i.fmt != KV_BF16) begin
+          query_byte_q[mul_slot_i.ctx][mul_slot_i.head][dim_index(KV_FP8, mul_slot_i.grp, k)] <=
+              load_elem_q[k];
         end
       end
     end

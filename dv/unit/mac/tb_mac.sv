@@ -1512,6 +1512,36 @@ module tb_mac;
     end
     $display("phase slices: %0d sent, %0d errors", sent, errors);
 
+    // Query slices loaded under formats of both layouts, then scored in the last format. The
+    // first format loads the whole query and each later one a few slices of it.
+    begin
+      elk_kv_fmt_e orders[$][$];
+      int          errors_before;
+      errors_before = errors;
+      orders = '{
+          '{KV_BF16, KV_FP8},
+          '{KV_FP8, KV_BF16},
+          '{KV_BF16, KV_INT8},
+          '{KV_INT8, KV_BF16, KV_FP8}
+      };
+      foreach (orders[i]) begin
+        int ctx;
+        ctx = i % NUM_CTX;
+        set_up(ctx, orders[i][0]);
+        do_qk(ctx, orders[i][0], 4, MODE_NORMAL);
+        for (int f = 1; f < orders[i].size(); f++) begin
+          ctx_fmt[ctx] = orders[i][f];
+          do_qload(ctx, orders[i][f], 3, 1, MODE_NORMAL);
+          do_qload(ctx, orders[i][f], QUERY_SLICES - 3 - f, 2, MODE_NORMAL);
+        end
+        do_qk(ctx, orders[i][$], 4, MODE_NORMAL);
+        do_qk(ctx, orders[i][$], legal_nreg(orders[i][$]), MODE_CANCEL);
+      end
+      drain("query formats");
+      $display("phase query formats: %0d orders, %0d errors", orders.size(),
+               errors - errors_before);
+    end
+
     // Random and extreme operands, grants and late source groups
     aux_pct   = 60;
     wr_pct    = 60;
