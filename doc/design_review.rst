@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, a review of the register, lane-state and translator revision rows R22 to R27, a review of quantize-on-write rows R28 to R31, and a review of the token sums as a pairwise tree row R32. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, a review of the register, lane-state and translator revision rows R22 to R27, a review of quantize-on-write rows R28 to R31, and a review of the token sums as a pairwise tree row R32. Rows R33 to R36 are defects found in the signed-off design by directed cases, each with its input and cause. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -202,3 +202,26 @@ The plan was reviewed against the requirements before design work started, by wo
      - * MAC unit test, two contexts in different formats (three as well in the large build) whose last groups are read 0 to 8 cycles apart in either order, one tree level apart among them, and a flush while the flushed and the surviving context each have a half-summed tree
        * ``mixed_formats``, attention on every context in different formats with R held and then released for all contexts together, so that the last groups of deep and shallow tokens are picked a tree level apart, in both builds
        * ``rand_release``, a BF16 context beside an INT8 or FP8 one in every run, in both builds
+   * - R33
+     - Two rings of one context over the same bytes. A store through ring 1 opened a line of an address for which ring 2 still had an open line. The new line waited for the older one's B response, but the older line stayed open, so a younger store through ring 2 merged into it. That line was written first, and the intermediate store's line then overwrote the younger bytes.
+     - high
+     - A line that is taken closes every open line of its address, in any ring or context, so only the youngest line of an address takes bytes. The assertion ``NoBytesBehindYounger`` checks it.
+     - * ``two_ring_order``, the case above and random overlapping rings of one and several contexts, with every write checked against the store history
+       * scatter unit test, two rings over one line address, also through a ring wrap and with the last store a ``QSCATTER``
+   * - R34
+     - ``QLOAD`` of part of the query under a format of another element size. The lanes placed each slice in the layout of the format current at its load, and the two layouts bring different dimensions to a lane, so slices loaded under the earlier format were read as the wrong dimensions, and the scores were wrong for every head.
+     - high
+     - Each lane keeps the query in both layouts, and every ``QLOAD`` writes both, each query group taken once in each layout. ``QK`` reads the image of its own format.
+     - * ``qload_formats``, slices reloaded under every change of element size, and random slice loads under random formats on every context, bit-exact against the model
+       * MAC unit test, query formats phase
+   * - R35
+     - ``qacceptn_o`` and ``qdeny_o`` were decoded from a two-bit state. A request that found reads outstanding went from ``RUN`` (00) to ``DENIED`` (11), and flops that switch apart pass through ``STOPPED`` (10), a false accept that the SoC power controller samples on its own clock.
+     - high
+     - Each output comes from a flop of its own, loaded from the next state, so no cycle is added.
+     - ``make elab``, a structural check that each of the two ports is driven by a register; ``qchannel`` and the power unit test for the answers and their timing
+   * - R36
+     - A flush withdrew the scatter store's register-file read while it waited for its bank, and ``VrfReadHs`` failed. The register file keeps nothing of a refused read, so the assertion was wrong. Commit's word from rename, issue's dispatch from commit and the ALU's register-file write had the same fault, or an exemption wider than the withdrawal.
+     - low
+     - A handshake assertion (``ELK_ASSERT_HS_DROP``) that lets the valid fall only on a flush of the held request's context, where the receiver keeps no state.
+     - * ``flush_store_read``, rounds of work, a bounds trap and stores of written registers, and an imprecise read error meeting the stores
+       * scatter unit test, a flushed store's read held without ready

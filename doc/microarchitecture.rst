@@ -524,6 +524,8 @@ When events meet, commit follows these rules:
 
 A bus error is imprecise by nature. A lane-state instruction that ``safe_inum`` had already let start is discarded by the flush like any other uncommitted instruction, but its effect on the lane state is not undone.
 
+A flush may withdraw a request that is waiting for ready only where the receiver keeps no state for a refused request. Rename's word to commit, commit's dispatch to issue and the scatter store's register-file read fall in the flush cycle of their context, and the ALU's register-file write one cycle after it. The handshake assertions of those ports allow exactly that withdrawal, and hold the payload still in every other case.
+
 Issue queues
 ------------
 
@@ -883,8 +885,8 @@ Ring addresses and combining lines
 - The merge reads one group of the oldest committed store every two cycles, or three when the group straddles two lines. A group at ring offset ``o`` goes to line ``base + (o & ~63)`` and, if it runs past that line, to the next line, which is ``base`` when the ring ends there. Both line addresses are formed in the stage before the data, so a piece leaves with its address in a register. Ring base and size are multiples of 64, which makes the ring end a line boundary, and a store that runs past it is split into a line at the end and a line at the base.
 - There are eight lines of 64 bytes with a byte mask. They are flops rather than RAM, because bytes are merged under a mask. ``AWID`` is the line index.
 - Each ring of each context has at most one open line. The bytes of a committed store merge into it when the addresses match, and otherwise take a new line and close the old one. A line only ever holds committed bytes, all from one context.
-- A line closes when it is full, when the next store of its ring moves on to another line, in the cycle after a gather's probe hits it, when a fence of its context is the oldest instruction and the context has no store left to merge, on ``quiesce_i``, after ``IDLE_CLOSE`` (64) cycles without a merge, or when a store finds no free line, in which case every open line closes.
-- A new line records the busy lines with the same address and is not written before they are acknowledged. One line address therefore never has two writes outstanding, and stores to the same bytes reach memory in commit order.
+- A line closes when it is full, when the next store of its ring moves on to another line, in the cycle after a gather's probe hits it, when a new line of its address is taken, when a fence of its context is the oldest instruction and the context has no store left to merge, on ``quiesce_i``, after ``IDLE_CLOSE`` (64) cycles without a merge, or when a store finds no free line, in which case every open line closes.
+- A new line records the busy lines with the same address and is not written before they are acknowledged. It also closes every open line of its address, in any ring or context, because bytes merged later into an older line would be written first and then overwritten by the new one. Only the youngest line of an address takes bytes, so one line address never has two writes outstanding, and stores to the same bytes reach memory in commit order.
 - The probe compares each busy line of the context for equality with the burst's first line address plus 0 to ``PROBE_SPAN`` lines (3 on the large build, 1 on the small one), limited by the burst's length. The hits are registered and go back to the gather unit as ``probe_lines``. The same registered hits close the lines, so a probed line takes the bytes of the probe cycle and no more, as if it had closed in that cycle.
 - Each line is one burst of ``64 / GB`` beats with ``WSTRB`` from its byte mask. The beats leave through a W output register, which loads whenever it is empty or its beat is taken. A line's bytes stay until its B response, which comes only after its last beat has left the register. ``BREADY`` rises one cycle after reset. A B error reports ``wr_err`` one cycle later with the line's context and address.
 
@@ -1008,7 +1010,7 @@ Lane ``i`` takes bytes ``4i`` to ``4i+3`` of every group. Group ``g`` of a token
      - ``g*GB + 4i + k``
      - row ``g``, position ``k``
 
-Either way a lane holds ``128 / NUM_LANES`` dimensions of each head (8 in the large build, 32 in the small one), as ``R = 128 / GB`` rows of four positions (2 rows in the large build, 8 in the small one). For each context and head a lane keeps that many BF16 query values and FP32 accumulators. A row of one context holds the four positions of all eight heads, 1,024 bits of accumulators, and is what a step reads and writes. The BF16 layout puts consecutive groups in different rows, so that in every format a token's groups sweep the rows in order (once in FP8 and INT8, twice in BF16), and a context never writes one row in two consecutive steps. The query layout follows the format recorded at ``QLOAD`` and the accumulator layout the format recorded at ``ACCCLR``. ``QK`` and ``PV`` take their format from the instruction, and an assertion checks that it equals the recorded one.
+Either way a lane holds ``128 / NUM_LANES`` dimensions of each head (8 in the large build, 32 in the small one), as ``R = 128 / GB`` rows of four positions (2 rows in the large build, 8 in the small one). For each context and head a lane keeps that many BF16 query values and FP32 accumulators. A row of one context holds the four positions of all eight heads, 1,024 bits of accumulators, and is what a step reads and writes. The BF16 layout puts consecutive groups in different rows, so that in every format a token's groups sweep the rows in order (once in FP8 and INT8, twice in BF16), and a context never writes one row in two consecutive steps. The two layouts bring different dimensions to a lane, so a lane keeps each context's query twice, once in the BF16 layout and once in the 8-bit layout that FP8 and INT8 share. Every ``QLOAD`` writes both whatever its format, and a ``QK`` reads the image of its own format, so the scores do not depend on the formats under which the slices were loaded. The accumulator layout follows the format recorded at ``ACCCLR``. ``QK`` and ``PV`` take their format from the instruction, and an assertion checks that it equals the recorded one.
 
 .. list-table::
    :header-rows: 1
@@ -1016,9 +1018,9 @@ Either way a lane holds ``128 / NUM_LANES`` dimensions of each head (8 in the la
    * - State of one lane
      - Large
      - Small
-   * - Query, all contexts
-     - 4,096 bits
+   * - Query, all contexts, both layouts
      - 8,192 bits
+     - 16,384 bits
    * - Accumulators, all contexts
      - 8,192 bits
      - 16,384 bits
@@ -1026,14 +1028,14 @@ Either way a lane holds ``128 / NUM_LANES`` dimensions of each head (8 in the la
      - 8
      - 16
 
-``QLOAD`` and ``ACCRD`` move a run of one head's dimensions. A query group carries ``GB/2`` BF16 values, which in the BF16 layout go to elements 2i and 2i+1 of each lane and in the 8-bit layout to half of the lanes, four each. The unpack stage does this placement, and a lane writes only its own slots. An ``ACCRD`` group carries ``GB/4`` FP32 values. Each lane presents the four (8-bit layout) or two (BF16 layout) accumulators of the addressed head and slot group, and the readout crossbar picks output element ``p`` from lane ``(off + p) / W``, where ``off`` is the offset of the run inside the lane span and ``W`` is 4 or 2. The register image is therefore in dimension order whatever the lane layout.
+``QLOAD`` and ``ACCRD`` move a run of one head's dimensions. A query group carries ``GB/2`` BF16 values, which in the BF16 layout go to elements 2i and 2i+1 of each lane and in the 8-bit layout to half of the lanes, four each. Each query group is taken twice, first placed in the BF16 layout and then in the 8-bit one. The unpack stage does this placement, and a lane writes only its own slots of the image of the step's layout. An ``ACCRD`` group carries ``GB/4`` FP32 values. Each lane presents the four (8-bit layout) or two (BF16 layout) accumulators of the addressed head and slot group, and the readout crossbar picks output element ``p`` from lane ``(off + p) / W``, where ``off`` is the offset of the run inside the lane span and ``W`` is 4 or 2. The register image is therefore in dimension order whatever the lane layout.
 
 Stream slots
 ~~~~~~~~~~~~
 
 A context's slot has ``MAC_SLOT_DEPTH`` (4) entries, used as a FIFO. The issue unit sends an instruction on ``mi`` when it holds a credit for the context, and we return one on ``mi_credit_o[c]`` in the cycle after an entry is freed. An entry is freed when its last step is picked, because the step takes its operands along. The instruction records its context's epoch (``epoch_i``) as it enters. A new entry is marked younger than every entry held, in a 16 x 16 age matrix (8 x 8 in the small build).
 
-A step is one KV or query group of ``QK``, ``PV`` or ``QLOAD`` (``4n`` steps), one readout group of ``ACCRD`` (``4n``), or one accumulator row of ``RESCALE`` or ``ACCCLR`` (``R`` steps, rows 0 to ``R - 1``). Steps of one instruction go in register and group order, which is token order and, inside a token, group order. A group that arrives early waits for the ones before it.
+A step is one KV group of ``QK`` or ``PV`` (``4n`` steps), one query group of ``QLOAD`` in one layout (``8n``), one readout group of ``ACCRD`` (``4n``), or one accumulator row of ``RESCALE`` or ``ACCCLR`` (``R`` steps, rows 0 to ``R - 1``). Steps of one instruction go in register and group order, which is token order and, inside a token, group order. A group that arrives early waits for the ones before it.
 
 The pick is register to register. Every cycle each slot looks up the written bits of three groups of its head (the next one, the one after, and the first group of the entry behind the head), each ORed with the register file's write bypass of that cycle. One of them is registered as ``kv_ok``, chosen by whether the slot is picked and whether the step is its last. A slot is eligible when:
 
@@ -1065,9 +1067,9 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - 0
      - step in the issue register, KV request granted
    * - 2
-     - KV data returns, element unpack into the lane input registers, query operands of the step selected and registered
+     - KV data returns, element unpack into the lane input registers (query groups into a register of their own), query operands of the step selected from the image of its format and registered
    * - 3
-     - QK product records (sign, exponent sum, 8x8 significand product) and lane maximum exponent, PV 24 x 8 significand product, ``QLOAD`` writes the query
+     - QK product records (sign, exponent sum, 8x8 significand product) and lane maximum exponent, PV 24 x 8 significand product, ``QLOAD`` writes the query image of its layout
    * - 4
      - PV product rounded to FP32 and placed at its row positions, accumulator row read, QK largest exponent over the lanes
    * - 5
@@ -1628,8 +1630,8 @@ The change removes 41 registers from rename and 81 (large) or 77 (small) from co
    * - MAC lane accumulators (``acc_q``)
      - 4 lanes of 2 x 8 x 32 words of 32 bits (65,536 bits)
      - flops
-   * - MAC lane queries (``query_q``)
-     - 4 lanes of 2 x 8 x 32 words of 16 bits (32,768 bits)
+   * - MAC lane queries (``query_bf16_q``, ``query_byte_q``)
+     - 4 lanes of 2 layouts x 2 x 8 x 32 words of 16 bits (65,536 bits)
      - flops
    * - Scatter store data (``elk_scatter_store``)
      - 16 x 128 bits
@@ -1689,7 +1691,7 @@ RTL causes
 
 The small build is as large as it is for these reasons, each a case for the owner of the unit.
 
-- MAC array, lane state. Each lane now reads and writes one accumulator row a cycle and ``RESCALE`` streams one row a cycle (see MAC array), but the rows and the query stay in flops. The four small lanes hold 98,304 register bits, as many as the sixteen large ones (65,536 accumulator and 32,768 query bits), and each bit also costs a hold multiplexer. The pipeline of the row stages added about 23,000 registers in the small build. The query operands are still selected element by element, 32 reads of the query array a lane, one stage ahead of the multiply. Suggested fix: select one query row of the context a cycle and take the BF16 half from it, as the accumulator read does.
+- MAC array, lane state. Each lane now reads and writes one accumulator row a cycle and ``RESCALE`` streams one row a cycle (see MAC array), but the rows and the query stay in flops. The four small lanes hold 131,072 register bits (65,536 accumulator bits and 65,536 query bits, the query in both layouts), and each bit also costs a hold multiplexer. The pipeline of the row stages added about 23,000 registers in the small build. The query operands are still selected element by element, 32 reads of the query array a lane, one stage ahead of the multiply. Suggested fix: select one query row of the context a cycle and take the BF16 half from it, as the accumulator read does.
 - Register counts that stay whole in the small build. The scheduler keeps 7,808 bits of class queues and the issue queues 8,112 bits of entries in flops (16 entries each of 175, 163 and 169 bits), for two contexts as for four. These are within what the architecture asks and are listed for comparison only.
 
 Timing
