@@ -112,6 +112,10 @@ Tests from the design review
      - R32. Eight rounds of attention on every context at once, each context in its own format, with a BF16 context beside an INT8 or FP8 one in every round (BF16, INT8, FP8 and BF16 or another mix on the large build, BF16 with INT8 and BF16 with FP8 on the small one, each pair in both context orders). A BF16 context runs 64 tokens and the others 128, so every kernel has the same number of KV groups. Each kernel gathers one KV group ahead of its reader, so its ``QK`` waits for the data. R is held until the number of held bursts has not changed for 24 cycles (400 cycles at most), and the held bursts of all contexts are then made ready together, one burst of each context at a time in grant order, and sent with no gaps in random beat order. In each release the first burst of an INT8 or FP8 context is made ready 0, 1, 2, 3, 4 or 6 cycles after those of the BF16 contexts, the offset stepping from round to round. The register-file probe and the register monitor give the pick of every token's last K group. Every result matches the model, the dumps are held to 2^-7 of float64 by ``py-attn``, and the test fails unless a shallow token's last group was picked one tree level (2 cycles) after a deep one's.
    * - ALU beats of the kernel
      - Every attention test counts the lane beats of each softmax block from the words of the program it built (one beat for every ``GB / 4`` elements of ``vl``) and fails a large-build INT8 or FP8 program above 64.
+   * - ``two_ring_order``
+     - Rings 1 and 2 of context 0 share a base, and with ``vl`` 12, ``es = 2`` and B in 2 to 20 cycles, S1 (ring 2, pointer 0x30), S2 (ring 1, pointer 0x34) and S3 (ring 2) overlap by four bytes in turn. Then 24 batches in which every context writes a window of its own through two to four overlapping rings, at random pointers and lengths and random B latency. Memory must end with the youngest store's bytes, and no byte on W may take an older store's value after a younger one's.
+   * - ``flush_store_read``
+     - 2,000 rounds on context 0 at read latency 5 to 60, words offered every cycle. Up to five gathers and ``VADD`` are followed by a gather or ``SGATHER`` that traps on bounds at token 63 (one round in four), or else by a gather that gets ``SLVERR``, and then by one to nine ``SCATTER`` and ``QSCATTER`` of written registers. After ``RESUME`` the words run again from the record. The flush must not break ``VrfReadHs`` or any other assertion, and registers and rings match the model.
 
 Corner cases
 ------------

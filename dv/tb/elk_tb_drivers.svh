@@ -86,6 +86,7 @@ class elk_cmd_driver;
   int gap_pct = 0;
   bit blind;
   int withdraw_pct = 0;
+  int spacing = 1;  // least cycles from one accepted word to the next offer
   int last_ctx;
   bit busy;
 
@@ -111,6 +112,7 @@ class elk_cmd_driver;
   // offered whatever the ready, through reset too.
   task run();
     int held_ctx;
+    int wait_left = 0;
     vif.cmd_valid <= 0;
     vif.cmd_ctx   <= 0;
     vif.cmd_word  <= 0;
@@ -121,12 +123,14 @@ class elk_cmd_driver;
         void'(pending[held_ctx].pop_front());
         accepted[held_ctx]++;
         busy = 0;
+        wait_left = spacing - 1;
       end
       if (!vif.rst_n && !blind) busy = 0;
       // The port lets a word be withdrawn or moved to another context at any time.
       if (busy && vif.rst_n && $urandom_range(99) < withdraw_pct) busy = 0;
       if (busy && pending[held_ctx].size() == 0) busy = 0;
-      if (!busy && (blind || $urandom_range(99) >= gap_pct)) begin
+      if (!busy && wait_left > 0) wait_left--;
+      else if (!busy && (blind || $urandom_range(99) >= gap_pct)) begin
         for (int i = 1; i <= NUM_CTX; i++) begin
           int c = (last_ctx + i) % NUM_CTX;
           if (pending[c].size() != 0 && (blind || (vif.rst_n && vif.cmd_ready[c]))) begin

@@ -47,6 +47,8 @@ package elk_tb_pkg;
   `include "elk_test_release.svh"
   `include "elk_test_qscatter.svh"
   `include "elk_test_mixed.svh"
+  `include "elk_test_two_ring_order.svh"
+  `include "elk_test_flush_store_read.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -175,6 +177,14 @@ package elk_tb_pkg;
       end
       "large_tables": begin
         elk_test_large_tables test = new(env, name, 4);
+        return test;
+      end
+      "two_ring_order": begin
+        elk_test_two_ring_order test = new(env);
+        return test;
+      end
+      "flush_store_read": begin
+        elk_test_flush_store_read test = new(env);
         return test;
       end
       "rob_full", "store_strict", "flush_every_tag", "fault_mid_gather": begin
