@@ -114,6 +114,10 @@ Tests from the design review
      - The whole query image is loaded under BF16 and slice 3 again with the same bytes under FP8 E4M3, then the same from FP8 to BF16 and from BF16 to INT8, each followed by a ``QK`` of one K group of up to four tokens in the new format, scattered to a ring. Every context then runs six rounds, the first loading the image in chunks of one to four slices in random order, and each reloading one to five chunks with the bytes they hold or with new values, every ``QLOAD`` under a random format, before a ``QK`` and often a ``PV`` in the last format. Every score must match the model bit for bit, and the model's scores must equal those of the loaded bytes, because the image is BF16 whatever the format of each load.
    * - ALU beats of the kernel
      - Every attention test counts the lane beats of each softmax block from the words of the program it built (one beat for every ``GB / 4`` elements of ``vl``) and fails a large-build INT8 or FP8 program above 64.
+   * - ``two_ring_order``
+     - Rings 1 and 2 of context 0 share a base, and with ``vl`` 12, ``es = 2`` and B in 2 to 20 cycles, S1 (ring 2, pointer 0x30), S2 (ring 1, pointer 0x34) and S3 (ring 2) overlap by four bytes in turn. Then 24 batches in which every context writes a window of its own through two to four overlapping rings, at random pointers and lengths and random B latency. Memory must end with the youngest store's bytes, and no byte on W may take an older store's value after a younger one's.
+   * - ``flush_store_read``
+     - 2,000 rounds on context 0 at read latency 5 to 60, words offered every cycle. Up to five gathers and ``VADD`` are followed by a gather or ``SGATHER`` that traps on bounds at token 63 (one round in four), or else by a gather that gets ``SLVERR``, and then by one to nine ``SCATTER`` and ``QSCATTER`` of written registers. After ``RESUME`` the words run again from the record. The flush must not break ``VrfReadHs`` or any other assertion, and registers and rings match the model.
 
 Corner cases
 ------------
