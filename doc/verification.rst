@@ -316,6 +316,12 @@ Each test runs on fixed seeds, the large build first and then the small one.
      - Ring wraps inside an output group at every offset, odd lengths and pointers, a read back by ``GATHER``, the illegal ``vl`` and format values and every ring misalignment
    * - ``mixed_formats``
      - Review row R32. Attention on every context at once in different KV formats, over eight rounds, with R held and then released for all contexts together so that the last groups of BF16 tokens and of INT8 or FP8 tokens are picked a few cycles apart. Bit-exact against the model and within 2^-7 of float64. Fails unless a shallow token's last group was picked one tree level (2 cycles) after a deep one's
+   * - ``two_ring_order``
+     - Review row R33. Stores of one context through overlapping rings on the same bytes, a directed case and random batches on every context. Memory ends with the youngest store's bytes, and a monitor on AW and W fails any byte written with an older store's value after a younger one's
+   * - ``qload_formats``
+     - Review row R34. Query slices loaded again under a format of another element size, directed and in random rounds on every context, then ``QK`` and ``PV`` bit-exact against the model
+   * - ``flush_store_read``
+     - Review row R36. Bounds traps and read errors whose flushes meet stores waiting for their register-file reads, over 2,000 rounds, with every assertion on and registers and rings against the model
 
 Status
 ------
