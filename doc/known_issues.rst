@@ -12,7 +12,10 @@ Failing tests and missed targets
 Weaknesses and open points
 --------------------------
 
-- The large build meets 360 MHz by 20 ps by the layout estimate (``make synth``), and whole-block runs of nearly the same RTL have moved by up to 80 ps from one run to the next, so a small change elsewhere in the block can turn the estimate negative again. Under an ideal clock, which is information only, the vector ALU's adder (-207.2 ps), commit (-188.4 ps), the scheduler (-149.6 ps) and the translator (-110.2 ps) fail.
+- The large build meets 360 MHz by 15 ps by the layout estimate (``make synth``), and whole-block runs of nearly the same RTL have moved by up to 80 ps from one run to the next, so a small change elsewhere in the block can turn the estimate negative again. Under an ideal clock, which is information only, the scheduler's table (-268.2 ps), the front end's queue heads (-175.1 ps), the vector ALU (-146.1 ps), the gather unit's read tags (-139.4 ps), the MAC score buffer (-118.4 ps) and the scatter unit's lines (-24.1 ps) fail.
+- Keeping the query in both lane layouts added 4,164 registers to every MAC lane (4,096 of query and 68 of query-load data), 66,624 in the large build and 33,040 in the small one. In ``make synth`` the sixteen large lanes are 2,332,672 cells and 327,918 um2, and the whole large build 3,438,584 cells, 615,613 registers and 512,633 um2. A ``QLOAD`` also takes ``8n`` steps of the array instead of ``4n``.
+- A line that is taken closes every open line of its address, also one of another context, where the specification leaves the order between contexts free. Two contexts that write one line address in turn therefore lose some write combining.
+- ``flush_store_read`` reaches the withdrawn register-file read only on some seeds. On the design before the assertion was mended it failed on seeds 2 and 3 of the large build and 1 and 3 of the small one, and passed on seed 1 of the large build, which ``make test`` runs. Every hit came in a round with a read error, none in a round with a bounds trap. The scatter unit test sets the case directly in both builds.
 - The two-path adders of the MAC lanes grew the sixteen lanes of the large build from 1,875,968 to 2,151,840 cells and from 269,814 to 300,991 um2 (``make synth``), from the four near differences with their leading-zero counts and the two far sums of every element.
 - The coverage build leaves the four functions of the MAC package's two-path FP32 adder out of line coverage (``dv/coverage.vlt``), because their line points in every element of every lane kept the MAC array's verilation busy for over 25 minutes. The package's other functions get no line points from Verilator in these builds either, so no line of the MAC package is counted in ``make coverage``. ``make formal-fp32_add`` proves the adder for every operand pair, and the other functions are checked only through the results of the unit and top-level tests.
 - ``make elab`` prints one warning in each build, at the power unit's lane enable register, which feeds the boxed clock gate. It is a false alarm of the check (tools notes, Elaboration check).
