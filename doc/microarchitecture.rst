@@ -2315,20 +2315,23 @@ The latest path of the estimate moved between units from run to run as the desig
    * - also with the two-path adder split over the lanes' align and accumulate stages
      - -88
      - a head's reduced group sum (``sum_o``) into the score buffer's token chain (``select_q``)
-   * - also with the token sums as a pairwise tree (present)
+   * - also with the token sums as a pairwise tree
      - +20
      - a MAC lane's element register (``elem_q``) into its product register (``mul_q``)
+   * - also with the query in both lane layouts (present)
+     - +15
+     - a MAC lane's element register (``elem_q``) into its product register (``mul_q``)
 
-On the present design, with the token sums as a tree (see MAC array, Token sums as a tree), ``make synth`` meets the clock by 20 ps by the estimate. It gives 3,254,476 cells, 548,977 of them registers, and 485,281 um2 of cell area, in 5.4 minutes on four threads with a peak of 11.8 GB. The tree adds 17,629 cells and 2,108 registers to the run before it. Under the ideal clock the worst slack is -207.2 ps, and the 2,000 worst endpoints are spread over the vector ALU (288, -207.2 ps, an adder's first stage), commit (43, -188.4 ps), the scheduler (122, -149.6 ps), the translator (801, -110.2 ps), the gather unit (128, -95.8 ps), the MAC lanes (338, -69.8 ps) and the scatter unit (2, -64.5 ps). No endpoint of the score buffer is among them. The runs before it are described below.
+On the present design, with the query in both lane layouts (see MAC array, Lane layout), ``make synth`` meets the clock by 15 ps by the estimate. It gives 3,438,584 cells, 615,613 of them registers, and 512,633 um2 of cell area, in about 6 minutes on six threads. The sixteen MAC lanes take 2,332,672 cells and 396,304 registers of it. Under the ideal clock the worst slack is -268.2 ps, and the 2,000 worst endpoints are spread over the front end (304, -175.1 ps, a command queue head), the vector ALU (286, -146.1 ps), the gather unit (128, -139.4 ps), the MAC array (111, -118.4 ps, the score buffer), the scheduler (106, -268.2 ps, the table's ``hp_sent_q``) and the scatter unit (71, -24.1 ps). The design with the token sums as a tree met the clock by 20 ps with 3,254,476 cells, 548,977 of them registers, and 485,281 um2 of cell area, in 5.4 minutes on four threads with a peak of 11.8 GB. The tree adds 17,629 cells and 2,108 registers to the run before it. Under the ideal clock its worst slack was -207.2 ps, and its 2,000 worst endpoints were spread over the vector ALU (288, -207.2 ps, an adder's first stage), commit (43, -188.4 ps), the scheduler (122, -149.6 ps), the translator (801, -110.2 ps), the gather unit (128, -95.8 ps), the MAC lanes (338, -69.8 ps) and the scatter unit (2, -64.5 ps). No endpoint of the score buffer is among them. The runs before it are described below.
 
 Each of the first ten paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, the lanes' accumulate stage, see Accumulate stage, and the chain itself, see MAC array, Token sums as a tree), and each run but the last found another. On the design before the tree ``make synth`` gave 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders added 275,740 cells to the run before them. The estimate missed the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints were in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The score buffer synthesized alone had -128 ps on the chain under the ideal clock, against -330.0 ps in the whole block (see Token chain adder), so the whole-block run did not build the chain as short as synthesis can. In the synthesized netlist of the small build the chain's latest path ran through 20 full adders in series from ``sum_o`` in its first 1.4 ns, a ripple carry that synthesis built for one of the plain subtractions of the adder's first half (the exponent differences and the near differences), where the far sums use the package's prefix adder (``prefix_add``). Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
 
-The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 113 ps by its estimate, from a front-end counter's low bit into its top bit, and by 295.4 ps under an ideal clock. The layout repairs both (see Layout of the small build).
+The synthesis of ``make pnr`` of the whole small build on the design of the present layout meets the clock by 4 ps by its estimate and misses it by 331.7 ps under an ideal clock. The layout repairs the latter (see Layout of the small build).
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. At 45% utilization of the synthesized cells the die is 623 um square. Synthesis keeps the units, the MAC and ALU lanes (``elk_mac_lane``, ``elk_valu_lane``) and rename's free list and reader counts (``elk_preg_free_list``, ``elk_rename_readers``) as modules, and the layout keeps them too (``OPENROAD_HIERARCHICAL``), with the module ports left as they are, so that the routed netlist can be proved equal to the RTL one unit at a time. The netlist holds ten register-file macros.
+``make pnr`` lays out the small build whole from ``syn/config.mk`` and ``syn/elk_vpu.sdc``. At 45% utilization of the synthesized cells the die is 674 um square. Synthesis keeps the units, the MAC and ALU lanes (``elk_mac_lane``, ``elk_valu_lane``) and rename's free list and reader counts (``elk_preg_free_list``, ``elk_rename_readers``) as modules, and the layout keeps them too (``OPENROAD_HIERARCHICAL``), with the module ports left as they are, so that the routed netlist can be proved equal to the RTL one unit at a time. The netlist holds ten register-file macros.
 
 .. list-table::
    :header-rows: 1
@@ -2343,17 +2346,17 @@ Layout of the small build
      - 2
      - ``u_gather.u_tags.u_rrob``, the two halves of the read reorder buffer
 
-Every signal pin of these macros sits on M4 along one long edge, 210 pins in 32 um on a ``fakeregfile_128x64``. ``syn/macro_place.tcl``, which the flow runs as ``MACRO_PLACEMENT_TCL``, stacks the macros in one column on the left edge of the core, in the order of their names from the reorder buffer at the bottom to bank 3 at the top. They are 12 um apart and the column is centred on the edge (93 um to 526 um). Each macro is mirrored (``MY``) so that its pins face the core, and the script stops if they do not. The rows are cut back 12 um in front of the pins and 2 um above and below each macro (``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y``), and a hard placement blockage covers the same area, so the router fans the pins out where no standard cell or tap sits. No port is placed on the left edge.
+Every signal pin of these macros sits on M4 along one long edge, 210 pins in 32 um on a ``fakeregfile_128x64``. ``syn/macro_place.tcl``, which the flow runs as ``MACRO_PLACEMENT_TCL``, stacks the macros in one column on the left edge of the core, in the order of their names from the reorder buffer at the bottom to bank 3 at the top. They are 12 um apart and the column is centred on the edge. Each macro is mirrored (``MY``) so that its pins face the core, and the script stops if they do not. The rows are cut back 12 um in front of the pins and 2 um above and below each macro (``MACRO_ROWS_HALO_X``, ``MACRO_ROWS_HALO_Y``), and a hard placement blockage covers the same area, so the router fans the pins out where no standard cell or tap sits. No port is placed on the left edge.
 
 This floorplan replaces the automatic macro placer, which packed the eight bank macros into three columns 0.7 um apart. Up to 636 pins of a column then faced the back of the next column across a 10 um channel, and the router left 1,199 violations there (229 with 2 um halos). Note that the blockage must stay inside the rows' halo, because the cut rows end in fixed endcaps and a fixed cell under a hard blockage fails detailed placement.
 
-Global placement runs without its timing and routability modes (``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``). With them the placer grew past 10 GB and was stopped for lack of memory three times on the machine the layout shares. Timing is repaired from placement on. Detailed routing peaked at 15.0 GB in the present layout.
+Global placement runs without its timing and routability modes (``GPL_TIMING_DRIVEN``, ``GPL_ROUTABILITY_DRIVEN``). With them the placer grew past 10 GB and was stopped for lack of memory three times on the machine the layout shares. Timing is repaired from placement on. Detailed routing peaked at 15.9 GB in the present layout.
 
 The ports are timed against ``port_clk``, a clock of the same period whose source latency of 450 ps stands for the SoC's tree to the registers beside the block (see Ports in the specification). The layout's tree reaches the block's registers after about 450 ps at the fast corner and about 620 ps at the slow one. Before this, the port delays were counted from the clock at ``clk_i``, and hold repair padded every input path by the whole insertion delay, which cost the slow corner its setup on ``psel_i``. Hold repair also aims 10 ps past the requirement (``HOLD_SLACK_MARGIN``), because extraction took up to 6 ps from paths it had left just met.
 
 The estimates of placement, clock tree synthesis and global routing now use the extraction rules of the final step, where they used the platform's layer values alone (see Tools, Layout). With the layer values the estimate put the fast-corner clock tree later than extraction did. A path between two registers loses only the change in skew, but an output is timed against the fixed latency of ``port_clk`` and loses the whole shift. Hold repair of the last layout therefore found every endpoint met by its margin after global routing (+10.0 ps in the table below), left the outputs alone, and extraction found them short. A macro pin fed by a long wire lost a few picoseconds in the same way. The requirement, the uncertainty and the port delays are unchanged. With the extraction rules, hold repair after clock tree synthesis found 1,363 failing endpoints, down to -119.3 ps, among them outputs such as ``m_axi_bready_o`` and the data pins of the register-file macros, and padded all of them.
 
-The present layout ran on the design with the token sums as a tree, quantize-on-write, rename's identical count modules and the lanes' two-path adders. Its synthesis gives 1,295,103 cells, 244,655 of them registers, in 188,952 um2 of cell area, and misses the clock by 113 ps by its estimate, from a front-end counter's low bit into its top bit, and by 295.4 ps under an ideal clock before repair. Setup timing is below (``make pnr``, slow corner, and ``make pnr-report`` for the last row).
+The present layout ran on the design with the query in both lane layouts, the Q-channel answers from registers and a new combining line closing every open line of its address. Its synthesis gives 1,403,835 cells, 277,684 of them registers, in 203,021 um2 of cell area, and meets the clock by 4 ps by its estimate and misses it by 331.7 ps under an ideal clock before repair. Setup timing is below (``make pnr``, slow corner, and ``make pnr-report`` for the last row).
 
 .. list-table::
    :header-rows: 1
@@ -2362,18 +2365,18 @@ The present layout ran on the design with the token sums as a tree, quantize-on-
      - Worst setup slack (ps)
      - Worst endpoint
    * - Synthesis, ideal clock
-     - -295.4
+     - -331.7
      - before repair
    * - Clock tree, after repair
-     - +206.0
-     - ``u_mac/u_out.rd_fifo_q``, from the reset synchronizer
+     - +45.5
+     - ``u_qos/u_table.weight_q``, from the reset synchronizer
    * - Global route, after repair
-     - +280.5
-     - ``u_mac/u_ctrl.entry_q``, from the reset synchronizer
+     - +159.1
+     - ``u_mac/g_lane[1].u_lane/fwd_align_q``, from the reset synchronizer
    * - Routed, extracted (sign-off)
-     - +228.9
+     - +162.3
      - the slow corner
 
-At sign-off hold has +12.9 ps at the slow corner and +9.3 ps at the fast one, and setup has +388.6 ps at the fast corner. The router connected all 1,445,627 nets with no DRC violation, and the flow wrote the SPEF and the GDS. The clock net has 243,775 sinks and the tree 9,648 buffers. Hold repair found 1,909 failing endpoints after clock tree synthesis and added 4,170 buffers there and 10,997 after global routing. The block ends at 198,542 um2 of cells, 48% of the core. The flow took 1,949 s on 6 cores, with peaks of 15.1 GB in clock tree synthesis and 15.0 GB in detailed routing.
+At sign-off hold has +23.9 ps at the slow corner and +8.1 ps at the fast one, and setup has +314.1 ps at the fast corner. The router connected all 1,540,958 nets with no DRC violation, and the flow wrote the SPEF and the GDS. Hold repair found 1,204 failing endpoints after clock tree synthesis and added 2,844 buffers there. The block ends at 211,981 um2 of cells, 47% of the core. ``make pnr`` took 27 minutes on 6 cores, synthesis included, with peaks of 14.1 GB in clock tree synthesis and 15.9 GB in detailed routing.
 
-The layout before this one, of the design with the token chain's one-cycle adder, routed 1,386,189 nets with +225.7 ps of setup at the slow corner and +8.3 ps of hold at the fast one. Earlier layouts routed 1,279,883 nets (before quantize-on-write, +124.4 ps and +8.5 ps) and 1,299,302 nets (before the two-path adders, +250.5 ps and +8.5 ps), and 1,285,920 nets before the front end's queue head registers (+169.7 ps and +3.8 ps), where extraction took up to 6.2 ps from the margin of 10 ps at the fast corner.
+The layout before this one, of the design with the token sums as a tree, routed 1,445,627 nets with +228.9 ps of setup at the slow corner and +9.3 ps of hold at the fast one. Earlier layouts routed 1,386,189 nets (with the token chain's one-cycle adder, +225.7 ps and +8.3 ps), 1,279,883 nets (before quantize-on-write, +124.4 ps and +8.5 ps) and 1,299,302 nets (before the two-path adders, +250.5 ps and +8.5 ps), and 1,285,920 nets before the front end's queue head registers (+169.7 ps and +3.8 ps), where extraction took up to 6.2 ps from the margin of 10 ps at the fast corner.
