@@ -20,6 +20,12 @@ class elk_write_history;
     vif = env.vif;
   endfunction
 
+  // The push is done here, in the class, because Verilator's C++ reaches a queue inside an
+  // associative array of another object only for reading.
+  function void record(longint unsigned addr, bit [7:0] value);
+    values[addr].push_back(value);
+  endfunction
+
   task run();
     forever begin
       @(posedge vif.clk);
@@ -104,7 +110,7 @@ class elk_test_two_ring_order extends elk_test;
     end
     for (int k = 0; k < count; k++) begin
       longint unsigned addr = base + (wptr + k) % size;
-      history.values[addr].push_back(env.model.mem.read_byte(addr));
+      history.record(addr, env.model.mem.read_byte(addr));
     end
   endfunction
 
