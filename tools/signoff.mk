@@ -22,10 +22,13 @@ EQUIV_UNITS_RUN = EQUIV_JOBS=$(EQUIV_JOBS) tools/equiv_units.sh
 # the reset synchronizer's last stage, which drives the units' reset pins, "has no partner of its
 # own in the golden", although the reference holds the same two-stage synchronizer.
 EQUIV_TOP_BOXES = $(subst $(space),$(comma),$(strip $(UNITS)))
+
+# A MAC lane copy with both query layouts took 1,058 s, and another gave no answer in 1,200 s
+# with three checks and other work on the machine, so the lanes get 2,400 s.
 EQUIV_UNITS = $(foreach unit,$(filter-out elk_rename elk_mac elk_valu elk_xlate,$(UNITS)),$(unit):600) \
   elk_rename:600:elk_preg_free_list,elk_rename_readers elk_preg_free_list:600 elk_rename_readers:600 \
   elk_valu_lane:600 elk_valu:600:elk_valu_lane elk_vpu:600:$(EQUIV_TOP_BOXES):EQUIV_CONTROL_RULE=off \
-  elk_mac:1200:elk_mac_lane elk_xlate:1200 elk_mac_lane:1200
+  elk_mac:1200:elk_mac_lane elk_xlate:1200 elk_mac_lane:2400
 space := $(subst ,, )
 comma := ,
 
