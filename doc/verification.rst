@@ -605,7 +605,7 @@ An input bit of a box is tied only where the box's own module in the same netlis
 
 The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
-The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check ran on two threads within 5 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator, three checks side by side (``EQUIV_JOBS``). On the present layout the 102 checks took 17 minutes with no layout or synthesis beside them, only the netlist's smoke test and reset check and the protocol models. The second column is the layout before the tree, with the token chain's one-cycle adder, whose 102 checks took 22 minutes, the last half of them beside a continuous-integration run. Rename, which gave no answer in 3,000 s while its counts were flat in it, is proved in seconds with them as boxes.
+The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check of the run stayed within 3 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator, three checks side by side (``EQUIV_JOBS``), beside a ``.ci/run`` on the same machine. The first MAC lane copy of the present layout gave no answer in 1,200 s, and the same check alone with a budget of 3,600 s proved it equal. The lanes now get 2,400 s in ``make signoff-equiv-units``, which has not been run again with that budget.
 
 .. list-table::
    :header-rows: 1
@@ -613,58 +613,58 @@ The table gives each module's result, with the seconds of its step and the peak 
 
    * - Module
      - Routed netlist of the present layout (``make signoff-equiv-units``)
-     - Routed netlist of the layout before the tree
+     - Routed netlist of the layout before the two query layouts
    * - ``elk_frontend``
+     - equal, 21 s, 615 MB
      - equal, 30 s, 647 MB
-     - equal, 24 s, 649 MB
    * - ``elk_rename``, free list and counts as boxes
+     - equal, 10 s, 288 MB
      - equal, 13 s, 289 MB
-     - equal, 9 s, 324 MB
    * - ``elk_preg_free_list``
+     - equal, 12 s, 280 MB
      - equal, 14 s, 265 MB
-     - equal, 9 s, 275 MB
    * - ``elk_rename_readers``, 80 copies
+     - equal, 5 to 10 s, 140 to 177 MB
      - equal, 7 to 9 s, 135 to 171 MB
-     - equal, 5 to 10 s, 134 to 172 MB
    * - ``elk_commit``
+     - equal, 88 s, 1,002 MB
      - equal, 120 s, 988 MB
-     - equal, 95 s, 960 MB
    * - ``elk_issue``
+     - equal, 20 s, 677 MB
      - equal, 36 s, 750 MB
-     - equal, 25 s, 742 MB
    * - ``elk_gather``
+     - equal, 31 s, 591 MB
      - equal, 49 s, 733 MB
-     - equal, 36 s, 718 MB
    * - ``elk_qos``
+     - equal, 108 s, 1,277 MB
      - equal, 181 s, 1,226 MB
-     - equal, 132 s, 1,211 MB
    * - ``elk_scatter``
+     - equal, 49 s, 906 MB
      - equal, 62 s, 926 MB
-     - equal, 42 s, 898 MB
    * - ``elk_vrf``
+     - equal, 9 s, 233 MB
      - equal, 11 s, 241 MB
-     - equal, 7 s, 227 MB
    * - ``elk_power``
+     - equal, 6 s, 146 MB
      - equal, 9 s, 167 MB
-     - equal, 6 s, 172 MB
    * - ``elk_valu_lane``, four copies
+     - equal, 21 to 23 s, 392 to 417 MB
      - equal, 24 to 25 s, 379 to 408 MB
-     - equal, 23 to 24 s, 365 to 396 MB
    * - ``elk_mac_lane``, four copies
+     - three equal, 370 to 1,058 s, 2,039 to 2,998 MB; the first copy no answer in its 1,200 s, then equal alone with 3,600 s, 740 s, 5,441 MB
      - equal, 164 to 328 s, 1,822 to 2,211 MB
-     - equal, 315 to 501 s, 1,686 to 2,083 MB
    * - ``elk_mac``, lanes as boxes
+     - equal, 577 s, 1,640 MB
      - equal, 169 s, 1,628 MB
-     - equal, 540 s, 1,321 MB
    * - ``elk_xlate``
+     - equal, 596 s, 1,206 MB
      - equal, 337 s, 1,282 MB
-     - equal, 621 s, 1,283 MB
    * - ``elk_valu``, lanes as boxes
+     - equal, 40 s, 930 MB
      - equal, 56 s, 857 MB
-     - equal, 116 s, 867 MB
    * - ``elk_vpu``, units as boxes
+     - equal with the control rule off, 12 s, 175 MB
      - equal with the control rule off, 17 s, 172 MB
-     - equal with the control rule off, 14 s, 173 MB
 
 The MAC array and the top were refused on the routed netlist before box inputs were tied. The vector ALU's check found no relation between the registers of the two designs, and the checker named 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. We split that proof on a netlist of the vector ALU alone that also kept its slot, pick, beat, reduce and output stages as modules. Each stage, and the ALU's own logic with all of them as boxes, was proved equal, except the output stage (``elk_valu_out``), which gave no answer. That stage read its tag and write queues of 19 entries past their end, which the reference takes as unknown and the netlist as some fixed value, and the checker found no relation between the registers of the two. Those reads are now defined for every index code, and on the same kind of netlist both the output stage alone and the vector ALU with only its lanes as boxes are proved equal. On the present layout, which has that change, the MAC array, the top and the vector ALU are proved equal.
 
