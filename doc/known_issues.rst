@@ -6,7 +6,6 @@ This is the one list of failing tests, missed targets, features not yet built an
 Failing tests and missed targets
 --------------------------------
 
-- ``.ci/run`` takes too long. On a clean clone of the present design with an empty home folder it passed in 2,791 s (47 minutes) against the thirty minutes it must stay within, at 9.3 GB of used memory. The scheduler's proof with every weight (``qos_weights``) ran for 28 minutes beside lint, test and mutants, which themselves took about twice as long as in the earlier runs of 24 to 29 minutes, and coverage (1,114 s) starts only after it. The same proof alone took 598 s on that machine after the run, against 203 s in the earlier measurement, so most of the slowdown is the machine's, but the run has not been shown under thirty minutes, so release 1.0 is not named (the verification notes, Continuous integration).
 - ``commit_and_flush_same_cycle`` fails on both builds. Over 24 read-error latencies from 30 to 283 cycles no gather committed in its context's flush cycle. The commit unit never flushes a context in the cycle its commit event is on the outputs (microarchitecture, Traps and flushes), so the case cannot be reached at the top level. The gather unit testbench sets the cycle itself, and there the case and ``cmt_grant_same_cycle`` pass (``make unit-gather-large``, ``make unit-gather-small``).
 
 Weaknesses and open points

@@ -51,7 +51,7 @@ Elkhorn-VPU is an out-of-order vector unit for language-model decode attention. 
 - Quantize-on-write: `QSCATTER` converts BF16 tokens to INT8 or FP8 E4M3 on their way to the ring, at the source read rate, and counts saturated elements at commit.
 - Credit-aware weighted fair queueing over bytes, and a two-level arbitration table mode.
 - Precise traps on block-table fault, bounds, ring misalignment and illegal instructions, imprecise bus errors, and restart by instruction number.
-- Lane-group clock enables, idle retention requests and an AMBA Q-channel.
+- Lane-group clock enables, idle retention requests and an AMBA Q-channel whose answers leave from registers of their own.
 
 The specification is [doc/interface.rst](doc/interface.rst), the inside of the block is described in [doc/microarchitecture.rst](doc/microarchitecture.rst), and the testbench in [doc/verification.rst](doc/verification.rst). Tool versions and which tool runs each step are in [tools/README.rst](tools/README.rst). Open problems are listed in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -71,27 +71,27 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 make signoff-equiv-units   # equivalence of the routed netlist one unit at a time (outside CI)
 ```
 
-`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone of a7258f3 with an empty home folder it passed in 47 minutes on eight cores, with at most 9.3 GB of the machine's memory in use, which is past the thirty minutes it is meant to take ([doc/verification.rst](doc/verification.rst), Continuous integration, and [doc/known_issues.rst](doc/known_issues.rst)).
+`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone of 20d47b4 with an empty home folder it passed in 27 minutes on eight cores, with at most 7.9 GB of the machine's memory in use ([doc/verification.rst](doc/verification.rst), Continuous integration).
 
 ## Measured results
 
-Every unit of the architecture is in both builds, quantize-on-write included. The large build meets its clock by the layout estimate, and the small build's layout meets setup and hold at both corners with its routed netlist proved equal to the RTL module by module. Release 1.0 is not yet named, because its continuous-integration run took 47 minutes against the thirty it must stay within ([doc/known_issues.rst](doc/known_issues.rst)). Synthesis, layout and netlist sign-off ran on commit 26ef54d, and the commits after it change no RTL, constraint or script of those steps. The other figures are those of one `.ci/run` on a clean clone of the commit named in the table.
+Every unit of the architecture is in both builds, quantize-on-write included. The large build meets its clock by the layout estimate, and the small build's layout meets setup and hold at both corners with its routed netlist proved equal to the RTL module by module. This is release 1.0. Synthesis ran on commit fa3aa5f and layout and netlist sign-off on 4917e6c, which hold the same RTL, constraints and layout scripts as 20d47b4. The commits after 20d47b4 change documents and the equivalence check's time budget of the MAC lanes only. The other figures are those of one `.ci/run` on a clean clone of 20d47b4.
 
 | Target | Requirement | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.0e-3 to 3.4e-3, BF16 2.3e-3 to 3.1e-3 | `make test` (top-*-attn_*, top-*-mixed_formats, py-attn) | a7258f3 |
-| Quantize-on-write (`QSCATTER`), INT8 and FP8 E4M3 | bytes and saturation count bit-exact to the model; attention over quantized tokens within the specification's bound of float64 | bit-exact; worst head's relative L2 error 1.6e-2 for INT8 (bound 7.0e-2) and 5.8e-2 for FP8 (bound 0.133) | `make test` (top-*-qscatter_*, py-quant, py-qattn) | a7258f3 |
-| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.916 (0.894 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) | a7258f3 |
-| Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) | a7258f3 |
-| Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) | a7258f3 |
-| Q-channel answer | within 64 cycles | accept and deny within 64 | `make test` (top-*-qchannel, unit-power-*) | a7258f3 |
-| Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) | a7258f3 |
-| Line and branch coverage | 90% | 99.3% lines, 97.9% branches; all 133 cover points hit (four functions of the MAC package left out, see the known issues) | `make coverage` | a7258f3 |
-| Mutants | every one caught, at most two waived | 42 rows: 40 killed, 2 waived | `make mutants` | a7258f3 |
-| Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` | a7258f3 |
-| FP32 adder of the lanes and the score buffer (`fp32_add_prepare`, `fp32_add_complete`) | equal to the reference add of the specification's numerics; a value already known passes unchanged | proved for every operand pair and every value | `make formal` (formal-fp32_add) | a7258f3 |
-| Continuous-integration run, clean clone, empty home folder | under thirty minutes and 16 GiB | passed in 47 minutes (missed), 9.3 GB of used memory | `.ci/run` | a7258f3 |
+| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.0e-3 to 3.4e-3, BF16 2.3e-3 to 3.1e-3; query slices loaded under mixed formats bit-exact | `make test` (top-*-attn_*, top-*-mixed_formats, top-*-qload_formats, py-attn) | 20d47b4 |
+| Quantize-on-write (`QSCATTER`), INT8 and FP8 E4M3 | bytes and saturation count bit-exact to the model; attention over quantized tokens within the specification's bound of float64 | bit-exact; worst head's relative L2 error 1.6e-2 for INT8 (bound 7.0e-2) and 5.8e-2 for FP8 (bound 0.133) | `make test` (top-*-qscatter_*, py-quant, py-qattn) | 20d47b4 |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.916 (0.899 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) | 20d47b4 |
+| Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) | 20d47b4 |
+| Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) | 20d47b4 |
+| Q-channel answer | within 64 cycles | accept and deny within 64; `qacceptn_o` and `qdeny_o` driven by registers | `make test` (top-*-qchannel, unit-power-*), `make elab` (elab-qchannel) | 20d47b4 |
+| Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) | 20d47b4 |
+| Line and branch coverage | 90% | 99.3% lines, 97.9% branches; all 133 cover points hit (four functions of the MAC package left out, see the known issues) | `make coverage` | 20d47b4 |
+| Mutants | every one caught, at most two waived | 42 rows: 40 killed, 2 waived | `make mutants` | 20d47b4 |
+| Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` | 20d47b4 |
+| FP32 adder of the lanes and the score buffer (`fp32_add_prepare`, `fp32_add_complete`) | equal to the reference add of the specification's numerics; a value already known passes unchanged | proved for every operand pair and every value | `make formal` (formal-fp32_add) | 20d47b4 |
+| Continuous-integration run, clean clone, empty home folder | under thirty minutes and 16 GiB | passed in 27 minutes, 7.9 GB of used memory | `.ci/run` | 20d47b4 |
 | Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required | `make model` | 26ef54d |
-| Clock, large build | 360 MHz at the slow corner, by the layout estimate | met by 20 ps (a MAC lane's element register into its product register); -207.2 ps under an ideal clock, information only; 3,254,476 cells, 485,281 um2 | `make synth` | 26ef54d |
-| Layout, small build | routed, no DRC, no negative slack | all 1,445,627 nets routed, no router DRC violation, setup +228.9 ps (slow corner) and +388.6 ps (fast), hold +12.9 ps (slow) and +9.3 ps (fast); 1,295,103 cells | `make pnr`, `make pnr-report` | 26ef54d |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | every module of the routed netlist proved equal to its RTL (102 proofs: the units, lanes, arrays, rename's free list and 80 reader counts, and the top); smoke test and reset check pass | `make signoff-equiv-units`, `make signoff` (signoff-smoke, signoff-reset) | 26ef54d |
+| Clock, large build | 360 MHz at the slow corner, by the layout estimate | met by 15 ps (a MAC lane's element register into its product register); -268.2 ps under an ideal clock, information only; 3,438,584 cells, 512,633 um2 | `make synth` | fa3aa5f |
+| Layout, small build | routed, no DRC, no negative slack | all 1,540,958 nets routed, no router DRC violation, setup +162.3 ps (slow corner) and +314.1 ps (fast), hold +23.9 ps (slow) and +8.1 ps (fast); 1,403,835 cells | `make pnr`, `make pnr-report` | 4917e6c |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | every module of the routed netlist proved equal to its RTL (102 proofs: the units, lanes, arrays, rename's free list and 80 reader counts, and the top; one MAC lane copy needed more than its 1,200 s and was proved alone with 3,600 s); smoke test and reset check pass | `make signoff-equiv-units`, `make signoff` (signoff-smoke, signoff-reset) | 4917e6c |
