@@ -605,7 +605,7 @@ An input bit of a box is tied only where the box's own module in the same netlis
 
 The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
-The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check of the run stayed within 3 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator, three checks side by side (``EQUIV_JOBS``), beside a ``.ci/run`` on the same machine. The first MAC lane copy of the present layout gave no answer in 1,200 s, and the same check alone with a budget of 3,600 s proved it equal. The lanes now get 2,400 s in ``make signoff-equiv-units``, which has not been run again with that budget.
+The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check of the run stayed within 3 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator, three checks side by side (``EQUIV_JOBS``), beside a ``.ci/run`` on the same machine. The first MAC lane copy of the present layout gave no answer in 1,200 s, and the same check alone with a budget of 3,600 s proved it equal. The lanes now get 2,400 s, and ``make signoff-equiv-units`` run again alone with that budget proved all 102 modules equal, the four lane copies in 287 to 1,110 s, 2,067 to 3,120 MB.
 
 .. list-table::
    :header-rows: 1
