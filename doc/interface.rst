@@ -1070,7 +1070,7 @@ Read rules:
 Write rules:
 
 - Every write is one 64-byte aligned line. ``WSTRB`` marks exactly the bytes stored into the line, and a beat without such bytes has a zero strobe. A line holds bytes of one context only.
-- A line is written once it is full. A partial line is written when a gather burst hits it, when the next store of its ring starts another line, when a store finds no free line, when a ``FENCE`` of its context is waiting, on a quiescence request, or after 64 cycles in which no store joined it.
+- A line is written once it is full. A partial line is written when a gather burst hits it, when the next store of its ring starts another line, when a store finds no free line, when a ``FENCE`` of its context is waiting, when another ring or context takes a line of its address, on a quiescence request, or after 64 cycles in which no store joined it.
 - The block never has two writes of one line address outstanding (AW sent and B not yet received).
 - ``BREADY`` is high in every cycle out of reset.
 - ``SLVERR`` or ``DECERR`` on B raises the imprecise bus error of the context that owns the line, with the line address as information.

@@ -14,15 +14,15 @@ Weaknesses and open points
 - The large build meets 360 MHz by 15 ps by the layout estimate (``make synth``), and whole-block runs of nearly the same RTL have moved by up to 80 ps from one run to the next, so a small change elsewhere in the block can turn the estimate negative again. Under an ideal clock, which is information only, the scheduler's table (-268.2 ps), the front end's queue heads (-175.1 ps), the vector ALU (-146.1 ps), the gather unit's read tags (-139.4 ps), the MAC score buffer (-118.4 ps) and the scatter unit's lines (-24.1 ps) fail.
 - Keeping the query in both lane layouts added 4,164 registers to every MAC lane (4,096 of query and 68 of query-load data), 66,624 in the large build and 33,040 in the small one. In ``make synth`` the sixteen large lanes are 2,332,672 cells and 327,918 um2, and the whole large build 3,438,584 cells, 615,613 registers and 512,633 um2. A ``QLOAD`` also takes ``8n`` steps of the array instead of ``4n``.
 - A line that is taken closes every open line of its address, also one of another context, where the specification leaves the order between contexts free. Two contexts that write one line address in turn therefore lose some write combining.
-- ``flush_store_read`` reaches the withdrawn register-file read only on some seeds. On the design before the assertion was mended it failed on seeds 2 and 3 of the large build and 1 and 3 of the small one, and passed on seed 1 of the large build, which ``make test`` runs. Every hit came in a round with a read error, none in a round with a bounds trap. The scatter unit test sets the case directly in both builds.
-- The two-path adders of the MAC lanes grew the sixteen lanes of the large build from 1,875,968 to 2,151,840 cells and from 269,814 to 300,991 um2 (``make synth``), from the four near differences with their leading-zero counts and the two far sums of every element.
+- ``flush_store_read`` reaches a flush that withdraws a waiting store's register-file read only on some seeds, and not on seed 1 of the large build, which ``make test`` runs. Its hits come in rounds with a read error, none in a round with a bounds trap. The scatter unit test sets the case directly in both builds.
+- The two-path adders of the MAC lanes, with four near differences, their leading-zero counts and two far sums for every element, take about 276,000 of the 2,332,672 cells of the sixteen large lanes and a tenth of their area (``make synth``).
 - The coverage build leaves the four functions of the MAC package's two-path FP32 adder out of line coverage (``dv/coverage.vlt``), because their line points in every element of every lane kept the MAC array's verilation busy for over 25 minutes. The package's other functions get no line points from Verilator in these builds either, so no line of the MAC package is counted in ``make coverage``. ``make formal-fp32_add`` proves the adder for every operand pair, and the other functions are checked only through the results of the unit and top-level tests.
 - ``make elab`` prints one warning in each build, at the power unit's lane enable register, which feeds the boxed clock gate. It is a false alarm of the check (tools notes, Elaboration check).
-- At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.894 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. The run at 100 to 250 cycles reaches 0.916 (``make top-large-attn_perf``). On the design before the late reader decrement it reached 0.920, and decode still waited for registers in 0.71 of cycles, with 51.4 tags in use. The kernel's register cap was chosen on that design from one seed: 0.888 at 10, 0.910 at 11, 0.920 at 12, 0.916 at 13 and 0.888 at 14 (``make top-large-attn_perf`` with the cap of the testbench kernel changed).
+- At a fixed read latency of 250 cycles the read-bandwidth run reaches 0.894 (``make top-large-attn_perf250``), which has no target of its own. About 60.7 of the 64 read tags are in use on average there, so read tags rather than registers limit it. The run at 100 to 250 cycles reaches 0.916 (``make top-large-attn_perf``). The testbench kernel's register cap of 12 was chosen from one seed of ``make top-large-attn_perf`` on an earlier design and has not been swept on the present one.
 - The contexts waiting for registers queue in a line, and while its head holds the claim no other context takes registers, so a claim held by a context whose registers never come free stops the register allocations of the others (the specification, Register room).
 - A register's reader count falls when the reading instruction completes, not after its last read of the register, so a register read early by a long instruction stays held until that instruction's last write. The register of a result also stays held until its instruction commits, which is later than the architecture requires (the specification, Departures from the architecture).
 - After an imprecise bus error the registers named as destinations by instructions at or after the record's number are undefined, because their mappings may have committed ahead of the discarded results. Software must write them again before a restart reads them (the specification, Traps and restart).
-- The early release more than doubled rename (23,335 to 52,693 cells in the large build) and added 70% to commit (48,297 to 81,650 cells), in the reader counts and the sources kept in each reorder-buffer entry. Narrowing the rename and dispatch registers to the fields their consumers read took off under 1,000 cells in either unit (see the microarchitecture, Cell count, Rename and commit fields). The late reader decrement added a register of finished readers to every count. Synthesized alone (``make synth-units-large`` run on the unit), rename is now 57,410 cells in the large build and meets the layout estimate by 9 ps, and misses the ideal clock by 38.4 ps from ``flush_ctx_i`` into the counts. Large commit misses the ideal clock by 108.8 ps and small commit by 133.5 ps, and both meet the layout estimate.
+- Register early release costs cells in rename and commit, in the reader counts with their registers of finished readers and in the sources kept in each reorder-buffer entry. Synthesized alone (``make synth-units-large`` run on the unit), rename is 57,410 cells in the large build, more than twice its size without early release. It meets the layout estimate by 9 ps and misses the ideal clock by 38.4 ps from ``flush_ctx_i`` into the counts. Large commit misses the ideal clock by 108.8 ps and small commit by 133.5 ps, and both meet the layout estimate.
 - The sharing monitor of the testbench sees no register-file reads, so a register freed while an older reader still waits for it (review row R23) shows only in that reader's result. ``r23_squash_read_source`` therefore has the other contexts take and write freed registers within tens of cycles, while the readers wait hundreds more. The release tests also cannot see the stream slots, and place their cases for the slot depth of four in the package.
 - A context whose oldest gather waits for room in a blocked class keeps the registers of everything younger until the class drains. With the reset caps of the small build the other context still gets the registers its words need and finishes (``room_blocked_class``). Software that blocks a class for long should lower the caps.
 - The scatter merges one store group every 2 or 3 cycles.
@@ -38,5 +38,5 @@ Weaknesses and open points
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - The rename register and the reorder buffer's dispatch register keep the fields of all three issue queues side by side, so a gather still carries the 88-bit ring and a scatter the 84 bits of sequence and geometry. Only the issue queue entries keep the fields of one unit (see the microarchitecture, section Issue queues).
-- The small build is 1,403,835 cells in the synthesis of the present layout (microarchitecture, Layout of the small build), three fifths of its 277,684 registers in the four MAC lanes (41,161 each). After the lane-state redesign the MAC array alone is 792,759 cells (synthesized whole, see the microarchitecture's Cell count) with 151,962 registers in the small build, against 891,885 and 128,629 before, because its accumulator rows and query stay in flops and the row stages added pipeline registers. The microarchitecture's Cell count and Timing sections list these with the suggested changes.
+- The small build is 1,403,835 cells in the synthesis of the present layout (microarchitecture, Layout of the small build), and three fifths of its 277,684 registers are in the four MAC lanes (41,161 each), because the accumulator rows and the query stay in flops and the row stages add pipeline registers. The microarchitecture's Cell count and Timing sections list the units with the suggested changes.
 - Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 42 rows, of which 40 are killed and these 2 waived.
