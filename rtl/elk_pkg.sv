@@ -51,6 +51,9 @@ package elk_pkg;
   localparam int unsigned AXI_ID_W = 7;
   localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
   localparam int unsigned WALK_ID_BASE = NUM_TAGS;  // walk w uses ARID WALK_ID_BASE + w
+  localparam int unsigned CLAIM_SLOTS = 4;  // claim reads in flight
+  localparam int unsigned CLAIM_SLOT_W = $clog2(CLAIM_SLOTS);
+  localparam int unsigned CLAIM_ID_BASE = WALK_ID_BASE + NUM_WALKS;  // claim slot k uses ARID CLAIM_ID_BASE + k
 
   localparam int unsigned SEQ_ID_W = 8;
   localparam int unsigned TOKEN_W = 16;
@@ -58,6 +61,8 @@ package elk_pkg;
   localparam int unsigned FRAME_W = 28;
   localparam int unsigned VL_W = 16;
   localparam int unsigned RING_SIZE_W = 24;
+  localparam int unsigned FREE_IDX_W = 24;  // free ring words
+  localparam int unsigned COUNT_W = 16;  // reference count of a frame
 
   localparam int unsigned HEAD_DIM = 128;
   localparam int unsigned QHEADS = 8;
@@ -92,6 +97,7 @@ package elk_pkg;
     OP_SCATTER   = 6'h0c,
     OP_FENCE     = 6'h0d,
     OP_QSCATTER  = 6'h0e,
+    OP_CLAIM     = 6'h0f,
     OP_QLOAD     = 6'h10,
     OP_QK        = 6'h11,
     OP_PV        = 6'h12,
@@ -138,7 +144,9 @@ package elk_pkg;
     TRAP_BT_FAULT = 3'd2,
     TRAP_BOUNDS   = 3'd3,
     TRAP_RING     = 3'd4,
-    TRAP_BUS      = 3'd5
+    TRAP_BUS      = 3'd5,
+    TRAP_NO_FRAME = 3'd6,
+    TRAP_COUNT    = 3'd7
   } elk_trap_e;
 
   // Raw fields of a 64-bit instruction word.
@@ -473,6 +481,29 @@ package elk_pkg;
     logic [2:0]         reserved;
     logic [FRAME_W-1:0] frame;
   } elk_bt_entry_t;
+
+  // CLAIM ENGINE
+  typedef struct packed {
+    logic [ADDR_W-7:0]     count_base;  // 64-byte units
+    logic [ADDR_W-7:0]     free_base;   // 64-byte units
+    logic [FREE_IDX_W-1:0] free_size;
+    logic [FREE_IDX_W-1:0] free_head;
+    logic [FREE_IDX_W-1:0] free_tail;
+    logic                  hold;
+  } elk_claim_regs_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0]   ctx;
+    logic [INUM_W-1:0]  inum;
+    logic [FRAME_W-1:0] frame;
+    logic               copied;
+  } elk_claim_result_t;
+
+  // One 64-byte line read of the claim engine
+  typedef struct packed {
+    logic [ADDR_W-1:0]       addr;
+    logic [CLAIM_SLOT_W-1:0] slot;
+  } elk_claim_rd_t;
 
   // REGISTER FILE PORTS
   typedef struct packed {
