@@ -59,7 +59,26 @@ module elk_scatter
     output logic [NUM_CTX-1:0]      store_data_room_o,
     input  logic                    quiesce_i,
     output logic [ QSAT_W-1:0]      qsat_o,
-    output logic                    idle_o
+    output logic                    idle_o,
+
+    input  elk_claim_regs_t                    claim_regs_i,
+    output logic                               claim_head_adv_o,
+    output logic                               claim_result_valid_o,
+    output elk_claim_result_t                  claim_result_o,
+    output logic                               claim_copy_o,
+    output logic                               claim_busy_o,
+    output logic              [   NUM_CTX-1:0] fence_busy_o,
+    output logic                               cr_valid_o,
+    output elk_claim_rd_t                      cr_o,
+    input  logic                               cr_ready_i,
+    input  logic                               cr_rvalid_i,
+    input  logic              [CLAIM_SLOT_W-1:0] cr_rslot_i,
+    input  logic              [AXI_DATA_W-1:0] cr_rdata_i,
+    input  logic              [           1:0] cr_rresp_i,
+    input  logic                               cr_rlast_i,
+    output logic                               claim_inv_valid_o,
+    output logic              [  SEQ_ID_W-1:0] claim_inv_seq_o,
+    input  logic                               claim_inv_ready_i
 );
 
   `include "elk_assert.svh"
@@ -291,6 +310,19 @@ module elk_scatter
   );
 
   assign idle_o = store_idle && merge_idle && lines_idle && axi_idle && order_idle;
+
+  // CLAIM ENGINE
+  // Placeholder outputs until the engine is connected.
+  assign claim_head_adv_o     = 1'b0;
+  assign claim_result_valid_o = 1'b0;
+  assign claim_result_o       = '0;
+  assign claim_copy_o         = 1'b0;
+  assign claim_busy_o         = 1'b0;
+  assign fence_busy_o         = '0;
+  assign cr_valid_o           = 1'b0;
+  assign cr_o                 = '0;
+  assign claim_inv_valid_o    = 1'b0;
+  assign claim_inv_seq_o      = '0;
 
   // ASSERTIONS
   `ELK_ASSERT_KNOWN(SiReadyKnown, si_ready_o)
