@@ -655,6 +655,16 @@ package elk_pkg;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_STALL_IQ = 16'h01d0;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_KV_CONFLICT = 16'h01d8;
   localparam logic [APB_ADDR_W-1:0] APB_CNT_QSAT = 16'h01e0;
+  localparam logic [APB_ADDR_W-1:0] APB_CNT_COPIES = 16'h01e8;
+  localparam logic [APB_ADDR_W-1:0] APB_CLAIM_CTRL = 16'h0200;
+  localparam logic [APB_ADDR_W-1:0] APB_COUNT_BASE_LO = 16'h0208;
+  localparam logic [APB_ADDR_W-1:0] APB_COUNT_BASE_HI = 16'h020c;
+  localparam logic [APB_ADDR_W-1:0] APB_FREE_BASE_LO = 16'h0210;
+  localparam logic [APB_ADDR_W-1:0] APB_FREE_BASE_HI = 16'h0214;
+  localparam logic [APB_ADDR_W-1:0] APB_FREE_SIZE = 16'h0218;
+  localparam logic [APB_ADDR_W-1:0] APB_FREE_HEAD = 16'h021c;
+  localparam logic [APB_ADDR_W-1:0] APB_FREE_TAIL = 16'h0220;
+  localparam logic [APB_ADDR_W-1:0] APB_CLAIM_RESULT = 16'h0240;  // + 8 * ctx
   localparam logic [APB_ADDR_W-1:0] APB_QOS_BASE = 16'h0400;  // 4 KiB forwarded to the scheduler
 
   // Scheduler registers, offsets inside APB_QOS_BASE.

@@ -40,6 +40,19 @@
 #define ELK_CNT_STALL_IQ        0x01d0u
 #define ELK_CNT_KV_CONFLICT     0x01d8u
 #define ELK_CNT_QSAT            0x01e0u
+#define ELK_CNT_COPIES          0x01e8u
+
+/* CLAIM REGISTERS */
+#define ELK_REG_CLAIM_CTRL          0x0200u
+#define ELK_REG_COUNT_BASE_LO       0x0208u
+#define ELK_REG_COUNT_BASE_HI       0x020cu
+#define ELK_REG_FREE_BASE_LO        0x0210u
+#define ELK_REG_FREE_BASE_HI        0x0214u
+#define ELK_REG_FREE_SIZE           0x0218u
+#define ELK_REG_FREE_HEAD           0x021cu
+#define ELK_REG_FREE_TAIL           0x0220u
+#define ELK_REG_CLAIM_RESULT(c)     (0x0240u + 8u * (uint32_t)(c))
+#define ELK_REG_CLAIM_RESULT_INUM(c) (ELK_REG_CLAIM_RESULT(c) + 4u)
 
 #define ELK_QOS_BASE            0x0400u
 #define ELK_QOS_WEIGHT(k)       (ELK_QOS_BASE + 0x000u + 4u * (uint32_t)(k))
@@ -77,6 +90,15 @@
 
 #define ELK_XLATE_INV_SEQ_MASK  0x000000ffu
 
+#define ELK_CLAIM_CTRL_HOLD     0x00000001u
+#define ELK_CLAIM_CTRL_BUSY     0x00000002u
+#define ELK_BASE_LO_MASK        0xffffffc0u
+#define ELK_BASE_HI_MASK        0x000000ffu
+#define ELK_FREE_IDX_MASK       0x00ffffffu
+#define ELK_CLAIM_FRAME_MASK    0x0fffffffu
+#define ELK_CLAIM_COPIED        0x40000000u
+#define ELK_CLAIM_VALID         0x80000000u
+
 #define ELK_CTX_STATUS_SHIFT(c)       (8u * (uint32_t)(c))
 #define ELK_CTX_STATUS_TRAPPED        0x01u
 #define ELK_CTX_STATUS_CMDQ_EMPTY     0x02u
@@ -101,6 +123,8 @@
 #define ELK_TRAP_BOUNDS         3u
 #define ELK_TRAP_RING           4u
 #define ELK_TRAP_BUS            5u
+#define ELK_TRAP_NO_FRAME       6u
+#define ELK_TRAP_COUNT          7u
 
 /* BLOCK-TABLE ENTRY */
 #define ELK_BT_FRAME_MASK       0x000000000fffffffull
@@ -128,6 +152,7 @@ static inline uint64_t elk_bt_entry(uint32_t frame, uint16_t k_scale, uint16_t v
 #define ELK_OP_SCATTER   0x0cu
 #define ELK_OP_FENCE     0x0du
 #define ELK_OP_QSCATTER  0x0eu
+#define ELK_OP_CLAIM     0x0fu
 #define ELK_OP_QLOAD     0x10u
 #define ELK_OP_QK        0x11u
 #define ELK_OP_PV        0x12u
@@ -292,6 +317,12 @@ static inline uint64_t elk_qscatter(uint32_t vs1, uint32_t ring, uint32_t qf, ui
 static inline uint64_t elk_fence(void)
 {
     return elk_word(ELK_OP_FENCE, 0, 0, 0, 0, 1);
+}
+
+/* Makes the block of token t private to the context's sequence. */
+static inline uint64_t elk_claim(uint32_t t)
+{
+    return elk_word(ELK_OP_CLAIM, 0, 0, 0, 0, 1) | ((uint64_t)t & ELK_F_T0_MASK);
 }
 
 /* MAC ARRAY */

@@ -39,6 +39,13 @@ module elk_apb_regs
     output logic         [        31:0]      ret_idle_o,
     output logic         [        15:0]      ret_wake_o,
 
+    // CLAIM ENGINE
+    output elk_claim_regs_t   claim_regs_o,
+    input  logic              claim_busy_i,
+    input  logic              claim_head_adv_i,
+    input  logic              claim_result_valid_i,
+    input  elk_claim_result_t claim_result_i,
+
     // COUNTERS
     input  logic [COUNTER_SLOTS-1:0][63:0] count_i,
     output logic                          count_clear_o
@@ -57,6 +64,8 @@ module elk_apb_regs
   localparam logic [APB_ADDR_W-1:0] QOS_END = APB_QOS_BASE + APB_ADDR_W'(4096);
   localparam int unsigned COUNTER_W = $clog2(COUNTER_SLOTS);
   localparam logic [APB_ADDR_W-1:0] COUNTER_END = APB_CNT_CYCLES + APB_ADDR_W'(8 * COUNTER_SLOTS);
+  localparam int unsigned BASE_LO_W = 26;  // base bits 31:6
+  localparam int unsigned BASE_HI_W = ADDR_W - 32;
 
   // CAPS LIMITS
   // Below ROOM_MARGIN the pool-room checks never pass, so a write is clamped into range.
@@ -115,6 +124,10 @@ module elk_apb_regs
   logic [           1:0] trap_word;
   logic [ COUNTER_W-1:0] count_idx;
   logic                  count_high;
+  logic [APB_ADDR_W-1:0] result_off;
+  logic                  result_hit;
+  logic [     CTX_W-1:0] result_ctx;
+  logic                  result_high;
 
   assign aligned     = (paddr_i[1:0] == 2'b00);
   assign caps_off    = paddr_i - APB_CAPS;
@@ -128,6 +141,26 @@ module elk_apb_regs
   assign count_idx   = paddr_i[COUNTER_W+2:3];
   assign count_hit   = aligned && (paddr_i >= APB_CNT_CYCLES) && (paddr_i < COUNTER_END)
                     && COUNTER_MASK[count_idx];
+  assign result_off  = paddr_i - APB_CLAIM_RESULT;
+  assign result_hit  = aligned && (paddr_i >= APB_CLAIM_RESULT)
+                    && (result_off < APB_ADDR_W'(8 * NUM_CTX));
+  assign result_ctx  = CTX_W'(result_off[APB_ADDR_W-1:3]);
+  assign result_high = result_off[2];
+
+  // CLAIM REGISTERS
+  logic                               claim_hold_q;
+  logic [  ADDR_W-7:0]                count_base_q;
+  logic [  ADDR_W-7:0]                free_base_q;
+  logic [FREE_IDX_W-1:0]              free_size_q;
+  logic [FREE_IDX_W-1:0]              free_head_q;
+  logic [FREE_IDX_W-1:0]              free_tail_q;
+  logic [FREE_IDX_W-1:0]              head_next;
+  logic                               head_write;
+  logic                               tail_write;
+  logic [   NUM_CTX-1:0]              result_valid_q;
+  logic [   NUM_CTX-1:0]              result_copied_q;
+  logic [   NUM_CTX-1:0][FRAME_W-1:0] result_frame_q;
+  logic [   NUM_CTX-1:0][ INUM_W-1:0] result_inum_q;
 
   // REGISTERS
   logic          [  NUM_CTX-1:0]      irq_enable_q;
@@ -173,6 +206,17 @@ module elk_apb_regs
         2'd2: rdata = rec_sel.info[31:0];
         default: rdata = 32'(rec_sel.info[ADDR_W-1:32]);
       endcase
+    end else if (result_hit) begin
+      if (!result_high) begin
+        rdata = {
+          result_valid_q[result_ctx],
+          result_copied_q[result_ctx],
+          2'b00,
+          result_frame_q[result_ctx]
+        };
+      end else begin
+        rdata = result_inum_q[result_ctx];
+      end
     end else if (count_hit) begin
       if (!count_high) begin
         rdata = count_i[count_idx][31:0];
@@ -196,6 +240,14 @@ module elk_apb_regs
             rdata[8*c+:3] = {drained_i[c], cmdq_empty_i[c], trapped_i[c]};
           end
         end
+        APB_CLAIM_CTRL:    rdata = {30'd0, claim_busy_i, claim_hold_q};
+        APB_COUNT_BASE_LO: rdata = {count_base_q[BASE_LO_W-1:0], 6'd0};
+        APB_COUNT_BASE_HI: rdata = 32'(count_base_q[ADDR_W-7:BASE_LO_W]);
+        APB_FREE_BASE_LO:  rdata = {free_base_q[BASE_LO_W-1:0], 6'd0};
+        APB_FREE_BASE_HI:  rdata = 32'(free_base_q[ADDR_W-7:BASE_LO_W]);
+        APB_FREE_SIZE:     rdata = 32'(free_size_q);
+        APB_FREE_HEAD:     rdata = 32'(free_head_q);
+        APB_FREE_TAIL:     rdata = 32'(free_tail_q);
         default:        mapped = 1'b0;
       endcase
     end
@@ -302,6 +354,72 @@ module elk_apb_regs
     end
   end
 
+  // CLAIM STATE
+  // A head or tail write at or above the ring size is dropped. An APB write of the head wins
+  // over an advance by the engine in the same cycle.
+  logic [FREE_IDX_W-1:0] head_inc;
+
+  assign head_inc   = free_head_q + FREE_IDX_W'(1);
+  assign head_next  = (head_inc == free_size_q) ? '0 : head_inc;
+  assign head_write = wr && (paddr_i == APB_FREE_HEAD)
+                   && (pwdata_i[FREE_IDX_W-1:0] < free_size_q);
+  assign tail_write = wr && (paddr_i == APB_FREE_TAIL)
+                   && (pwdata_i[FREE_IDX_W-1:0] < free_size_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_hold_q <= 1'b0;
+      count_base_q <= '0;
+      free_base_q  <= '0;
+      free_size_q  <= '0;
+      free_head_q  <= '0;
+      free_tail_q  <= '0;
+    end else begin
+      if (wr) begin
+        case (paddr_i)
+          APB_CLAIM_CTRL:    claim_hold_q <= pwdata_i[0];
+          APB_COUNT_BASE_LO: count_base_q[BASE_LO_W-1:0] <= pwdata_i[31:6];
+          APB_COUNT_BASE_HI: count_base_q[ADDR_W-7:BASE_LO_W] <= pwdata_i[BASE_HI_W-1:0];
+          APB_FREE_BASE_LO:  free_base_q[BASE_LO_W-1:0] <= pwdata_i[31:6];
+          APB_FREE_BASE_HI:  free_base_q[ADDR_W-7:BASE_LO_W] <= pwdata_i[BASE_HI_W-1:0];
+          APB_FREE_SIZE:     free_size_q <= pwdata_i[FREE_IDX_W-1:0];
+          default:           ;
+        endcase
+      end
+      if (head_write) begin
+        free_head_q <= pwdata_i[FREE_IDX_W-1:0];
+      end else if (claim_head_adv_i) begin
+        free_head_q <= head_next;
+      end
+      if (tail_write) begin
+        free_tail_q <= pwdata_i[FREE_IDX_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q  <= '0;
+      result_copied_q <= '0;
+      result_frame_q  <= '0;
+      result_inum_q   <= '0;
+    end else if (claim_result_valid_i) begin
+      result_valid_q[claim_result_i.ctx]  <= 1'b1;
+      result_copied_q[claim_result_i.ctx] <= claim_result_i.copied;
+      result_frame_q[claim_result_i.ctx]  <= claim_result_i.frame;
+      result_inum_q[claim_result_i.ctx]   <= claim_result_i.inum;
+    end
+  end
+
+  assign claim_regs_o = '{
+          count_base: count_base_q,
+          free_base: free_base_q,
+          free_size: free_size_q,
+          free_head: free_head_q,
+          free_tail: free_tail_q,
+          hold: claim_hold_q
+      };
+
   // OUTPUTS
   assign pready_o       = (state_q == APB_DONE) || (state_q == APB_QDATA);
   assign prdata_o       = (state_q == APB_QDATA) ? qos_reg_rdata_i : prdata_q;
@@ -336,7 +454,13 @@ module elk_apb_regs
                 && cap_preg_q[c] <= CAP_PREG_MAX && cap_store_q[c] >= CAP_MIN
                 && cap_store_q[c] <= CAP_STORE_MAX)
   end
+  `ELK_ASSERT_KNOWN(a_claim_events_known, {claim_head_adv_i, claim_result_valid_i})
+  `ELK_ASSERT(a_result_ctx_exists, claim_result_valid_i |-> 32'(claim_result_i.ctx) < NUM_CTX)
   `ELK_COVER(c_slverr, pslverr_o)
+  `ELK_COVER(c_head_wrap, claim_head_adv_i && head_next == '0)
+  `ELK_COVER(c_head_write_wins, head_write && claim_head_adv_i)
+  `ELK_COVER(c_free_write_dropped, wr && (paddr_i inside {APB_FREE_HEAD, APB_FREE_TAIL})
+             && !head_write && !tail_write)
   `ELK_COVER(c_hold_wait, hold_i && psel_i && penable_i)
   `ELK_COVER(c_qos_read, pready_o && state_q == APB_QDATA && !pwrite_i)
 

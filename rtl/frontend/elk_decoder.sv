@@ -128,7 +128,7 @@ module elk_decoder
     ring_check = 1'b0;
     case (op)
       OP_CFG_VL: limit_bad = (word_i[17:16] == 2'd3);
-      OP_CFG_SEQ, OP_CFG_RBASE, OP_CFG_RSIZE, OP_CFG_QOS, OP_FENCE: ;
+      OP_CFG_SEQ, OP_CFG_RBASE, OP_CFG_RSIZE, OP_CFG_QOS, OP_FENCE, OP_CLAIM: ;
       OP_ACCCLR: mac = 1'b1;
       OP_CFG_GEOM: limit_bad = (word_i[4:0] < 5'd12) || (word_i[4:0] > 5'd24);
       OP_GATHER: begin

@@ -68,6 +68,13 @@ module elk_frontend
     output logic         [        31:0]      ret_idle_o,
     output logic         [        15:0]      ret_wake_o,
 
+    // CLAIM ENGINE
+    output elk_claim_regs_t   claim_regs_o,
+    input  logic              claim_busy_i,
+    input  logic              claim_head_adv_i,
+    input  logic              claim_result_valid_i,
+    input  elk_claim_result_t claim_result_i,
+
     // COUNTER EVENTS
     input logic               cnt_rbeat_i,
     input logic [CLASS_W-1:0] cnt_rbeat_class_i,
@@ -83,6 +90,7 @@ module elk_frontend
     input logic               cnt_alu_wait_i,
     input logic               cnt_kv_conflict_i,
     input logic [ QSAT_W-1:0] cnt_qsat_i,
+    input logic               cnt_copies_i,
 
     output logic cmdq_empty_o
 );
@@ -221,7 +229,10 @@ module elk_frontend
     always_comb begin
       case (head_queue)
         Q_LOAD:  queue_room = load_room_i[c];
-        Q_STORE: queue_room = store_room_i[c] && ((head_op == OP_FENCE) || store_data_room_i[c]);
+        Q_STORE: begin
+          queue_room = store_room_i[c] &&
+                       ((head_op == OP_FENCE) || (head_op == OP_CLAIM) || store_data_room_i[c]);
+        end
         Q_ARITH: queue_room = arith_room_i[c];
         default: queue_room = 1'b1;
       endcase
@@ -351,37 +362,42 @@ module elk_frontend
   assign cmdq_empty_o = &drained;
 
   elk_apb_regs u_regs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .psel_i         (psel_i),
-      .penable_i      (penable_i),
-      .hold_i         (quiesce_i),
-      .pwrite_i       (pwrite_i),
-      .paddr_i        (paddr_i),
-      .pwdata_i       (pwdata_i),
-      .prdata_o       (prdata_o),
-      .pready_o       (pready_o),
-      .pslverr_o      (pslverr_o),
-      .trapped_i      (trapped_q),
-      .cmdq_empty_i   (queue_empty),
-      .drained_i      (drained),
-      .trap_valid_i   (trap_valid_i),
-      .trap_ctx_i     (trap_ctx_i),
-      .trap_rec_i     (trap_rec_i),
-      .resume_o       (resume),
-      .irq_o          (irq_o),
-      .qos_reg_req_o  (qos_reg_req_o),
-      .qos_reg_rdata_i(qos_reg_rdata_i),
-      .xl_inv_valid_o (xl_inv_valid_o),
-      .xl_inv_seq_o   (xl_inv_seq_o),
-      .cap_rob_o      (cap_rob_o),
-      .cap_iq_o       (cap_iq_o),
-      .cap_preg_o     (cap_preg_o),
-      .cap_store_o    (cap_store_o),
-      .ret_idle_o     (ret_idle_o),
-      .ret_wake_o     (ret_wake_o),
-      .count_i        (count),
-      .count_clear_o  (count_clear)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .psel_i              (psel_i),
+      .penable_i           (penable_i),
+      .hold_i              (quiesce_i),
+      .pwrite_i            (pwrite_i),
+      .paddr_i             (paddr_i),
+      .pwdata_i            (pwdata_i),
+      .prdata_o            (prdata_o),
+      .pready_o            (pready_o),
+      .pslverr_o           (pslverr_o),
+      .trapped_i           (trapped_q),
+      .cmdq_empty_i        (queue_empty),
+      .drained_i           (drained),
+      .trap_valid_i        (trap_valid_i),
+      .trap_ctx_i          (trap_ctx_i),
+      .trap_rec_i          (trap_rec_i),
+      .resume_o            (resume),
+      .irq_o               (irq_o),
+      .qos_reg_req_o       (qos_reg_req_o),
+      .qos_reg_rdata_i     (qos_reg_rdata_i),
+      .xl_inv_valid_o      (xl_inv_valid_o),
+      .xl_inv_seq_o        (xl_inv_seq_o),
+      .cap_rob_o           (cap_rob_o),
+      .cap_iq_o            (cap_iq_o),
+      .cap_preg_o          (cap_preg_o),
+      .cap_store_o         (cap_store_o),
+      .ret_idle_o          (ret_idle_o),
+      .ret_wake_o          (ret_wake_o),
+      .claim_regs_o        (claim_regs_o),
+      .claim_busy_i        (claim_busy_i),
+      .claim_head_adv_i    (claim_head_adv_i),
+      .claim_result_valid_i(claim_result_valid_i),
+      .claim_result_i      (claim_result_i),
+      .count_i             (count),
+      .count_clear_o       (count_clear)
   );
 
   assign resume_o = resume;
@@ -421,6 +437,7 @@ module elk_frontend
       .stall_iq_i   (stall_iq),
       .kv_conflict_i(cnt_kv_conflict_i),
       .qsat_i       (cnt_qsat_i),
+      .copies_i     (cnt_copies_i),
       .count_o      (count)
   );
 

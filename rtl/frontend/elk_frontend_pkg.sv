@@ -11,7 +11,7 @@ package elk_frontend_pkg;
   localparam int unsigned ACC_BYTES = 4 * HEAD_DIM * QHEADS;
 
   // Counter slots, 8 bytes each from APB_CNT_CYCLES. Slots of contexts that the build does not
-  // have, and the last three, hold no counter.
+  // have, and the last two, hold no counter.
   localparam int unsigned COUNTER_SLOTS = 32;
   localparam int unsigned CNT_CYCLES = 0;
   localparam int unsigned CNT_RBEATS = 1;
@@ -32,10 +32,11 @@ package elk_frontend_pkg;
   localparam int unsigned CNT_STALL_IQ = 26;
   localparam int unsigned CNT_KV_CONFLICT = 27;
   localparam int unsigned CNT_QSAT = 28;
+  localparam int unsigned CNT_COPIES = 29;
 
   function automatic logic counter_mapped(input int unsigned slot);
     if (slot >= CNT_COMMITS && slot < CNT_COMMITS + 4) return slot < CNT_COMMITS + NUM_CTX;
-    return slot <= CNT_QSAT;
+    return slot <= CNT_COPIES;
   endfunction
 
   // Speculative or committed configuration of one context.
@@ -71,7 +72,7 @@ package elk_frontend_pkg;
   function automatic elk_queue_e op_queue(input elk_op_e op);
     case (op)
       OP_GATHER, OP_SGATHER, OP_LOAD: return Q_LOAD;
-      OP_SCATTER, OP_QSCATTER, OP_FENCE: return Q_STORE;
+      OP_SCATTER, OP_QSCATTER, OP_FENCE, OP_CLAIM: return Q_STORE;
       OP_QLOAD, OP_QK, OP_PV, OP_RESCALE, OP_ACCRD, OP_ACCCLR: return Q_ARITH;
       OP_VADD, OP_VMUL, OP_VMAX, OP_VADDR, OP_VMULR, OP_VMAXR, OP_VADDI, OP_VMULI, OP_VMAXI:
       return Q_ARITH;

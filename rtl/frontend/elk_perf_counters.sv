@@ -27,6 +27,7 @@ module elk_perf_counters
     input  logic                                stall_iq_i,
     input  logic                                kv_conflict_i,
     input  logic [            QSAT_W-1:0]       qsat_i,
+    input  logic                                copies_i,
     output logic [COUNTER_SLOTS-1:0][63:0]       count_o
 );
 
@@ -59,6 +60,7 @@ module elk_perf_counters
     step[CNT_STALL_IQ]    = STEP_W'(stall_iq_i);
     step[CNT_KV_CONFLICT] = STEP_W'(kv_conflict_i);
     step[CNT_QSAT]        = STEP_W'(qsat_i);
+    step[CNT_COPIES]      = STEP_W'(copies_i);
     for (int c = 0; c < NUM_CTX; c++) begin
       step[CNT_COMMITS+c] = STEP_W'(cmt_valid_i && (cmt_ctx_i == CTX_W'(c)));
     end
@@ -117,7 +119,7 @@ module elk_perf_counters
   `ELK_ASSERT_KNOWN(a_events_known, {rbeat_i, rbusy_i, macs_i, vrf_rd_i, walk_i, xl_stall_i,
                                      tags_used_i, mac_busy_i, alu_busy_i, mac_wait_i, alu_wait_i,
                                      stall_rob_i, stall_preg_i, stall_iq_i, kv_conflict_i,
-                                     qsat_i})
+                                     qsat_i, copies_i})
   `ELK_ASSERT(a_vrf_rd_range, vrf_rd_i <= 3'd5)
   `ELK_ASSERT(a_tags_range, 32'(tags_used_i) <= NUM_TAGS)
   `ELK_COVER(c_clear, clear_i)
