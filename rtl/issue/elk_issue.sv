@@ -14,6 +14,7 @@ module elk_issue
     output logic                                                 si_valid_o,
     output elk_uop_t                                             si_o,
     input  logic                                                 si_ready_i,
+    input  logic     [     NUM_CTX-1:0]                          fence_busy_i,
     output logic                                                 mi_valid_o,
     output elk_uop_t                                             mi_o,
     input  logic     [     NUM_CTX-1:0]                          mi_credit_i,
@@ -119,8 +120,13 @@ module elk_issue
   end
 
   // YOUNGEST STORE PER CONTEXT
-  // A fence counts as a store here, so younger gathers wait until it has committed.
+  // A fence or claim counts as a store here, so younger gathers wait until it has committed.
   // Every uncommitted store of a flushed context is squashed, so its record is cleared.
+  logic store_counted;
+
+  assign store_counted = store_ins &&
+                         (dsp_i.dec.op inside {OP_SCATTER, OP_QSCATTER, OP_FENCE, OP_CLAIM});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       store_seen_q <= '0;
@@ -129,7 +135,7 @@ module elk_issue
       for (int c = 0; c < NUM_CTX; c++) begin
         if (flush_valid_i && (flush_ctx_i == CTX_W'(c))) begin
           store_seen_q[c] <= 1'b0;
-        end else if (store_ins && (dsp_i.dec.op inside {OP_SCATTER, OP_QSCATTER, OP_FENCE}) && (dsp_ctx == CTX_W'(c))) begin
+        end else if (store_counted && (dsp_ctx == CTX_W'(c))) begin
           store_seen_q[c] <= 1'b1;
           store_num_q[c]  <= dsp_i.dec.inum;
         end
@@ -295,6 +301,7 @@ module elk_issue
       .class_room_i (class_ok),
       .reg_ready_i  (reg_written_i),
       .port_ok_i    ('1),
+      .fence_busy_i ('0),
       .hold_i       (hold_i),
       .out_valid_o  (gi_valid_o),
       .out_o        (gi_o),
@@ -329,6 +336,7 @@ module elk_issue
       .class_room_i (class_ok),
       .reg_ready_i  (reg_written_i),
       .port_ok_i    ('1),
+      .fence_busy_i (fence_busy_i),
       .hold_i       (hold_i),
       .out_valid_o  (si_valid_o),
       .out_o        (si_o),
@@ -366,6 +374,7 @@ module elk_issue
       .class_room_i (class_ok),
       .reg_ready_i  (reg_written_i),
       .port_ok_i    (credit_ok),
+      .fence_busy_i ('0),
       .hold_i       (hold_i),
       .out_valid_o  (arith_valid),
       .out_o        (arith_out),
@@ -492,8 +501,14 @@ module elk_issue
   `ELK_ASSERT(a_alu_fields, ai_valid_o |-> (ai_o.psrc_b == dispatched_q[ai_o.rob].psrc_b) &&
                             (ai_o.dec.inum == INUM_W'(arith_num[ALU_PORT][WINDOW_W-1:0])))
   `ELK_ASSERT(a_gather_fields, gi_valid_o |-> gi_o.dec.cfg.seq == dispatched_q[gi_o.rob].dec.cfg.seq)
-  `ELK_ASSERT(a_scatter_fields,
-              si_valid_o |-> si_o.dec.cfg.ring == dispatched_q[si_o.rob].dec.cfg.ring)
+  `ELK_ASSERT(a_scatter_fields, si_valid_o && (si_o.dec.op != OP_CLAIM) |->
+                               si_o.dec.cfg.ring == dispatched_q[si_o.rob].dec.cfg.ring)
+  `ELK_ASSERT(a_claim_fields, si_valid_o && (si_o.dec.op == OP_CLAIM) |->
+              (si_o.dec.cfg.seq == dispatched_q[si_o.rob].dec.cfg.seq) &&
+              (si_o.dec.cfg.geom.page_shift == dispatched_q[si_o.rob].dec.cfg.geom.page_shift) &&
+              (si_o.dec.word[15:0] == dispatched_q[si_o.rob].dec.word[15:0]))
+  `ELK_ASSERT(a_one_fence_held, store_take && (si_o.dec.op inside {OP_FENCE, OP_CLAIM}) |->
+                                !fence_busy_i[si_o.dec.ctx])
   `ELK_ASSERT(a_store_order, store_take && st_seen_q[si_o.dec.ctx] |-> $signed
                              (si_o.dec.inum - st_last_q[si_o.dec.ctx]) > 0)
   `ELK_ASSERT(
@@ -531,6 +546,7 @@ module elk_issue
   `ELK_ASSERT_KNOWN(a_credit_known, {mi_credit_i, ai_credit_i})
   `ELK_ASSERT_KNOWN(a_hold_known, hold_i)
   `ELK_ASSERT_KNOWN(a_gq_done_known, gq_done_valid_i)
+  `ELK_ASSERT_KNOWN(a_fence_busy_known, fence_busy_i)
 
   `ELK_COVER(c_all_ports, gi_valid_o && si_valid_o && mi_valid_o && ai_valid_o)
   `ELK_COVER(c_read_waits, load_ins && dsp_wait)

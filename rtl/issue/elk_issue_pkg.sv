@@ -26,16 +26,30 @@ package elk_issue_pkg;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] pdst;
   } elk_iq_load_t;
 
-  // Scatters and fences, for the scatter unit
+  // A CLAIM names no ring, so its sequence and page size travel in the ring field.
+  localparam int unsigned CLAIM_PAD_W = $bits(elk_ring_t) - $bits(elk_seq_cfg_t) - 5;
+
+  typedef struct packed {
+    elk_seq_cfg_t           seq;
+    logic [4:0]             page_shift;
+    logic [CLAIM_PAD_W-1:0] pad;
+  } elk_iq_claim_t;
+
+  typedef union packed {
+    elk_ring_t     ring;
+    elk_iq_claim_t claim;
+  } elk_iq_ring_u;
+
+  // Scatters, fences and claims, for the scatter unit
   typedef struct packed {
     logic [CTX_W-1:0]   ctx;
     logic [INUM_W-1:0]  inum;
     elk_op_e            op;
     logic [3:0]         word;       // bits 35:32, ring and element size or format
-    logic [15:0]        qmul;       // bits 15:0, BF16 multiplier of a QSCATTER
+    logic [15:0]        qmul;       // bits 15:0, QSCATTER multiplier or CLAIM token
     logic [VL_W-1:0]    vl;
     logic [CLASS_W-1:0] qos_class;
-    elk_ring_t          ring;
+    elk_iq_ring_u       ring;
     logic [ROB_W-1:0]   rob;
     logic [PREG_W-1:0]  psrc;       // psrc_a[0]
   } elk_iq_store_t;
@@ -108,9 +122,17 @@ package elk_issue_pkg;
     entry.qmul      = uop.dec.word[15:0];
     entry.vl        = uop.dec.cfg.vl;
     entry.qos_class = uop.dec.cfg.qos_class;
-    entry.ring      = uop.dec.cfg.ring;
-    entry.rob       = uop.rob;
-    entry.psrc      = uop.psrc_a[0];
+    if (uop.dec.op == OP_CLAIM) begin
+      entry.ring.claim = '{
+          seq: uop.dec.cfg.seq,
+          page_shift: uop.dec.cfg.geom.page_shift,
+          pad: '0
+      };
+    end else begin
+      entry.ring.ring = uop.dec.cfg.ring;
+    end
+    entry.rob  = uop.rob;
+    entry.psrc = uop.psrc_a[0];
     return entry;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -126,9 +148,14 @@ package elk_issue_pkg;
     uop.dec.word[15:0]    = entry.qmul;
     uop.dec.cfg.vl        = entry.vl;
     uop.dec.cfg.qos_class = entry.qos_class;
-    uop.dec.cfg.ring      = entry.ring;
-    uop.rob               = entry.rob;
-    uop.psrc_a[0]         = entry.psrc;
+    if (entry.op == OP_CLAIM) begin
+      uop.dec.cfg.seq             = entry.ring.claim.seq;
+      uop.dec.cfg.geom.page_shift = entry.ring.claim.page_shift;
+    end else begin
+      uop.dec.cfg.ring = entry.ring.ring;
+    end
+    uop.rob       = entry.rob;
+    uop.psrc_a[0] = entry.psrc;
     return uop;
   endfunction
 

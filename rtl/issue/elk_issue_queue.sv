@@ -25,6 +25,7 @@ module elk_issue_queue
     input logic [NUM_CLASSES-1:0] class_room_i,
     input logic [NUM_PREGS-1:0] reg_ready_i,
     input logic [NUM_PORTS-1:0][NUM_CTX-1:0] port_ok_i,  // the port can take the context now
+    input logic [NUM_CTX-1:0] fence_busy_i,  // the unit holds a FENCE or CLAIM of the context
     input logic hold_i,
     output logic [NUM_PORTS-1:0] out_valid_o,
     output elk_uop_t [NUM_PORTS-1:0] out_o,
@@ -40,7 +41,7 @@ module elk_issue_queue
   `include "elk_assert.svh"
 
   localparam int unsigned IDX_W = $clog2(IQ_DEPTH);
-  localparam int unsigned COUNT_W = IDX_W + 1;
+  localparam int unsigned FILL_W = IDX_W + 1;
   localparam int unsigned ROOM_W = 9;
   localparam int unsigned SRC_SLOTS = (NUM_SRC == 0) ? 1 : NUM_SRC;
   localparam int unsigned ENTRY_W = (KIND == IQ_LOAD) ? IQ_LOAD_W :
@@ -56,6 +57,7 @@ module elk_issue_queue
   logic     [   IQ_DEPTH-1:0][SRC_SLOTS-1:0] need_q;
   logic     [   IQ_DEPTH-1:0]                lane_q;  // changes MAC lane state
   logic     [   IQ_DEPTH-1:0]                read_q;  // issues read bursts
+  logic     [   IQ_DEPTH-1:0]                fence_q;  // FENCE or CLAIM
   logic     [   IQ_DEPTH-1:0]                wait_q;
   logic     [   IQ_DEPTH-1:0]                wait_d;
   logic     [   IQ_DEPTH-1:0][ WINDOW_W-1:0] store_q;
@@ -67,6 +69,8 @@ module elk_issue_queue
   logic     [   IQ_DEPTH-1:0]                safe_ok;
   logic     [   IQ_DEPTH-1:0]                store_clear;
   logic     [   IQ_DEPTH-1:0]                mem_ok;
+  logic     [   IQ_DEPTH-1:0]                fence_ok;
+  logic     [    NUM_CTX-1:0]                fence_held;
   logic     [   IQ_DEPTH-1:0]                req;
   logic     [   IQ_DEPTH-1:0][ IQ_DEPTH-1:0] same_stream;  // same context and port
   logic     [   IQ_DEPTH-1:0][ IQ_DEPTH-1:0] older_than;  // [i][j]: entry j is older than entry i
@@ -80,6 +84,7 @@ module elk_issue_queue
   logic     [  NUM_PORTS-1:0]                port_load;
   logic     [  NUM_PORTS-1:0]                slot_valid_q;
   logic     [  NUM_PORTS-1:0][  ENTRY_W-1:0] slot_q;
+  logic     [  NUM_PORTS-1:0]                slot_fence_q;
   logic     [  NUM_PORTS-1:0]                slot_kill;
 
   // INSERTION
@@ -90,8 +95,8 @@ module elk_issue_queue
   logic     [   IQ_DEPTH-1:0]                removed;
 
   // OCCUPANCY
-  logic     [    NUM_CTX-1:0][  COUNT_W-1:0] ctx_count;
-  logic     [    COUNT_W-1:0]                used_count;
+  logic     [    NUM_CTX-1:0][   FILL_W-1:0] ctx_count;
+  logic     [     FILL_W-1:0]                used_count;
 
   // ENTRY FORMAT
   // Uops enter and leave as elk_uop_t. Fields outside the queue's entry read as zero, and
@@ -210,6 +215,21 @@ module elk_issue_queue
     assign order_ok[i] = !ORDER_ALL || ((valid_q & same_stream[i] & older_than[i]) == '0);
   end
 
+  // A FENCE or CLAIM waits while its unit holds one of the context, so that it never blocks
+  // the port for other contexts. The unit's busy bit rises the cycle after it takes one, and
+  // the port register covers the cycle between.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      fence_held[c] = fence_busy_i[c];
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        fence_held[c] |= slot_valid_q[p] && slot_fence_q[p] && (out_o[p].dec.ctx == CTX_W'(c));
+      end
+    end
+    for (int i = 0; i < IQ_DEPTH; i++) begin
+      fence_ok[i] = !fence_q[i] || !fence_held[uop_q[i].dec.ctx];
+    end
+  end
+
   // Column i of the age matrix: the entries older than entry i.
   always_comb begin
     for (int i = 0; i < IQ_DEPTH; i++) begin
@@ -219,7 +239,7 @@ module elk_issue_queue
     end
   end
 
-  assign req = valid_q & ~kill & src_ok & order_ok & safe_ok & mem_ok;
+  assign req = valid_q & ~kill & src_ok & order_ok & safe_ok & mem_ok & fence_ok;
 
   // OLDEST READY PER PORT
   always_comb begin
@@ -274,7 +294,8 @@ module elk_issue_queue
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < NUM_PORTS; p++) begin
       if (port_load[p]) begin
-        slot_q[p] <= port_entry[p];
+        slot_q[p]       <= port_entry[p];
+        slot_fence_q[p] <= |(port_sel[p] & fence_q);
       end
     end
   end
@@ -324,6 +345,7 @@ module elk_issue_queue
       lane_q[ins_idx] <= (ins_i.dec.op == OP_QLOAD) || (ins_i.dec.op == OP_PV) ||
                          (ins_i.dec.op == OP_RESCALE) || (ins_i.dec.op == OP_ACCCLR);
       read_q[ins_idx] <= (ins_i.dec.op == OP_GATHER) || (ins_i.dec.op == OP_LOAD);
+      fence_q[ins_idx] <= (ins_i.dec.op == OP_FENCE) || (ins_i.dec.op == OP_CLAIM);
       store_q[ins_idx] <= ins_store_i;
     end
   end
@@ -335,9 +357,9 @@ module elk_issue_queue
       ctx_count[c] = '0;
     end
     for (int i = 0; i < IQ_DEPTH; i++) begin
-      used_count = used_count + COUNT_W'(valid_q[i]);
+      used_count = used_count + FILL_W'(valid_q[i]);
       for (int c = 0; c < NUM_CTX; c++) begin
-        ctx_count[c] = ctx_count[c] + COUNT_W'(valid_q[i] && (uop_q[i].dec.ctx == CTX_W'(c)));
+        ctx_count[c] = ctx_count[c] + FILL_W'(valid_q[i] && (uop_q[i].dec.ctx == CTX_W'(c)));
       end
     end
     for (int c = 0; c < NUM_CTX; c++) begin
@@ -350,7 +372,7 @@ module elk_issue_queue
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  `ELK_ASSERT(a_ins_no_overflow, ins_go |-> !valid_q[ins_idx] && (used_count < COUNT_W'(IQ_DEPTH)))
+  `ELK_ASSERT(a_ins_no_overflow, ins_go |-> !valid_q[ins_idx] && (used_count < FILL_W'(IQ_DEPTH)))
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port_check
     `ELK_ASSERT(

@@ -65,6 +65,7 @@ module tb_issue;
       .si_valid_o     (port_valid[P_SI]),
       .si_o           (port_uop[P_SI]),
       .si_ready_i     (port_ready[P_SI]),
+      .fence_busy_i   ('0),
       .mi_valid_o     (port_valid[P_MI]),
       .mi_o           (port_uop[P_MI]),
       .mi_credit_i    (mi_credit),
