@@ -48,7 +48,7 @@ module elk_commit
 
   `include "elk_assert.svh"
 
-  localparam int unsigned COUNT_W = ROB_W + 1;
+  localparam int unsigned ROB_COUNT_W = ROB_W + 1;
   localparam int unsigned INFO_W = TOKEN_W;  // widest precise information word (t0)
   localparam int unsigned NUM_CPL = 4;
   localparam int unsigned ROOM_W = 9;
@@ -58,7 +58,7 @@ module elk_commit
   logic [NUM_ROB-1:0] busy_d;
   logic [NUM_ROB-1:0] done_q;
   logic [NUM_ROB-1:0] done_d;
-  logic [NUM_ROB-1:0] hazard_q;  // may still trap
+  logic [NUM_ROB-1:0] hazard_q;  // may still trap after dispatch
   logic [NUM_ROB-1:0] hazard_d;
   elk_trap_e [NUM_ROB-1:0] trap_q;
   elk_trap_e [NUM_ROB-1:0] trap_d;
@@ -82,8 +82,8 @@ module elk_commit
   logic [NUM_CTX-1:0][ROB_W-1:0] head_d;
   logic [NUM_CTX-1:0][ROB_W-1:0] tail_q;
   logic [NUM_CTX-1:0][ROB_W-1:0] tail_d;
-  logic [NUM_CTX-1:0][COUNT_W-1:0] count_q;
-  logic [NUM_CTX-1:0][COUNT_W-1:0] count_d;
+  logic [NUM_CTX-1:0][ROB_COUNT_W-1:0] count_q;
+  logic [NUM_CTX-1:0][ROB_COUNT_W-1:0] count_d;
   logic [NUM_CTX-1:0][INUM_W-1:0] cmt_inum_q;
   logic [NUM_CTX-1:0][INUM_W-1:0] cmt_inum_d;
   logic [NUM_CTX-1:0][INUM_W-1:0] safe_inum_q;
@@ -94,13 +94,13 @@ module elk_commit
   logic [NUM_CTX-1:0] pending_d;
   elk_trap_rec_t [NUM_CTX-1:0] rec_q;
   elk_trap_rec_t [NUM_CTX-1:0] rec_d;
-  logic [COUNT_W-1:0] free_count_q;
-  logic [COUNT_W-1:0] free_count_d;
+  logic [ROB_COUNT_W-1:0] free_count_q;
+  logic [ROB_COUNT_W-1:0] free_count_d;
   logic [CTX_W-1:0] commit_rr_q;
   logic [NUM_CTX-1:0][ROB_W-1:0] map_ptr_q;  // oldest entry whose mapping is not committed
   logic [NUM_CTX-1:0][ROB_W-1:0] map_ptr_d;
-  logic [NUM_CTX-1:0][COUNT_W-1:0] unmapped_q;
-  logic [NUM_CTX-1:0][COUNT_W-1:0] unmapped_d;
+  logic [NUM_CTX-1:0][ROB_COUNT_W-1:0] unmapped_q;
+  logic [NUM_CTX-1:0][ROB_COUNT_W-1:0] unmapped_d;
   logic [CTX_W-1:0] map_rr_q;
   logic [CTX_W-1:0] flush_rr_q;
 
@@ -452,7 +452,8 @@ module elk_commit
       done_d[alloc_idx]   = !ren_forward;
       past_d[alloc_idx]   = !ren_forward && (alloc_trap == TRAP_NONE);
       mapped_d[alloc_idx] = 1'b0;
-      hazard_d[alloc_idx] = (ren_i.trap != TRAP_NONE) || (ren_i.queue == Q_LOAD);
+      hazard_d[alloc_idx] = (ren_i.trap != TRAP_NONE) || (ren_i.queue == Q_LOAD) ||
+                            (ren_i.op == OP_CLAIM);
       trap_d[alloc_idx]   = alloc_trap;
       info_d[alloc_idx]   = alloc_info;
     end
@@ -506,12 +507,12 @@ module elk_commit
 
     for (int c = 0; c < NUM_CTX; c++) begin
       if (cmt_go && (cmt_ctx == CTX_W'(c))) begin
-        count_d[c] = count_d[c] - COUNT_W'(1);
+        count_d[c] = count_d[c] - ROB_COUNT_W'(1);
         head_d[c] = next_q[head_q[c]];
-        free_count_d = free_count_d + COUNT_W'(1);
+        free_count_d = free_count_d + ROB_COUNT_W'(1);
       end
       if (map_go && (map_ctx == CTX_W'(c))) begin
-        unmapped_d[c] = unmapped_d[c] - COUNT_W'(1);
+        unmapped_d[c] = unmapped_d[c] - ROB_COUNT_W'(1);
         map_ptr_d[c]  = next_q[map_ptr_q[c]];
       end
       if (alloc && (ren_ctx == CTX_W'(c))) begin
@@ -521,10 +522,10 @@ module elk_commit
         if (unmapped_d[c] == '0) begin
           map_ptr_d[c] = alloc_idx;
         end
-        unmapped_d[c] = unmapped_d[c] + COUNT_W'(1);
-        count_d[c] = count_d[c] + COUNT_W'(1);
+        unmapped_d[c] = unmapped_d[c] + ROB_COUNT_W'(1);
+        count_d[c] = count_d[c] + ROB_COUNT_W'(1);
         tail_d[c] = alloc_idx;
-        free_count_d = free_count_d - COUNT_W'(1);
+        free_count_d = free_count_d - ROB_COUNT_W'(1);
       end
       if (flush_valid_o && (flush_ctx_o == CTX_W'(c))) begin
         count_d[c]    = '0;
@@ -541,7 +542,7 @@ module elk_commit
       count_q <= '0;
       map_ptr_q <= '0;
       unmapped_q <= '0;
-      free_count_q <= COUNT_W'(NUM_ROB);
+      free_count_q <= ROB_COUNT_W'(NUM_ROB);
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
@@ -555,8 +556,9 @@ module elk_commit
   // SAFE NUMBER
   // Entries of a context hold consecutive numbers from cmt_inum, so their low bits, taken from
   // cmt_inum upwards with wrap, give their age. The oldest entry that may still trap (an
-  // uncompleted load-queue instruction or a trapped one) bounds the safe number. The number of
-  // that entry is its own low bits under the high bits of cmt_inum, plus one if it wrapped.
+  // uncompleted load-queue instruction or CLAIM, or a trapped one) bounds the safe number. The
+  // number of that entry is its own low bits under the high bits of cmt_inum, plus one if it
+  // wrapped.
   //
   // The tree is cut by a register after its third level, with the high bits and the end of the
   // context taken in the same cycle, so the safe number lags the entries by two cycles. That is
@@ -681,15 +683,15 @@ module elk_commit
   always_comb begin
     for (int c = 0; c < NUM_CTX; c++) begin
       rob_room_o[c] = (ROOM_W'(count_q[c]) + ROOM_W'(ROOM_MARGIN) <= ROOM_W'(cap_rob_i[c])) &&
-                      (free_count_q >= COUNT_W'(ROOM_MARGIN));
+                      (free_count_q >= ROB_COUNT_W'(ROOM_MARGIN));
     end
   end
 
-  assign rob_empty_o = (free_count_q == COUNT_W'(NUM_ROB));
+  assign rob_empty_o = (free_count_q == ROB_COUNT_W'(NUM_ROB));
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic [COUNT_W+CTX_W-1:0] held_total;
+  logic [ROB_COUNT_W+CTX_W-1:0] held_total;
 
   logic [ROB_W-1:0] map_num;  // low bits of the number the map commit is due at
 
@@ -697,9 +699,9 @@ module elk_commit
                  + ROB_W'(count_q[map_ctx] - unmapped_q[map_ctx]);
 
   always_comb begin
-    held_total = (COUNT_W + CTX_W)'(free_count_q);
+    held_total = (ROB_COUNT_W + CTX_W)'(free_count_q);
     for (int c = 0; c < NUM_CTX; c++) begin
-      held_total = held_total + (COUNT_W + CTX_W)'(count_q[c]);
+      held_total = held_total + (ROB_COUNT_W + CTX_W)'(count_q[c]);
     end
   end
 
@@ -725,8 +727,8 @@ module elk_commit
   `ELK_ASSERT(a_alloc_number,
               alloc |-> (ren_i.inum == cmt_inum_q[ren_ctx] + INUM_W'(count_q[ren_ctx])))
   `ELK_ASSERT(a_decode_trap_none, ren_valid_i && (ren_i.trap != TRAP_NONE) |-> !ren_forward)
-  `ELK_ASSERT(a_count_total, held_total == (COUNT_W + CTX_W)'(NUM_ROB))
-  `ELK_ASSERT(a_free_count, free_count_q == COUNT_W'($countones(free_vec)))
+  `ELK_ASSERT(a_count_total, held_total == (ROB_COUNT_W + CTX_W)'(NUM_ROB))
+  `ELK_ASSERT(a_free_count, free_count_q == ROB_COUNT_W'($countones(free_vec)))
 
   // commit
   `ELK_ASSERT(a_cmt_done,
@@ -768,7 +770,7 @@ module elk_commit
     `ELK_ASSERT(a_safe_ahead, $signed(safe_inum_q[c] - cmt_inum_q[c]) >= -1)
     `ELK_ASSERT(a_trap_number,
                 head_trap[c] |-> (entry_num_q[head_q[c]] == cmt_inum_q[c][ROB_W-1:0]))
-    `ELK_ASSERT(a_count_cap, count_q[c] <= COUNT_W'(NUM_ROB))
+    `ELK_ASSERT(a_count_cap, count_q[c] <= ROB_COUNT_W'(NUM_ROB))
   end
 
   `ELK_COVER(c_two_pending, $countones(pending_q) > 1)
