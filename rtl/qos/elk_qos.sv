@@ -10,6 +10,9 @@ module elk_qos
     input  logic                                              walk_valid_i,
     input  elk_walk_req_t                                     walk_i,
     output logic                                              walk_ready_o,
+    input  logic                                              cr_valid_i,
+    input  elk_claim_rd_t                                     cr_i,
+    output logic                                              cr_ready_o,
     input  logic                                              cmt_valid_i,
     // Only the context, reorder-buffer entry and opcode of a commit are used here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -401,9 +404,45 @@ module elk_qos
     end
   end
 
+  // AR BUFFER ENTRIES
+  typedef struct packed {
+    logic [AXI_ID_W-1:0] id;
+    logic [ADDR_W-1:0]   addr;
+    logic [7:0]          len;
+    logic [3:0]          qos;
+  } ar_entry_t;
+
+  // CLAIM READS
+  // A claim read waits in a register of its own and goes to AR after the translator's walks.
+  // Its AR entry is formed on intake, so the AR select sees only registered claim fields.
+  logic      claim_valid_q;
+  ar_entry_t claim_q;
+  logic      claim_take;
+
+  assign cr_ready_o = run_q && !claim_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_valid_q <= 1'b0;
+    end else if (cr_valid_i && cr_ready_o) begin
+      claim_valid_q <= 1'b1;
+    end else if (claim_take) begin
+      claim_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cr_valid_i && cr_ready_o) begin
+      claim_q.id   <= AXI_ID_W'(CLAIM_ID_BASE) + AXI_ID_W'(cr_i.slot);
+      claim_q.addr <= cr_i.addr;
+      claim_q.len  <= WALK_LEN;
+      claim_q.qos  <= QOS_WALK;
+    end
+  end
+
   // GRANT
   // The pick is checked again against this cycle's counters, removals, tag, hold and AR room,
-  // and dropped without effect if any fails. Walks take AR first.
+  // and dropped without effect if any fails. Walks take AR first, then claim reads.
   logic       pick_committed;
   logic       pick_killed;
   logic       walk_take;
@@ -416,12 +455,13 @@ module elk_qos
 
   assign walk_take = run_q && walk_valid_i && ar_room;
   assign walk_ready_o = run_q && ar_room;
+  assign claim_take = run_q && claim_valid_q && !walk_valid_i && ar_room;
 
   assign pick_within = (8'(used_q[pick_class_q]) < quota_q[pick_class_q]) &&
                        (CREDIT_W'(flight_q[pick_class_q]) + CREDIT_W'(pick_beats) <=
                         credit_q[pick_class_q]);
   assign grant_ok = pick_live_q && !pick_killed && pick_within && tag_avail_i && !hold_i &&
-                    ar_room && !walk_valid_i;
+                    ar_room && !walk_valid_i && !claim_valid_q;
   assign grant_valid_o = pick_valid_q && grant_ok;
   assign cancel = pick_valid_q && !grant_ok;
 
@@ -529,35 +569,37 @@ module elk_qos
   // AR BUFFER
   // Three entries, so a grant or walk is taken whenever one is free in the registered state and
   // never waits on ARREADY in the same cycle, and a grant a cycle can go on while AR accepts one
-  // a cycle.
-  typedef struct packed {
-    logic [AXI_ID_W-1:0] id;
-    logic [ADDR_W-1:0]   addr;
-    logic [7:0]          len;
-    logic [3:0]          qos;
-  } ar_entry_t;
-
+  // a cycle. The entry written is an AND-OR of three one-hot sources selected by the valids
+  // alone, because an offered walk or claim read always keeps the grant out. The grant's path is
+  // then no deeper than a two-way select.
   ar_entry_t [AR_DEPTH-1:0] ar_q;
   ar_entry_t                ar_in;
+  ar_entry_t                walk_in;
+  ar_entry_t                grant_in;
+  logic                     walk_sel;
+  logic                     claim_sel;
+  logic                     grant_sel;
   logic                     ar_push;
   logic                     ar_pop;
 
+  assign walk_sel  = walk_valid_i;
+  assign claim_sel = !walk_valid_i && claim_valid_q;
+  assign grant_sel = !walk_valid_i && !claim_valid_q;
+
   always_comb begin
-    ar_in = '0;
-    if (walk_take) begin
-      ar_in.id   = AXI_ID_W'(WALK_ID_BASE) + AXI_ID_W'(walk_i.walk);
-      ar_in.addr = walk_i.addr;
-      ar_in.len  = WALK_LEN;
-      ar_in.qos  = QOS_WALK;
-    end else begin
-      ar_in.id   = AXI_ID_W'(tag_free_id_i);
-      ar_in.addr = pick_burst_q.addr;
-      ar_in.len  = 8'(pick_burst_q.beats_m1);
-      ar_in.qos  = {1'b0, pick_burst_q.cls};
-    end
+    walk_in.id = AXI_ID_W'(WALK_ID_BASE) + AXI_ID_W'(walk_i.walk);
+    walk_in.addr = walk_i.addr;
+    walk_in.len = WALK_LEN;
+    walk_in.qos = QOS_WALK;
+    grant_in.id = AXI_ID_W'(tag_free_id_i);
+    grant_in.addr = pick_burst_q.addr;
+    grant_in.len = 8'(pick_burst_q.beats_m1);
+    grant_in.qos = {1'b0, pick_burst_q.cls};
+    ar_in = ({$bits(ar_entry_t) {walk_sel}} & walk_in) |
+        ({$bits(ar_entry_t) {claim_sel}} & claim_q) | ({$bits(ar_entry_t) {grant_sel}} & grant_in);
   end
 
-  assign ar_push = walk_take || grant_valid_o;
+  assign ar_push = walk_take || claim_take || grant_valid_o;
   assign ar_pop  = ar_used_q[0] && arready_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -604,7 +646,7 @@ module elk_qos
   assign arprot_o = 3'b000;
   assign arqos_o = ar_q[0].qos;
 
-  assign idle_o = (&queue_empty) && !ar_used_q[0] && !pick_valid_q;
+  assign idle_o = (&queue_empty) && !ar_used_q[0] && !pick_valid_q && !claim_valid_q;
 
   // REGISTER READS
   logic [31:0] rdata_d;
@@ -655,7 +697,11 @@ module elk_qos
   `ELK_ASSERT_HS(walk_hold, walk_valid_i, walk_ready_o, walk_i)
   `ELK_ASSERT(ar_fifo_shape, ar_used_q inside {3'b000, 3'b001, 3'b011, 3'b111})
   `ELK_ASSERT(ar_no_overflow, ar_push |-> ar_room)
-  `ELK_ASSERT(one_ar_push, !(walk_take && grant_valid_o))
+  `ELK_ASSERT(one_ar_push, $onehot0({walk_take, claim_take, grant_valid_o}))
+  `ELK_ASSERT_HS(claim_hold, cr_valid_i, cr_ready_o, cr_i)
+  `ELK_ASSERT(
+      claim_id_range,
+      claim_valid_q |-> claim_q.id >= AXI_ID_W'(CLAIM_ID_BASE) && claim_q.id < AXI_ID_W'(CLAIM_ID_BASE + CLAIM_SLOTS))
   `ELK_ASSERT(grant_after_pick, grant_valid_o |-> $past(pick_fire))
   `ELK_ASSERT(grant_needs_tag, grant_valid_o |-> tag_avail_i && !hold_i)
   `ELK_ASSERT(
@@ -671,10 +717,14 @@ module elk_qos
   `ELK_ASSERT(wfq_zero_weight_last,
               !mode_q && pick_fire && !(|(sel & weighted_q)) |-> !(|(elig & weighted_q)))
   `ELK_ASSERT(no_grant_on_hold, hold_i |-> !grant_valid_o && !pick_fire)
-  `ELK_ASSERT_KNOWN(ar_known, {arvalid_o, grant_valid_o, walk_ready_o})
+  `ELK_ASSERT_KNOWN(ar_known, {arvalid_o, grant_valid_o, walk_ready_o, cr_ready_o})
   `ELK_ASSERT(bq_ready_known, bq_valid_i |-> !$isunknown(bq_ready_o))
-  `ELK_ASSERT_INIT(tag_ids_fit, WALK_ID_BASE + NUM_WALKS <= (1 << AXI_ID_W))
+  `ELK_ASSERT_INIT(
+      tag_ids_fit,
+      CLAIM_ID_BASE == WALK_ID_BASE + NUM_WALKS && CLAIM_ID_BASE + CLAIM_SLOTS <= (1 << AXI_ID_W))
   `ELK_COVER(cover_walk_over_grant, walk_valid_i && pick_valid_q && pick_live_q)
+  `ELK_COVER(cover_walk_over_claim, walk_valid_i && claim_valid_q && ar_room)
+  `ELK_COVER(cover_claim_over_grant, claim_take && pick_valid_q && pick_live_q)
   `ELK_COVER(cover_table_grant, mode_q && grant_valid_o)
   `ELK_COVER(cover_restamp, !mode_q && (|(stale_q & contend)))
   `ELK_COVER(cover_cancel, cancel)
