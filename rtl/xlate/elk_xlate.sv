@@ -23,6 +23,9 @@ module elk_xlate
     output logic                           rready_o,
     input  logic                           inv_valid_i,
     input  logic          [  SEQ_ID_W-1:0] inv_seq_i,
+    input  logic                           claim_inv_valid_i,
+    input  logic          [  SEQ_ID_W-1:0] claim_inv_seq_i,
+    output logic                           claim_inv_ready_o,
     input  logic                           flush_valid_i,
     input  logic          [     CTX_W-1:0] flush_ctx_i,
     output logic                           cnt_walk_o,
@@ -77,6 +80,15 @@ module elk_xlate
 
   assign req_ready_o = run_q;
   assign rready_o = run_q;
+
+  // INVALIDATE REQUESTS
+  // An APB invalidate goes first, and the claim engine holds its request until it is taken.
+  logic                inv_valid;
+  logic [SEQ_ID_W-1:0] inv_seq;
+
+  assign claim_inv_ready_o = run_q && !inv_valid_i;
+  assign inv_valid = inv_valid_i || (claim_inv_valid_i && claim_inv_ready_o);
+  assign inv_seq = inv_valid_i ? inv_seq_i : claim_inv_seq_i;
 
   // ENTRIES
   logic [XLATE_ENTRIES-1:0] ent_valid_q;
@@ -442,7 +454,7 @@ module elk_xlate
   assign lk_gather = lk_req_q.gather;
   assign run_next = lk_valid_q && !lk_req_q.first;
   assign lk_dropped = lk_flushed_q || (flush_valid_i && (flush_ctx_i == lk_req_q.ctx)) ||
-                      (inv_valid_i && (inv_seq_i == lk_req_q.seq_id));
+                      (inv_valid && (inv_seq == lk_req_q.seq_id));
 
   // A miss after a non-hit of the same pass needs no pin, because the gather stopped at the
   // earlier block and retries from its first one.
@@ -532,7 +544,7 @@ module elk_xlate
                          (ent_block_q[e] == ins_block_q);
     end
     ins_match = |ins_match_vec;
-    ins_kill = walk_killed_q[ins_walk_q] || (inv_valid_i && (inv_seq_i == ins_seq_q));
+    ins_kill = walk_killed_q[ins_walk_q] || (inv_valid && (inv_seq == ins_seq_q));
     ins_write = ins_valid_q && !ins_kill;
     ins_target = ins_match ? ins_match_vec : victim_vec;
     ins_target_idx = '0;
@@ -546,7 +558,7 @@ module elk_xlate
 
   always_comb begin
     for (int unsigned e = 0; e < XLATE_ENTRIES; e++) begin
-      inv_vec[e] = inv_valid_i && (ent_seq_q[e] == inv_seq_i);
+      inv_vec[e] = inv_valid && (ent_seq_q[e] == inv_seq);
     end
   end
 
@@ -671,7 +683,7 @@ module elk_xlate
       end
       // A record written in this cycle holds the fields of an old one until the edge.
       for (int unsigned g = 0; g < XL_GATHERS; g++) begin
-        if (pin_valid_q[g] && ((inv_valid_i && (pin_seq_q[g] == inv_seq_i)) ||
+        if (pin_valid_q[g] && ((inv_valid && (pin_seq_q[g] == inv_seq)) ||
                                (flush_valid_i && (pin_ctx_q[g] == flush_ctx_i)))) begin
           pin_valid_q[g] <= 1'b0;
         end
@@ -693,7 +705,7 @@ module elk_xlate
 
   always_comb begin
     for (int unsigned w = 0; w < NUM_WALKS; w++) begin
-      walk_inv[w] = inv_valid_i && (walk_seq_q[w] == inv_seq_i);
+      walk_inv[w] = inv_valid && (walk_seq_q[w] == inv_seq);
     end
   end
 
@@ -847,6 +859,7 @@ module elk_xlate
   `ELK_ASSERT(miss_names_open_walk,
               rsp_valid_o && rsp_o.status == XL_MISS && !any_free |-> walk_open[rsp_o.walk])
   `ELK_ASSERT_HS(walk_stable, walk_valid_o, walk_ready_i, walk_o)
+  `ELK_ASSERT_HS(claim_inv_hold, claim_inv_valid_i, claim_inv_ready_o, claim_inv_seq_i)
   `ELK_ASSERT_KNOWN(outputs_known, {rsp_valid_o, walk_valid_o, walk_done_valid_o, idle_o})
   `ELK_ASSERT_INIT(line_fits_beats, (BT_LINE_BYTES % GROUP_BYTES) == 0 && LINE_ENTRIES == 8)
   `ELK_ASSERT(prefetch_in_table, prefetch |-> next_line <= last_line)
@@ -863,5 +876,6 @@ module elk_xlate
   `ELK_COVER(cover_pin_extend_apart, pin_extend && !(prev_valid_q && prev_gather_q == lk_gather))
   `ELK_COVER(cover_pin_kept_for_other, |pin_kept_vec)
   `ELK_COVER(cover_rewrite_in_place, ins_write && ins_match)
+  `ELK_COVER(cover_inv_both, inv_valid_i && claim_inv_valid_i)
 
 endmodule
