@@ -185,6 +185,21 @@ module elk_vpu
   logic                          xl_inv_valid;
   logic [SEQ_ID_W-1:0]           xl_inv_seq;
 
+  // CLAIM ENGINE
+  elk_claim_regs_t               claim_regs;
+  logic                          claim_head_adv;
+  logic                          claim_result_valid;
+  elk_claim_result_t             claim_result;
+  logic                          claim_copy;
+  logic                          claim_busy;
+  logic [NUM_CTX-1:0]            fence_busy;
+  logic                          cr_valid;
+  elk_claim_rd_t                 cr;
+  logic                          cr_ready;
+  logic                          claim_inv_valid;
+  logic [SEQ_ID_W-1:0]           claim_inv_seq;
+  logic                          claim_inv_ready;
+
   // BURSTS, GRANTS, CREDITS
   logic                          bq_valid;
   elk_burst_t                    bq;
@@ -271,7 +286,10 @@ module elk_vpu
   logic [AXI_DATA_W-1:0]         r_data_q;
   logic [1:0]                    r_resp_q;
   logic                          r_last_q;
+  logic                          r_to_gather;
   logic                          r_to_walk;
+  logic                          r_to_claim;
+  logic [CLAIM_SLOT_W-1:0]       r_claim_slot;
   logic                          gather_rready;
   logic                          xlate_rready;
 
@@ -293,8 +311,11 @@ module elk_vpu
     r_data_q <= m_axi_rdata_i;
   end
 
-  // Tags to the gather unit, walks to the translator
-  assign r_to_walk      = (r_id_q >= AXI_ID_W'(WALK_ID_BASE));
+  // Tags to the gather unit, walks to the translator, claim reads to the scatter unit
+  assign r_to_gather    = (r_id_q < AXI_ID_W'(WALK_ID_BASE));
+  assign r_to_walk      = (r_id_q >= AXI_ID_W'(WALK_ID_BASE)) && (r_id_q < AXI_ID_W'(CLAIM_ID_BASE));
+  assign r_to_claim     = (r_id_q >= AXI_ID_W'(CLAIM_ID_BASE));
+  assign r_claim_slot   = CLAIM_SLOT_W'(r_id_q - AXI_ID_W'(CLAIM_ID_BASE));
   assign m_axi_rready_o = gather_rready & xlate_rready;
 
   logic                          cmdq_empty;
@@ -306,7 +327,7 @@ module elk_vpu
     cmdq_empty:  cmdq_empty,
     rob_empty:   rob_empty,
     iq_empty:    iq_empty,
-    reads_idle:  reads_idle & walks_idle & qos_idle,
+    reads_idle:  reads_idle & walks_idle & qos_idle & !claim_busy,
     stores_idle: stores_idle
   };
 
@@ -360,6 +381,11 @@ module elk_vpu
     .cap_store_o        (cap_store),
     .ret_idle_o         (ret_idle),
     .ret_wake_o         (ret_wake),
+    .claim_regs_o       (claim_regs),
+    .claim_busy_i       (claim_busy),
+    .claim_head_adv_i   (claim_head_adv),
+    .claim_result_valid_i(claim_result_valid),
+    .claim_result_i     (claim_result),
     .cnt_rbeat_i        (beat_ret_valid),
     .cnt_rbeat_class_i  (beat_ret_class),
     .cnt_rbusy_i        (r_valid_q),
@@ -374,6 +400,7 @@ module elk_vpu
     .cnt_alu_wait_i     (cnt_alu_wait),
     .cnt_kv_conflict_i  (cnt_kv_conflict),
     .cnt_qsat_i         (cnt_qsat),
+    .cnt_copies_i       (claim_copy),
     .cmdq_empty_o       (cmdq_empty)
   );
 
@@ -465,6 +492,7 @@ module elk_vpu
     .si_valid_o     (si_valid),
     .si_o           (si),
     .si_ready_i     (si_ready),
+    .fence_busy_i   (fence_busy),
     .mi_valid_o     (mi_valid),
     .mi_o           (mi),
     .mi_credit_i    (mi_credit),
@@ -513,6 +541,9 @@ module elk_vpu
     .rready_o           (xlate_rready),
     .inv_valid_i        (xl_inv_valid),
     .inv_seq_i          (xl_inv_seq),
+    .claim_inv_valid_i  (claim_inv_valid),
+    .claim_inv_seq_i    (claim_inv_seq),
+    .claim_inv_ready_o  (claim_inv_ready),
     .flush_valid_i      (flush_valid),
     .flush_ctx_i        (flush_ctx),
     .cnt_walk_o         (cnt_walk),
@@ -545,7 +576,7 @@ module elk_vpu
     .slot_ret_class_o   (slot_ret_class),
     .beat_ret_valid_o   (beat_ret_valid),
     .beat_ret_class_o   (beat_ret_class),
-    .rvalid_i           (r_valid_q & ~r_to_walk),
+    .rvalid_i           (r_valid_q & r_to_gather),
     .rid_i              (r_id_q),
     .rdata_i            (r_data_q),
     .rresp_i            (r_resp_q),
@@ -582,6 +613,9 @@ module elk_vpu
     .walk_valid_i      (walk_valid),
     .walk_i            (walk),
     .walk_ready_o      (walk_ready),
+    .cr_valid_i        (cr_valid),
+    .cr_i              (cr),
+    .cr_ready_o        (cr_ready),
     .cmt_valid_i       (cmt_valid),
     .cmt_i             (cmt),
     .flush_valid_i     (flush_valid),
@@ -659,7 +693,25 @@ module elk_vpu
     .store_data_room_o  (store_data_room),
     .qsat_o             (cnt_qsat),
     .quiesce_i          (quiesce),
-    .idle_o             (stores_idle)
+    .idle_o             (stores_idle),
+    .claim_regs_i       (claim_regs),
+    .claim_head_adv_o   (claim_head_adv),
+    .claim_result_valid_o(claim_result_valid),
+    .claim_result_o     (claim_result),
+    .claim_copy_o       (claim_copy),
+    .claim_busy_o       (claim_busy),
+    .fence_busy_o       (fence_busy),
+    .cr_valid_o         (cr_valid),
+    .cr_o               (cr),
+    .cr_ready_i         (cr_ready),
+    .cr_rvalid_i        (r_valid_q & r_to_claim),
+    .cr_rslot_i         (r_claim_slot),
+    .cr_rdata_i         (r_data_q),
+    .cr_rresp_i         (r_resp_q),
+    .cr_rlast_i         (r_last_q),
+    .claim_inv_valid_o  (claim_inv_valid),
+    .claim_inv_seq_o    (claim_inv_seq),
+    .claim_inv_ready_i  (claim_inv_ready)
   );
 
   // REGISTER FILE
