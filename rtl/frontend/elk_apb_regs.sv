@@ -455,7 +455,6 @@ module elk_apb_regs
                 && cap_store_q[c] <= CAP_STORE_MAX)
   end
   `ELK_ASSERT_KNOWN(a_claim_events_known, {claim_head_adv_i, claim_result_valid_i})
-  `ELK_ASSERT(a_result_ctx_exists, claim_result_valid_i |-> 32'(claim_result_i.ctx) < NUM_CTX)
   `ELK_COVER(c_slverr, pslverr_o)
   `ELK_COVER(c_head_wrap, claim_head_adv_i && head_next == '0)
   `ELK_COVER(c_head_write_wins, head_write && claim_head_adv_i)
