@@ -190,7 +190,8 @@ class elk_test_counters extends elk_test_directed;
     end
     expect_counter("CNT_KV_CONFLICT", APB_CNT_KV_CONFLICT, 0);
     expect_counter("CNT_QSAT", APB_CNT_QSAT, 0);
-    for (int a = 'h1e8; a < 'h200; a += 4) begin
+    expect_counter("CNT_COPIES", APB_CNT_COPIES, 0);
+    for (int a = 'h1f0; a < 'h200; a += 4) begin
       env.apb.transfer(0, 16'(a), 0, data, slverr);
       if (!slverr || data != 0) env.fail($sformatf("unmapped counter slot 0x%04h: PSLVERR %b, data %08h",
                                                     a, slverr, data));
