@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, a review of the register, lane-state and translator revision rows R22 to R27, a review of quantize-on-write rows R28 to R31, and a review of the token sums as a pairwise tree row R32. Rows R33 to R36 are defects found in the signed-off design by directed cases, each with its input and cause. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, a review of the register, lane-state and translator revision rows R22 to R27, a review of quantize-on-write rows R28 to R31, a review of the token sums as a pairwise tree row R32, and a review of shared pages rows R37 to R47. Rows R33 to R36 are defects found in the signed-off design by directed cases, each with its input and cause. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -225,3 +225,60 @@ The plan was reviewed against the requirements before design work started, by wo
      - A handshake assertion (``ELK_ASSERT_HS_DROP``) that lets the valid fall only on a flush of the held request's context, where the receiver keeps no state.
      - * ``flush_store_read``, rounds of work, a bounds trap and stores of written registers, and an imprecise read error meeting the stores
        * scatter unit test, a flushed store's read held without ready
+   * - R37
+     - A ``CLAIM`` followed by a ``PV`` in its context, with the free ring empty. The reorder buffer marked only decode traps and load-queue instructions as able to trap after dispatch, so the ``PV`` started and added into the accumulators before the ``CLAIM`` trapped precisely. The restart added its tokens twice.
+     - high
+     - A ``CLAIM`` is marked at allocation as an instruction that can still trap, like a gather, so younger lane-state instructions wait for it.
+     - ``claim_traps``, every trap cause of a ``CLAIM`` followed by a ``PV`` whose accumulators are checked
+   * - R38
+     - An error response on the last update write (the count of the old frame) left the new frame mapped while ``FREE_HEAD`` still named it. Another context's waiting ``CLAIM`` took the same frame and copied its own block over it, so two sequences mapped it, each with count 1. No translation was removed either.
+     - high
+     - ``FREE_HEAD`` advances when the B response of the first update write arrives, whatever the response, and the translations of the sequence are removed once any update write was issued. The worst outcome is a leaked frame or a count one too high.
+     - * ``claim_errors``, an error on each update write, then repair, resume and a check that no frame is mapped twice with count 1
+       * scatter unit test, write error on the entry write
+       * claim model, ``FIX_HEAD_AFTER_FIRST_UPDATE``
+   * - R39
+     - Software forked a sequence (raised a count) while a ``CLAIM`` of another context had read the same count and was copying. The engine then wrote the old count less one and lost the fork's reference. Software that took a frame from the free ring for a new block raced the engine for ``FREE_HEAD`` in the same way.
+     - high
+     - ``CLAIM_CTRL`` has a hold bit that keeps every ``CLAIM`` from starting and a busy bit. Software edits counts, tables and the ring head only with hold set and busy clear.
+     - ``claim_fork``, forks and frees under hold while other contexts' ``CLAIM`` instructions wait
+   * - R40
+     - Software polled ``CTX_STATUS`` after a ``CLAIM`` that trapped, read the unchanged entry, and pointed a ring at the shared frame. After the restart the ``CLAIM`` moved the block to a new frame and the ``SCATTER`` wrote the token into the frame of another beam.
+     - high
+     - ``CLAIM_RESULT[c]`` gives the frame mapped after the last committed ``CLAIM`` of the context with its instruction number, which software compares with its own.
+     - ``claim_fork``, every append pointed at the frame read from ``CLAIM_RESULT``; ``claim_traps``, the result not written by a trapping ``CLAIM``
+   * - R41
+     - Software freed a frame while a store line of another context into it was still open. A ``CLAIM`` took the frame and wrote a copy line of that address while the store's write was outstanding, and the store landed last. A gather of a sibling sequence held in a blocked class read a frame that had since been freed and reused.
+     - high
+     - A frame is forked or freed only after every context that wrote it or gathered from it has completed a ``FENCE`` and shows no uncommitted instruction (the specification, Shared pages, Rules for software).
+     - ``claim_fork``, the software flow of the specification in every round
+   * - R42
+     - ``page_shift`` of 12 with ``v_off`` of 64: the V half of a block lay outside the frame, so the copy left V shared and the beam's V stores wrote another beam's V.
+     - medium
+     - The specification requires every byte a sequence addresses through a frame to lie inside it, and one ``page_shift`` for every frame of the count table. The block does not check it.
+     - none beyond the rule, which the tests keep
+   * - R43
+     - A bus error of an older store's B response arrived two cycles after the ``CLAIM`` had started, because the store's line had already left the busy set. The engine, built to run until its own end, completed the discarded reorder-buffer entry.
+     - medium
+     - The engine stops at any step on a flush of its context, waits for its responses without reporting their errors, and never completes after a flush.
+     - ``claim_flush_older``; scatter unit test, flush during the copy
+   * - R44
+     - A quiescence request while the engine still waited for the responses of a flushed ``CLAIM`` saw no uncommitted work and no gather read, started to quiesce and accepted with claim reads outstanding.
+     - medium
+     - A busy engine counts as a read outstanding, so the request is denied at once, and the accept also waits for claim writes.
+     - ``claim_qchannel``
+   * - R45
+     - Four copy slots on the walk port, with memory answering in eight cycles, offered a read about every two cycles, and every walk offered in a grant cycle cancelled the scheduler's pick, so data bursts were hardly granted during a 16 MiB copy.
+     - medium
+     - The engine offers at most one read every 16 cycles, after the translator's walks.
+     - ``claim_fork`` with the read-bandwidth counters of the run; scheduler unit tests unchanged
+   * - R46
+     - A second ``FENCE`` or ``CLAIM`` of a context whose ``CLAIM`` waited for the engine took the store port's output register and held the ``SCATTER`` of every other context for the length of a copy.
+     - medium
+     - Issue does not send a ``FENCE`` or ``CLAIM`` of a context that already holds one in the scatter unit.
+     - ``claim_race``, contexts with two ``CLAIM`` instructions in a row beside stores of the others
+   * - R47
+     - Several points were undefined for a verifier: the order in which waiting contexts get the engine, a ``FREE_TAIL`` write in the cycle of the empty check, counts of 0 and above 65535, the ring's capacity and out-of-range head and tail writes, the address and event of ``CNT_COPIES``, the QOS and cache fields of claim transfers, and the store-queue entry, which lacked the ``CLAIM``'s fields.
+     - medium
+     - Each is stated in the specification (Shared pages, Registers, Memory interface). The ``CLAIM``'s sequence fields share the store-queue entry's ring field, which a ``CLAIM`` does not use.
+     - ``claim_race``, ``claim_traps``, ``claim_fork`` and the register checks of ``claim_reset``

@@ -414,6 +414,9 @@ Memory
    * - 0x0e
      - ``QSCATTER``
      - ``vs1`` (one register, BF16 elements), ring in 35:34, destination format ``qf`` in 33:32 (1 FP8 E4M3, 2 INT8; 0 and 3 are illegal), BF16 multiplier ``qm`` in 15:0
+   * - 0x0f
+     - ``CLAIM``
+     - token ``t`` in 15:0
 
 A token is one KV head's vector of 128 elements: 256 B in BF16 and 128 B in FP8 and INT8. The token capacity of a group is ``T = n * RB / token_bytes``, which must be a whole number of at least one, otherwise the instruction is illegal. In the small build a BF16 gather therefore needs ``n = 4`` and an INT8 or FP8 gather ``n`` of 2 or 4.
 
@@ -442,6 +445,8 @@ The format of a KV page decides what software puts in ``qm``:
 - FP8 pages are read without a scale. ``qm`` is then a plain pre-scale, and software normally sets it to 1.0 (0x3F80). Any other value changes the values that a later ``GATHER`` and ``QK`` or ``PV`` see by that factor.
 
 ``FENCE`` completes when every older read and write of its context has finished, its data written to registers or acknowledged on B.
+
+``CLAIM`` makes the block that holds token ``t`` of the context's sequence private to the sequence. If the frame of the block is shared, it copies the frame, maps the copy in the block table and moves one reference from the old frame to the copy. Shared pages, below, defines it. It writes no register and is never illegal.
 
 MAC array
 ~~~~~~~~~
@@ -739,7 +744,7 @@ Traps and restart
    * - 3
      - bounds
      - precise
-     - ``t0``
+     - ``t0``, or ``t`` of a ``CLAIM``
    * - 4
      - ring misalignment
      - precise
@@ -748,6 +753,14 @@ Traps and restart
      - AXI error response
      - imprecise
      - the address of the burst or line
+   * - 6
+     - no free frame
+     - precise
+     - the logical block of the ``CLAIM``
+   * - 7
+     - count error
+     - precise
+     - the logical block of the ``CLAIM``
 
 Each context numbers the words it accepts, from 0 after reset. A precise trap is taken when the trapping instruction is its context's oldest. Nothing of it or of any younger instruction changes architectural state. Every uncommitted instruction of the context is discarded, the words in its command queue are discarded, the context's trap record is written with the trapping instruction's number and the interrupt is raised. The context then discards every new word until software writes its bit in ``RESUME``, and the next word it accepts gets the trapping instruction's number, so software restarts by resending from there.
 
@@ -764,7 +777,7 @@ Registers written by committed instructions keep their values, except the bytes 
 Registers
 ---------
 
-The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, accesses are single words, and ``PSTRB`` is ignored. An access to an address that is not listed reads zero, ignores writes and answers ``PSLVERR`` high. The addresses of contexts that the build lacks (``CAPS``, ``TRAP`` and ``CNT_COMMITS`` of contexts 2 and 3 in the small build) are not listed, and the ``CTX_STATUS`` bytes of those contexts read zero. Counters are 64 bits, low word first. A read of a counter's low word latches its high word for the access that follows it, so that the pair reads one value. A high-word read after any other access returns the live high word.
+The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, accesses are single words, and ``PSTRB`` is ignored. An access to an address that is not listed reads zero, ignores writes and answers ``PSLVERR`` high. The addresses of contexts that the build lacks (``CAPS``, ``TRAP``, ``CNT_COMMITS`` and ``CLAIM_RESULT`` of contexts 2 and 3 in the small build) are not listed, and the ``CTX_STATUS`` bytes of those contexts read zero. Counters are 64 bits, low word first. A read of a counter's low word latches its high word for the access that follows it, so that the pair reads one value. A high-word read after any other access returns the live high word.
 
 .. list-table::
    :header-rows: 1
@@ -924,6 +937,56 @@ The APB4 slave decodes a 16-bit byte address. Every register is 32 bits wide, ac
      - RO
      - saturated elements of committed ``QSCATTER`` instructions
      - 0
+   * - 0x01e8
+     - ``CNT_COPIES``
+     - RO
+     - committed ``CLAIM`` instructions that copied a frame
+     - 0
+   * - 0x0200
+     - ``CLAIM_CTRL``
+     - RW
+     - 0 hold, 1 busy (read only): see Shared pages
+     - 0
+   * - 0x0208
+     - ``COUNT_BASE_LO``
+     - RW
+     - 31:6 byte address bits 31:6 of the count table, 5:0 read zero
+     - 0
+   * - 0x020c
+     - ``COUNT_BASE_HI``
+     - RW
+     - 7:0 byte address bits 39:32 of the count table
+     - 0
+   * - 0x0210
+     - ``FREE_BASE_LO``
+     - RW
+     - 31:6 byte address bits 31:6 of the free ring, 5:0 read zero
+     - 0
+   * - 0x0214
+     - ``FREE_BASE_HI``
+     - RW
+     - 7:0 byte address bits 39:32 of the free ring
+     - 0
+   * - 0x0218
+     - ``FREE_SIZE``
+     - RW
+     - 23:0 words in the free ring
+     - 0
+   * - 0x021c
+     - ``FREE_HEAD``
+     - RW
+     - 23:0 next word the block takes
+     - 0
+   * - 0x0220
+     - ``FREE_TAIL``
+     - RW
+     - 23:0 next word software fills
+     - 0
+   * - 0x0240 + 8c
+     - ``CLAIM_RESULT[c]``
+     - RO
+     - +0: 27:0 frame, 30 copied, 31 valid; +4: instruction number of the ``CLAIM``
+     - 0
    * - 0x0400 to 0x13ff
      - QoS scheduler
      - RW
@@ -963,7 +1026,7 @@ Decode takes a context's next word only when the context can get as many free ph
    * - Registers
      - Opcodes
    * - none
-     - ``QLOAD``, ``PV``, ``RESCALE``, ``ACCCLR``, ``SCATTER``, ``QSCATTER``, ``FENCE``, every configuration instruction and every opcode that is not listed
+     - ``QLOAD``, ``PV``, ``RESCALE``, ``ACCCLR``, ``SCATTER``, ``QSCATTER``, ``FENCE``, ``CLAIM``, every configuration instruction and every opcode that is not listed
    * - 1
      - ``QK``, ``SGATHER``, ``RMAX``, ``RSUM``, ``RSUMB``
    * - ``n``
@@ -1020,10 +1083,11 @@ Counters and targets
 Every counter counts from reset (the cycles after the 2nd edge, see Reset) or from the last write of ``CTRL`` bit 0. Events in the cycle of that write are not counted. An event is seen in its counter from the second cycle after it, and a register-file read for ``CNT_VRF_RD`` from the third. ``CNT_RBEATS`` and ``CNT_CLASS[k]`` take an R beat as an event of the third cycle after its handshake, and ``CNT_RBUSY`` takes ``RVALID`` as an event of the next cycle. The events are exact for the counters below, and the others depend on the microarchitecture and are only compared against targets or used to explain a miss.
 
 - ``CNT_RBEATS`` counts R handshakes with ``RID`` below the number of read tags, including beats that are discarded. ``CNT_CLASS[k]`` counts the same beats by the class of their burst.
-- ``CNT_RBUSY`` counts cycles with ``RVALID`` high, for any ``RID``.
+- ``CNT_RBUSY`` counts cycles with ``RVALID`` high, for any ``RID``, so beats of walks and claim reads count as well.
 - ``CNT_MACS`` grows by ``1024 * T`` for every ``QK`` and ``PV``, where ``T`` is the token capacity of the KV group. A ``QK`` or ``PV`` that a flush discards adds the multiply-accumulates of the element groups it had multiplied, from 0 to ``1024 * T``.
 - ``CNT_COMMITS[c]`` counts committed instructions of context ``c``, configuration instructions included and discarded words excluded.
 - ``CNT_QSAT`` grows by the saturated elements of each ``QSCATTER`` (see Quantization), counted as an event of the cycle after the commit. A ``QSCATTER`` that is discarded counts nothing, and one restarted after a trap counts once, when it commits. A commit in the cycle just before a write of ``CTRL`` bit 0 is therefore not counted, and one in the cycle of the write is.
+- ``CNT_COPIES`` counts each ``CLAIM`` that copied a frame as an event of the cycle after its commit, in the same way as ``CNT_QSAT``. A discarded ``CLAIM`` counts nothing, even when its copy was written.
 - ``CNT_KV_CONFLICT`` must stay 0, because the ALU never reads a bank that the MAC array's KV read uses in the same cycle.
 
 Of the others, ``CNT_TAGS_USED / CNT_CYCLES`` is the mean number of read tags in use. The three decode stall counters count cycles in which no word left decode while a context with a word ready to decode lacked room in that pool. A cycle with more than one cause counts in each of them.
@@ -1033,7 +1097,7 @@ The read-busy target is measured as ``CNT_RBEATS / CNT_CYCLES``. The testbench c
 Memory interface
 ----------------
 
-The block is one AXI4 master. Reads are data bursts of gathers and loads, and block-table walks. Writes carry store lines of the scatter unit.
+The block is one AXI4 master. Reads are data bursts of gathers and loads, block-table walks and the line reads of ``CLAIM``. Writes carry store lines of the scatter unit and the line writes of ``CLAIM``.
 
 .. list-table::
    :header-rows: 1
@@ -1042,10 +1106,10 @@ The block is one AXI4 master. Reads are data bursts of gathers and loads, and bl
      - Reads
      - Writes
    * - ID
-     - read tag (0 to tags - 1) for data, ``WALK_ID_BASE + w`` for walk ``w`` (0 to 3), where ``WALK_ID_BASE`` equals the number of tags (64, or 16 in the small build)
-     - combining line (0 to 7)
+     - read tag (0 to tags - 1) for data, ``WALK_ID_BASE + w`` for walk ``w`` (0 to 3), where ``WALK_ID_BASE`` equals the number of tags (64, or 16 in the small build), and ``WALK_ID_BASE + 4 + k`` for claim read slot ``k`` (0 to 3)
+     - combining line (0 to 7), 8 for claim writes
    * - LEN
-     - 0 to 3 for data, ``64 / GB - 1`` for walks
+     - 0 to 3 for data, ``64 / GB - 1`` for walks and claim reads
      - ``64 / GB - 1``
    * - SIZE, BURST
      - ``log2(GB)``, INCR
@@ -1054,8 +1118,8 @@ The block is one AXI4 master. Reads are data bursts of gathers and loads, and bl
      - 0, 0b0011, 0b000
      - 0, 0b0011, 0b000
    * - QOS
-     - class of the context, 15 for walks
-     - class of the store that opened the line
+     - class of the context, 15 for walks and claim reads
+     - class of the store that opened the line, 15 for claim writes
 
 Read rules:
 
@@ -1074,6 +1138,7 @@ Write rules:
 - The block never has two writes of one line address outstanding (AW sent and B not yet received).
 - ``BREADY`` is high in every cycle out of reset.
 - ``SLVERR`` or ``DECERR`` on B raises the imprecise bus error of the context that owns the line, with the line address as information.
+- Claim writes are 64-byte lines too. They are not combined with store lines and are not checked against them, and the software rules of Shared pages keep their addresses apart from every store.
 
 Addresses are computed modulo 2^40.
 
@@ -1191,7 +1256,69 @@ Software must invalidate a sequence after any change to its block table, includi
 Counters
 ^^^^^^^^
 
-``CNT_WALKS`` counts walk requests accepted on AR, demand walks and next-line fetches alike, including walks that were cancelled.
+``CNT_WALKS`` counts walk requests accepted on AR, demand walks and next-line fetches alike, including walks that were cancelled. Claim reads are not walks and are not counted.
+
+Shared pages
+------------
+
+Sequences that share a prompt prefix, such as the beams of one prompt, map the same frames in their block tables. Every frame has a 16-bit reference count, the number of block-table entries that map it, in a count table in memory. The count of frame ``f`` is the little-endian half-word at byte ``COUNT_BASE + 2 * f``. Frames that no sequence maps wait in a free ring of 32-bit words at ``FREE_BASE``, whose bits 27:0 are a frame number and 31:28 are ignored. Software fills the ring at ``FREE_TAIL``, and the block takes frames at ``FREE_HEAD``. The ring is empty when the two are equal, so it holds at most ``FREE_SIZE - 1`` frames. The block advances ``FREE_HEAD`` by one and to 0 after ``FREE_SIZE - 1``.
+
+Before a context writes into a block whose frame may be shared, it issues ``CLAIM`` with a token ``t`` of the block. The block makes block ``b = t >> 4`` of the context's sequence private in these steps:
+
+1. If ``t`` is not below the sequence length, the ``CLAIM`` traps with bounds (information ``t``) before any access.
+2. It reads the line of the block table that holds entry ``b``. If the entry is not valid, or a beat of this read has an error response, it traps with a block-table fault (information ``b``).
+3. It reads the line of the count table that holds the count of the entry's frame ``f``. A count of 0 traps with a count error (cause 7, information ``b``). A count of 1 ends the ``CLAIM`` here, with nothing written.
+4. If the free ring is empty, it traps with no free frame (cause 6, information ``b``). Otherwise it reads the word at ``FREE_BASE + 4 * FREE_HEAD``, which names the new frame ``g``.
+5. It copies the ``2^page_shift`` bytes of frame ``f`` to frame ``g`` in 64-byte line reads and writes, lowest line first, and waits for the B response of every line.
+6. It writes the count of ``g`` as 1, writes entry ``b`` with frame ``g`` and every other field unchanged, and writes the count of ``f`` as its value less one, in this order and each after the B response of the one before. ``FREE_HEAD`` advances in the cycle in which the B response of the first of these writes arrives.
+7. It removes every cached translation of the sequence id, exactly as a ``XLATE_INV`` write does, and completes.
+
+The sequence id, length, table base and ``page_shift`` are those in force for the ``CLAIM`` in its context. The writes of step 6 carry only the bytes of the count or the entry in ``WSTRB``, and the copy writes carry all 64. ``CLAIM_RESULT[c]`` is written in the cycle after the ``CLAIM`` commits, with the frame that the block maps from then on (``f`` after step 3, ``g`` after step 7), the copied bit and the ``CLAIM``'s instruction number. It keeps that value until the next ``CLAIM`` of the context commits. Software reads it once the ``CLAIM`` has committed and compares the instruction number with that of its own ``CLAIM``, and then points a ring at the frame for its ``SCATTER`` or ``QSCATTER``.
+
+Order
+~~~~~
+
+A ``CLAIM`` starts when every older instruction of its context has committed, no committed store of the context is left to merge, no line of the context is busy and no read of the context is queued or in flight. ``CLAIM_CTRL`` bit 0 (hold) must also be 0, and no other ``CLAIM`` may be running, because the block has one claim engine. It counts as a store for the rule that younger gathers wait for older stores, and younger stores reach memory after it, since stores enter the combining lines at commit. Every younger access of the context therefore uses the new entry and finds the copied bytes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Outcome
+   * - ``CLAIM`` of two contexts on blocks that map one frame
+     - They run one after the other, in an order that is free. The first copies the frame. The second reads the count that the first wrote, and copies again only if the count is still above 1.
+   * - Several contexts wait with a ``CLAIM`` that can start
+     - The engine takes them round-robin, starting from the context after the one it served last.
+   * - Gathers of another sequence that maps ``f``
+     - Unaffected, since ``f`` is only read.
+   * - Gathers of another context with the same sequence id
+     - One accepted after the ``CLAIM`` has committed uses the new entry. One accepted earlier may use the old frame or the new one, block by block.
+   * - ``CLAIM`` and a younger ``FENCE`` or ``CLAIM`` of the context
+     - Program order. The younger one waits in issue, so it holds no port that other contexts need.
+   * - An APB write of ``FREE_TAIL`` or ``CLAIM_CTRL`` while a ``CLAIM`` runs
+     - The engine sees the new value from the cycle after the access completes.
+
+A ``CLAIM`` can trap after it has been dispatched, so younger instructions of its context that change lane state (``QLOAD``, ``PV``, ``RESCALE``, ``ACCCLR``) do not start before it has completed, as for a gather.
+
+Errors and reset
+~~~~~~~~~~~~~~~~
+
+An error response on the count read, the free-ring read, a copy read or write, or a write of step 6 raises the imprecise bus error of the context with the line address, as for any other access. Step 2 is the exception and traps precisely with a block-table fault. A flush of the context discards the ``CLAIM`` at whatever step it has reached, whether the flush comes from the ``CLAIM``'s own error or from an older access whose error response arrives after the ``CLAIM`` has started. The engine then issues nothing more, waits for its outstanding responses and ignores their errors. It still removes the sequence's translations if it had issued a write of step 6, and a discarded ``CLAIM`` never writes ``CLAIM_RESULT``.
+
+Once the first write of step 6 is issued, ``FREE_HEAD`` advances when its B response arrives, whatever the response and even after a flush. A ``CLAIM`` that ends before that leaves every count, entry and ``FREE_HEAD`` as they were, and the bytes of ``g`` undefined. One that ends after it may leave ``g`` out of the ring with its count written and the entry unchanged, or the count of ``f`` one too high. A frame is never left mapped twice with a count of 1, and a ``CLAIM`` restarted from the trap record finds either ``f`` with its count or ``g`` with count 1.
+
+A reset in the middle of a ``CLAIM`` leaves in memory whatever it has written. The claim registers return to 0, and software rebuilds the free ring from its own records before the next ``CLAIM``.
+
+Rules for software
+~~~~~~~~~~~~~~~~~~
+
+- Software writes the count table, a block table, ``COUNT_BASE``, ``FREE_BASE``, ``FREE_SIZE`` and ``FREE_HEAD`` only while hold is 1 and ``CLAIM_CTRL`` bit 1 (busy) reads 0. Busy is high while the engine serves a ``CLAIM`` or waits for the responses of a discarded one. ``FREE_TAIL`` may be written at any time. A ``CLAIM`` that could start waits while hold is 1.
+- Frames in the free ring have count 0 and no mapping. Software writes a ring word and waits until that write has completed before it moves ``FREE_TAIL`` past it. A write of ``FREE_HEAD`` or ``FREE_TAIL`` with a value not below ``FREE_SIZE`` is ignored.
+- A frame is forked (its count raised) or freed only after every context that has written it or gathered from it has completed a ``FENCE`` and shows no uncommitted instruction in ``CTX_STATUS``. No store writes the count table, a block table, a frame in the free ring or a frame whose count is above 1.
+- The copy covers ``2^page_shift`` bytes, so every byte that a sequence addresses through a frame lies inside it: ``max(k_off, v_off) * 4096`` plus the heads' span at ``head_shift`` must not exceed ``2^page_shift``. Every frame that the count table names is used with one ``page_shift``.
+- Counts never exceed 65535.
+- The engine moves one frame a ``CLAIM``, 64 bytes a read, with at most four reads in flight and at most one new read every 16 cycles. A ``CLAIM`` of a large frame keeps the engine for long, and every other ``CLAIM`` waits for it.
 
 Memory ordering
 ---------------
@@ -1228,6 +1355,8 @@ Within a context, memory operations take effect as if performed one at a time in
      - The committing instruction counts as committed, and its bursts and stores are kept.
    * - ``XLATE_INV`` while gathers of the sequence are translating
      - As given under Block table.
+   * - ``CLAIM`` and accesses of its own or other contexts
+     - As given under Shared pages.
    * - Configuration instruction and younger instructions
      - Program order. Every younger instruction of the context sees the new value, bursts already queued keep their class, and older instructions never see it.
    * - APB write of ``CAPS`` or a QoS register while instructions run
@@ -1428,7 +1557,7 @@ The block counts as idle in a cycle when every command queue is empty, no instru
 
 The Q-channel follows the AMBA Low Power Interface. Its timing is counted from the edge of ``qreqn_i`` at the pin, so it includes the two synchronizer cycles.
 
-- Request. If, when the request arrives, the block has no command, queued or uncommitted work, no read outstanding and ``psel_i`` low, it starts to quiesce. It drops every ``cmd_ready_o`` within 3 cycles, writes out every partial combining line and waits for its writes. Otherwise it denies at once.
+- Request. If, when the request arrives, the block has no command, queued or uncommitted work, no read outstanding, no busy claim engine (``CLAIM_CTRL`` bit 1) and ``psel_i`` low, it starts to quiesce. It drops every ``cmd_ready_o`` within 3 cycles, writes out every partial combining line and waits for its writes. Otherwise it denies at once.
 - Accept. The quiescing block drives ``qacceptn_o`` low once the store buffer is empty and no write is outstanding, and raises every ``ret_req_o`` in the same cycle. A block that is idle when the request arrives therefore always accepts. The clock may then be stopped, and the block keeps its state. The command readies stay low until the exit.
 - Deny. A quiescing block whose writes have not finished 48 cycles after it started, or that finds new work or an APB transfer starting, drives ``qdeny_o`` high instead. Its command readies return at the deny. A word offered while the block quiesces is not new work. It waits, with ``qactive_o`` high, until the command readies return. Either answer comes within 64 cycles of ``qreqn_i`` falling.
 - Exit. When ``qreqn_i`` rises, the block raises ``qacceptn_o`` (after an accept) or lowers ``qdeny_o`` (after a deny) within 8 cycles, and after an accept its command readies return in the same cycle. From then on ``ret_req_o`` follows the retention rule above, so it stays high only while the block stays idle.
