@@ -236,7 +236,7 @@ The plan was reviewed against the requirements before design work started, by wo
      - ``FREE_HEAD`` advances when the B response of the first update write arrives, whatever the response, and the translations of the sequence are removed once any update write was issued. The worst outcome is a leaked frame or a count one too high.
      - * ``claim_errors``, an error on each update write, then repair, resume and a check that no frame is mapped twice with count 1
        * scatter unit test, write error on the entry write
-       * claim model, ``FIX_HEAD_AFTER_FIRST_UPDATE``
+       * claim model, ``FIX_HEAD_AT_FIRST_UPDATE``
    * - R39
      - Software forked a sequence (raised a count) while a ``CLAIM`` of another context had read the same count and was copying. The engine then wrote the old count less one and lost the fork's reference. Software that took a frame from the free ring for a new block raced the engine for ``FREE_HEAD`` in the same way.
      - high
@@ -261,7 +261,9 @@ The plan was reviewed against the requirements before design work started, by wo
      - A bus error of an older store's B response arrived two cycles after the ``CLAIM`` had started, because the store's line had already left the busy set. The engine, built to run until its own end, completed the discarded reorder-buffer entry.
      - medium
      - The engine stops at any step on a flush of its context, waits for its responses without reporting their errors, and never completes after a flush.
-     - ``claim_flush_older``; scatter unit test, flush during the copy
+     - * ``claim_flush_older``
+       * scatter unit test, flush during the copy
+       * claim model, ``FIX_FENCE_BEFORE_CLAIM``
    * - R44
      - A quiescence request while the engine still waited for the responses of a flushed ``CLAIM`` saw no uncommitted work and no gather read, started to quiesce and accepted with claim reads outstanding.
      - medium
