@@ -42,6 +42,7 @@ rtl/scatter/elk_scatter_axi.sv
 rtl/scatter/elk_scatter_lines.sv
 rtl/scatter/elk_scatter_merge.sv
 rtl/scatter/elk_scatter_order.sv
+rtl/scatter/elk_scatter_claim.sv
 rtl/scatter/elk_scatter_quant.sv
 rtl/scatter/elk_scatter_pack.sv
 rtl/scatter/elk_scatter_store.sv

@@ -61,24 +61,24 @@ module elk_scatter
     output logic [ QSAT_W-1:0]      qsat_o,
     output logic                    idle_o,
 
-    input  elk_claim_regs_t                    claim_regs_i,
-    output logic                               claim_head_adv_o,
-    output logic                               claim_result_valid_o,
-    output elk_claim_result_t                  claim_result_o,
-    output logic                               claim_copy_o,
-    output logic                               claim_busy_o,
-    output logic              [   NUM_CTX-1:0] fence_busy_o,
-    output logic                               cr_valid_o,
-    output elk_claim_rd_t                      cr_o,
-    input  logic                               cr_ready_i,
-    input  logic                               cr_rvalid_i,
+    input  elk_claim_regs_t                      claim_regs_i,
+    output logic                                 claim_head_adv_o,
+    output logic                                 claim_result_valid_o,
+    output elk_claim_result_t                    claim_result_o,
+    output logic                                 claim_copy_o,
+    output logic                                 claim_busy_o,
+    output logic              [     NUM_CTX-1:0] fence_busy_o,
+    output logic                                 cr_valid_o,
+    output elk_claim_rd_t                        cr_o,
+    input  logic                                 cr_ready_i,
+    input  logic                                 cr_rvalid_i,
     input  logic              [CLAIM_SLOT_W-1:0] cr_rslot_i,
-    input  logic              [AXI_DATA_W-1:0] cr_rdata_i,
-    input  logic              [           1:0] cr_rresp_i,
-    input  logic                               cr_rlast_i,
-    output logic                               claim_inv_valid_o,
-    output logic              [  SEQ_ID_W-1:0] claim_inv_seq_o,
-    input  logic                               claim_inv_ready_i
+    input  logic              [  AXI_DATA_W-1:0] cr_rdata_i,
+    input  logic              [             1:0] cr_rresp_i,
+    input  logic                                 cr_rlast_i,
+    output logic                                 claim_inv_valid_o,
+    output logic              [    SEQ_ID_W-1:0] claim_inv_seq_o,
+    input  logic                                 claim_inv_ready_i
 );
 
   `include "elk_assert.svh"
@@ -96,14 +96,26 @@ module elk_scatter
   end
 
   // INTAKE ROUTING
-  logic is_fence;
-  logic store_ready;
-  logic fence_ready;
-  logic cmt_store;
+  // A CLAIM takes the fence slot of its context.
+  logic            is_fence;
+  logic            is_claim;
+  logic            store_ready;
+  logic            fence_ready;
+  logic            cmt_store;
+  logic            cmt_claim;
+  elk_claim_args_t claim_args;
 
-  assign is_fence   = (si_i.dec.op == OP_FENCE);
+  assign is_claim = (si_i.dec.op == OP_CLAIM);
+  assign is_fence = (si_i.dec.op == OP_FENCE) || is_claim;
   assign si_ready_o = run_q && si_valid_i && (is_fence ? fence_ready : store_ready);
-  assign cmt_store  = cmt_valid_i && (cmt_i.op inside {OP_SCATTER, OP_QSCATTER});
+  assign cmt_store = cmt_valid_i && (cmt_i.op inside {OP_SCATTER, OP_QSCATTER});
+  assign cmt_claim = cmt_valid_i && (cmt_i.op == OP_CLAIM);
+
+  assign claim_args = '{
+          token: si_i.dec.word[TOKEN_W-1:0],
+          seq: si_i.dec.cfg.seq,
+          page_shift: si_i.dec.cfg.geom.page_shift
+      };
 
   // STORE BUFFER
   logic                           store_cpl_valid;
@@ -232,6 +244,77 @@ module elk_scatter
       .idle_o          (lines_idle)
   );
 
+  // CLAIM ENGINE
+  logic                                claim_start;
+  elk_claim_start_t                    claim_start_req;
+  logic                                claim_idle;
+  logic                                cw_valid;
+  logic             [      ADDR_W-1:0] cw_addr;
+  logic             [CLAIM_SLOT_W-1:0] cw_slot;
+  logic                                cw_take;
+  logic             [CLAIM_SLOT_W-1:0] cw_data_slot;
+  logic             [8*LINE_BYTES-1:0] cw_data;
+  logic             [  LINE_BYTES-1:0] cw_mask;
+  logic                                cw_done;
+  logic             [CLAIM_SLOT_W-1:0] cw_done_slot;
+  logic                                cb_valid;
+  logic                                cb_err;
+  logic                                claim_err_valid;
+  logic             [       CTX_W-1:0] claim_err_ctx;
+  logic             [      ADDR_W-1:0] claim_err_info;
+  logic                                claim_err_ready;
+  logic                                claim_cpl_valid;
+  elk_cpl_t                            claim_cpl;
+  logic                                claim_cpl_ready;
+
+  elk_scatter_claim u_claim (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_valid_i (claim_start),
+      .start_i       (claim_start_req),
+      .idle_o        (claim_idle),
+      .busy_o        (claim_busy_o),
+      .flush_valid_i (flush_valid_i),
+      .flush_ctx_i   (flush_ctx_i),
+      .regs_i        (claim_regs_i),
+      .head_adv_o    (claim_head_adv_o),
+      .rd_valid_o    (cr_valid_o),
+      .rd_o          (cr_o),
+      .rd_ready_i    (cr_ready_i),
+      .r_valid_i     (cr_rvalid_i),
+      .r_slot_i      (cr_rslot_i),
+      .r_data_i      (cr_rdata_i),
+      .r_resp_i      (cr_rresp_i),
+      .r_last_i      (cr_rlast_i),
+      .wr_valid_o    (cw_valid),
+      .wr_addr_o     (cw_addr),
+      .wr_slot_o     (cw_slot),
+      .wr_take_i     (cw_take),
+      .w_slot_i      (cw_data_slot),
+      .w_data_o      (cw_data),
+      .w_mask_o      (cw_mask),
+      .w_done_i      (cw_done),
+      .w_done_slot_i (cw_done_slot),
+      .b_valid_i     (cb_valid),
+      .b_err_i       (cb_err),
+      .err_valid_o   (claim_err_valid),
+      .err_ctx_o     (claim_err_ctx),
+      .err_info_o    (claim_err_info),
+      .err_ready_i   (claim_err_ready),
+      .inv_valid_o   (claim_inv_valid_o),
+      .inv_seq_o     (claim_inv_seq_o),
+      .inv_ready_i   (claim_inv_ready_i),
+      .cpl_valid_o   (claim_cpl_valid),
+      .cpl_o         (claim_cpl),
+      .cpl_ready_i   (claim_cpl_ready),
+      .cmt_valid_i   (cmt_claim),
+      .cmt_ctx_i     (cmt_i.ctx),
+      .cmt_inum_i    (cmt_i.inum),
+      .result_valid_o(claim_result_valid_o),
+      .result_o      (claim_result_o),
+      .copy_o        (claim_copy_o)
+  );
+
   // AXI WRITES
   logic axi_idle;
 
@@ -250,6 +333,21 @@ module elk_scatter
       .b_line_o      (b_line),
       .b_ctx_i       (b_ctx),
       .b_addr_i      (b_addr),
+      .cw_valid_i    (cw_valid),
+      .cw_addr_i     (cw_addr),
+      .cw_slot_i     (cw_slot),
+      .cw_take_o     (cw_take),
+      .cw_data_slot_o(cw_data_slot),
+      .cw_data_i     (cw_data),
+      .cw_mask_i     (cw_mask),
+      .cw_done_o     (cw_done),
+      .cw_done_slot_o(cw_done_slot),
+      .cw_b_valid_o  (cb_valid),
+      .cw_b_err_o    (cb_err),
+      .cw_err_valid_i(claim_err_valid),
+      .cw_err_ctx_i  (claim_err_ctx),
+      .cw_err_info_i (claim_err_info),
+      .cw_err_ready_o(claim_err_ready),
       .awvalid_o     (awvalid_o),
       .awready_i     (awready_i),
       .awid_o        (awid_o),
@@ -286,7 +384,10 @@ module elk_scatter
       .fence_ctx_i      (si_i.dec.ctx),
       .fence_rob_i      (si_i.rob),
       .fence_inum_i     (si_i.dec.inum),
+      .fence_claim_i    (is_claim),
+      .fence_args_i     (claim_args),
       .fence_ready_o    (fence_ready),
+      .fence_busy_o     (fence_busy_o),
       .cmt_valid_i      (cmt_valid_i),
       .cmt_ctx_i        (cmt_i.ctx),
       .cmt_inum_i       (cmt_i.inum),
@@ -304,25 +405,19 @@ module elk_scatter
       .close_ctx_o      (close_ctx),
       .store_cpl_valid_i(store_cpl_valid),
       .store_cpl_i      (store_cpl),
+      .hold_i           (claim_regs_i.hold),
+      .claim_idle_i     (claim_idle),
+      .claim_start_o    (claim_start),
+      .claim_o          (claim_start_req),
+      .claim_cpl_valid_i(claim_cpl_valid),
+      .claim_cpl_i      (claim_cpl),
+      .claim_cpl_ready_o(claim_cpl_ready),
       .cpl_valid_o      (cpl_valid_o),
       .cpl_o            (cpl_o),
       .idle_o           (order_idle)
   );
 
-  assign idle_o = store_idle && merge_idle && lines_idle && axi_idle && order_idle;
-
-  // CLAIM ENGINE
-  // Placeholder outputs until the engine is connected.
-  assign claim_head_adv_o     = 1'b0;
-  assign claim_result_valid_o = 1'b0;
-  assign claim_result_o       = '0;
-  assign claim_copy_o         = 1'b0;
-  assign claim_busy_o         = 1'b0;
-  assign fence_busy_o         = '0;
-  assign cr_valid_o           = 1'b0;
-  assign cr_o                 = '0;
-  assign claim_inv_valid_o    = 1'b0;
-  assign claim_inv_seq_o      = '0;
+  assign idle_o = store_idle && merge_idle && lines_idle && axi_idle && order_idle && claim_idle;
 
   // ASSERTIONS
   `ELK_ASSERT_KNOWN(SiReadyKnown, si_ready_o)

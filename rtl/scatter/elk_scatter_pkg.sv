@@ -62,4 +62,17 @@ package elk_scatter_pkg;
     LS_ISSUED = 2'd3   // AW sent, B not yet received
   } elk_line_state_e;
 
+  // CLAIM ENGINE
+  typedef struct packed {
+    logic [TOKEN_W-1:0] token;
+    elk_seq_cfg_t       seq;
+    logic [4:0]         page_shift;
+  } elk_claim_args_t;
+
+  typedef struct packed {
+    logic [CTX_W-1:0] ctx;
+    logic [ROB_W-1:0] rob;
+    elk_claim_args_t  args;
+  } elk_claim_start_t;
+
 endpackage

@@ -70,6 +70,32 @@ module tb_scatter;
   logic          [ NUM_PREGS-1:0] preg_pending;
   logic                           s_idle;
   logic          [    QSAT_W-1:0] s_qsat;
+  logic          [           1:0] bresp;
+  logic          [           3:0] awcache;
+  logic          [           3:0] awqos;
+  logic                           wr_err_valid;
+  logic          [     CTX_W-1:0] wr_err_ctx;
+  logic          [    ADDR_W-1:0] wr_err_info;
+
+  // CLAIM PORTS
+  elk_claim_regs_t                    claim_regs = '0;
+  logic                               claim_head_adv;
+  logic                               claim_result_valid;
+  elk_claim_result_t                  claim_result;
+  logic                               claim_copy;
+  logic                               claim_busy;
+  logic              [   NUM_CTX-1:0] fence_busy;
+  logic                               cr_valid;
+  elk_claim_rd_t                      cr;
+  logic                               cr_ready = 1'b0;
+  logic                               cr_rvalid = 1'b0;
+  logic              [CLAIM_SLOT_W-1:0] cr_rslot = '0;
+  logic              [AXI_DATA_W-1:0] cr_rdata = '0;
+  logic              [           1:0] cr_rresp = '0;
+  logic                               cr_rlast = 1'b0;
+  logic                               claim_inv_valid;
+  logic              [  SEQ_ID_W-1:0] claim_inv_seq;
+  logic                               claim_inv_ready = 1'b0;
 
   /* verilator lint_off PINCONNECTEMPTY */
   elk_gather u_gather (
@@ -147,9 +173,9 @@ module tb_scatter;
       .awsize_o         (),
       .awburst_o        (),
       .awlock_o         (),
-      .awcache_o        (),
+      .awcache_o        (awcache),
       .awprot_o         (),
-      .awqos_o          (),
+      .awqos_o          (awqos),
       .wvalid_o         (wvalid),
       .wready_i         (1'b1),
       .wdata_o          (wdata),
@@ -158,19 +184,37 @@ module tb_scatter;
       .bvalid_i         (bvalid),
       .bready_o         (bready),
       .bid_i            (bid),
-      .bresp_i          (2'b00),
+      .bresp_i          (bresp),
       .cpl_valid_o      (s_cpl_valid),
       .cpl_o            (s_cpl),
-      .wr_err_valid_o   (),
-      .wr_err_ctx_o     (),
-      .wr_err_info_o    (),
+      .wr_err_valid_o   (wr_err_valid),
+      .wr_err_ctx_o     (wr_err_ctx),
+      .wr_err_info_o    (wr_err_info),
       .ord_i            (ord_g2s),
       .ord_o            (ord_s2g),
       .cap_store_i      ({NUM_CTX{8'd8}}),
       .store_data_room_o(),
       .quiesce_i        (quiesce),
       .qsat_o           (s_qsat),
-      .idle_o           (s_idle)
+      .idle_o           (s_idle),
+      .claim_regs_i     (claim_regs),
+      .claim_head_adv_o (claim_head_adv),
+      .claim_result_valid_o(claim_result_valid),
+      .claim_result_o   (claim_result),
+      .claim_copy_o     (claim_copy),
+      .claim_busy_o     (claim_busy),
+      .fence_busy_o     (fence_busy),
+      .cr_valid_o       (cr_valid),
+      .cr_o             (cr),
+      .cr_ready_i       (cr_ready),
+      .cr_rvalid_i      (cr_rvalid),
+      .cr_rslot_i       (cr_rslot),
+      .cr_rdata_i       (cr_rdata),
+      .cr_rresp_i       (cr_rresp),
+      .cr_rlast_i       (cr_rlast),
+      .claim_inv_valid_o(claim_inv_valid),
+      .claim_inv_seq_o  (claim_inv_seq),
+      .claim_inv_ready_i(claim_inv_ready)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
@@ -304,7 +348,23 @@ module tb_scatter;
     logic [AXI_STRB_W-1:0] strb[4];
     int                    beats;
     int                    due;
+    int                    aw_at;
   } wr_t;
+
+  // Claim writes as they were acknowledged, and the line whose claim write answers SLVERR
+  typedef struct {
+    logic [ADDR_W-1:0] addr;
+    logic [63:0]       strb;
+    int                aw_at;
+    int                b_at;
+    bit                err;
+  } claim_wr_t;
+  claim_wr_t         claim_writes[$];
+  logic [ADDR_W-1:0] claim_wr_err_addr = '1;
+
+  function automatic bit claim_wr_fails(wr_t w);
+    return w.id == int'(NUM_LINES) && w.addr == claim_wr_err_addr;
+  endfunction
   wr_t aw_q[$];
   wr_t b_q[$];
   int b_cycle[logic [ADDR_W-1:0]];
@@ -316,6 +376,7 @@ module tb_scatter;
     if (rst_n && b_q.size() > 0 && cycle >= b_q[0].due) begin
       bvalid <= 1'b1;
       bid    <= AXI_ID_W'(b_q[0].id);
+      bresp  <= claim_wr_fails(b_q[0]) ? 2'b10 : 2'b00;
     end
   end
 
@@ -326,7 +387,11 @@ module tb_scatter;
         w.id    = awid;
         w.addr  = awaddr;
         w.beats = 0;
+        w.aw_at = cycle;
         aw_q.push_back(w);
+        if (awid == AXI_ID_W'(NUM_LINES) && (awqos != 4'd15 || awcache != 4'b0011)) begin
+          fail("claim write without QOS 15 and CACHE 0b0011");
+        end
         aw_cycle[awaddr] = cycle;
         if (awaddr[5:0] != 6'd0 || int'(awlen) != 64 / GB - 1) fail("write is not one line");
       end
@@ -349,14 +414,123 @@ module tb_scatter;
         for (int k = 0; k < w.beats; k++) begin
           for (int b = 0; b < GB; b++) begin
             if (w.strb[k][b]) begin
-              mem[w.addr+ADDR_W'(k*GB+b)] = w.data[k][8*b+:8];
+              if (!claim_wr_fails(w)) mem[w.addr+ADDR_W'(k*GB+b)] = w.data[k][8*b+:8];
               seen[k*GB+b] = 1'b1;
             end
           end
         end
+        if (w.id == int'(NUM_LINES)) begin
+          claim_writes.push_back('{addr: w.addr, strb: seen, aw_at: w.aw_at, b_at: cycle,
+                                   err: claim_wr_fails(w)});
+        end
         b_cycle[w.addr]   = cycle;
         strb_seen[w.addr] = seen;
       end
+    end
+  end
+
+  // CLAIM READ MODEL
+  // Reads are taken with a random ready and answered after a random latency, with the beats of
+  // different slots interleaved at random. Every beat of a read of claim_rd_err_addr is SLVERR.
+  typedef struct {
+    int                slot;
+    logic [ADDR_W-1:0] addr;
+    int                due;
+    int                sent;
+  } claim_rd_t;
+  claim_rd_t         claim_rd_open[$];
+  claim_rd_t         claim_reads[$];  // every read taken, in order
+  logic [ADDR_W-1:0] claim_rd_err_addr = '1;
+  int                claim_rd_pick;
+
+  always @(negedge clk) begin
+    int due[$];
+    cr_ready  <= rst_n && ($urandom_range(0, 3) != 0);
+    cr_rvalid <= 1'b0;
+    claim_rd_pick = -1;
+    due.delete();
+    if (rst_n) begin
+      foreach (claim_rd_open[i]) if (cycle >= claim_rd_open[i].due) due.push_back(i);
+      if (due.size() > 0 && $urandom_range(0, 4) != 0) begin
+        claim_rd_t rd;
+        claim_rd_pick = due[$urandom_range(0, due.size() - 1)];
+        rd = claim_rd_open[claim_rd_pick];
+        cr_rvalid <= 1'b1;
+        cr_rslot  <= CLAIM_SLOT_W'(rd.slot);
+        cr_rdata  <= mem_group(rd.addr + ADDR_W'(rd.sent * GB));
+        cr_rresp  <= (rd.addr == claim_rd_err_addr) ? 2'b10 : 2'b00;
+        cr_rlast  <= (rd.sent == 64 / GB - 1);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (cr_rvalid) begin
+        claim_rd_open[claim_rd_pick].sent++;
+        if (claim_rd_open[claim_rd_pick].sent == 64 / GB) claim_rd_open.delete(claim_rd_pick);
+      end
+      if (cr_valid && cr_ready) begin
+        claim_rd_t rd;
+        rd = '{slot: int'(cr.slot), addr: cr.addr, due: cycle + $urandom_range(3, 2 * R_LAT),
+               sent: 0};
+        if (cr.addr[5:0] != 6'd0) fail("claim read is not one line");
+        foreach (claim_rd_open[i]) begin
+          if (claim_rd_open[i].slot == rd.slot) fail("claim read on a slot still in flight");
+        end
+        if (claim_reads.size() > 0 && cycle - claim_reads[$].due < 16) begin
+          fail("claim reads taken less than 16 cycles apart");
+        end
+        claim_rd_open.push_back(rd);
+        rd.due = cycle;
+        claim_reads.push_back(rd);
+      end
+    end
+  end
+
+  // CLAIM REGISTERS, INVALIDATES, ERRORS AND RESULTS
+  typedef struct {
+    int                cycle;
+    int                ctx;
+    logic [ADDR_W-1:0] info;
+  } err_t;
+  typedef struct {
+    int                cycle;
+    elk_claim_result_t result;
+    bit                copy;
+  } result_t;
+  int       head_adv_at  [$];
+  int       inv_at       [$];
+  int       inv_seq      [$];
+  err_t     wr_errs      [$];
+  elk_cpl_t cpls         [$];
+  int       cpl_at       [$];
+  result_t  results      [$];
+  int       claim_cmt_at [$];
+  int       copy_pulses = 0;
+
+  always @(negedge clk) claim_inv_ready <= ($urandom_range(0, 2) == 0);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (claim_head_adv) begin
+        head_adv_at.push_back(cycle);
+        claim_regs.free_head <= (claim_regs.free_head + 1 == claim_regs.free_size) ? '0 :
+                                claim_regs.free_head + 1;
+      end
+      if (claim_inv_valid && claim_inv_ready) begin
+        inv_at.push_back(cycle);
+        inv_seq.push_back(int'(claim_inv_seq));
+      end
+      if (wr_err_valid) wr_errs.push_back('{cycle: cycle, ctx: int'(wr_err_ctx), info: wr_err_info});
+      if (s_cpl_valid) begin
+        cpls.push_back(s_cpl);
+        cpl_at.push_back(cycle);
+      end
+      if (claim_result_valid) results.push_back('{cycle: cycle, result: claim_result,
+                                                  copy: claim_copy});
+      if (claim_copy) copy_pulses++;
+      if (cmt_valid && cmt.op == OP_CLAIM) claim_cmt_at.push_back(cycle);
     end
   end
 
@@ -496,6 +670,496 @@ module tb_scatter;
     end
     done_cycle = cycle;
     commit(ctx, OP_FENCE, my_rob, my_inum);
+  endtask
+
+  // CLAIM TABLES
+  // The count table, free ring and block table of the claim cases, away from every ring above.
+  // Expected values follow the table layout of the specification, not the engine.
+  localparam logic [ADDR_W-1:0] CL_COUNT = 40'h40000000;
+  localparam logic [ADDR_W-1:0] CL_FREE = 40'h40010000;
+  localparam logic [ADDR_W-1:0] CL_BT = 40'h40020000;
+  localparam int unsigned CL_RING = 8;  // free ring words
+  localparam int unsigned CL_SHIFT = 12;  // page shift of every claim case
+  localparam int unsigned CL_LINES = (1 << CL_SHIFT) / 64;
+
+  function automatic void put_bytes(logic [ADDR_W-1:0] addr, logic [63:0] value, int bytes);
+    for (int k = 0; k < bytes; k++) mem[addr+ADDR_W'(k)] = value[8*k+:8];
+  endfunction
+
+  function automatic logic [63:0] get_bytes(logic [ADDR_W-1:0] addr, int bytes);
+    logic [63:0] value;
+    value = '0;
+    for (int k = 0; k < bytes; k++) value[8*k+:8] = mem_byte(addr + ADDR_W'(k));
+    return value;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] count_addr(int frame);
+    return CL_COUNT + ADDR_W'(2 * frame);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] entry_addr(int block);
+    return CL_BT + ADDR_W'(8 * block);
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] frame_addr(int frame);
+    return ADDR_W'(frame) << CL_SHIFT;
+  endfunction
+
+  function automatic logic [ADDR_W-1:0] line_of(logic [ADDR_W-1:0] addr);
+    return {addr[ADDR_W-1:6], 6'd0};
+  endfunction
+
+  function automatic logic [63:0] make_entry(int frame, bit valid);
+    return {16'h1234, 16'h5678, valid, 3'b101, FRAME_W'(frame)};
+  endfunction
+
+  function automatic void expect_value(string what, logic [63:0] got, logic [63:0] want);
+    if (got !== want) fail($sformatf("%s: %h, expected %h", what, got, want));
+  endfunction
+
+  // Old frame f with random bytes, its entry and count, the new frame g at the ring head, and
+  // the neighbours of both counts and of the entry, which must never change.
+  task automatic claim_prepare(int block, int frame, int count, int new_frame, int head, int tail,
+                               bit valid = 1'b1);
+    @(negedge clk);
+    put_bytes(entry_addr(block), make_entry(frame, valid), 8);
+    put_bytes(entry_addr(block ^ 1), make_entry(frame + 1, 1'b1), 8);
+    put_bytes(count_addr(frame), 64'(count), 2);
+    put_bytes(count_addr(frame ^ 1), 64'h7777, 2);
+    put_bytes(count_addr(new_frame), 64'h0, 2);
+    put_bytes(count_addr(new_frame ^ 1), 64'h5555, 2);
+    put_bytes(CL_FREE + ADDR_W'(4 * head), {32'd0, 4'ha, FRAME_W'(new_frame)}, 4);
+    for (int k = 0; k < (1 << CL_SHIFT); k++) begin
+      mem[frame_addr(frame)+ADDR_W'(k)] = 8'($urandom);
+    end
+    claim_regs.count_base = CL_COUNT[ADDR_W-1:6];
+    claim_regs.free_base  = CL_FREE[ADDR_W-1:6];
+    claim_regs.free_size  = FREE_IDX_W'(CL_RING);
+    claim_regs.free_head  = FREE_IDX_W'(head);
+    claim_regs.free_tail  = FREE_IDX_W'(tail);
+    claim_rd_err_addr     = '1;
+    claim_wr_err_addr     = '1;
+  endtask
+
+  // Bits other than the token are set in the word, because a CLAIM ignores them.
+  task automatic claim_issue(input int ctx, input int token, input int seq, input int len,
+                             output int c_rob, output int c_inum);
+    elk_uop_t u;
+    c_rob  = new_rob();
+    c_inum = inum[ctx];
+    u      = make_uop(ctx, OP_CLAIM, {32'h0, 16'h5a5a, 16'(token)}, 0, 0, c_rob);
+    u.dec.cfg.seq.id = SEQ_ID_W'(seq);
+    u.dec.cfg.seq.len = TOKEN_W'(len);
+    u.dec.cfg.seq.bt_base = CL_BT[ADDR_W-1:6];
+    u.dec.cfg.geom.page_shift = 5'(CL_SHIFT);
+    inum[ctx]++;
+    issue_si(u);
+  endtask
+
+  function automatic int find_cpl(int ctx, int c_rob, int from);
+    for (int i = from; i < cpls.size(); i++) begin
+      if (cpls[i].ctx == CTX_W'(ctx) && cpls[i].rob == ROB_W'(c_rob)) return i;
+    end
+    return -1;
+  endfunction
+
+  task automatic claim_wait(input int ctx, input int c_rob, input int from, output int idx);
+    int start;
+    start = cycle;
+    idx   = find_cpl(ctx, c_rob, from);
+    while (idx < 0 && cycle - start < 20000) begin
+      @(negedge clk);
+      idx = find_cpl(ctx, c_rob, from);
+    end
+    if (idx < 0) fail("claim never completed");
+  endtask
+
+  task automatic claim_drain();
+    int start;
+    start = cycle;
+    @(negedge clk);
+    while (claim_busy && cycle - start < 20000) @(negedge clk);
+    if (claim_busy) fail("claim engine never went idle");
+  endtask
+
+  task automatic claim_commit(int ctx, int c_rob, int c_inum, int frame, bit copied);
+    int n;
+    n = results.size();
+    commit(ctx, OP_CLAIM, c_rob, c_inum);
+    repeat (2) @(negedge clk);
+    if (results.size() != n + 1) begin
+      fail($sformatf("%0d claim results after one commit", results.size() - n));
+    end else begin
+      if (results[n].cycle != claim_cmt_at[$] + 1) fail("claim result not in the cycle after commit");
+      expect_value("result context", 64'(results[n].result.ctx), 64'(ctx));
+      expect_value("result number", 64'(results[n].result.inum), 64'(c_inum));
+      expect_value("result frame", 64'(results[n].result.frame), 64'(frame));
+      expect_value("result copied", 64'(results[n].result.copied), 64'(copied));
+      expect_value("copy event", 64'(results[n].copy), 64'(copied));
+    end
+  endtask
+
+  // A precise trap of the claim, taken as commit would take it.
+  task automatic claim_trap(int ctx, int token, int len, int c_inum, elk_trap_e cause, int info,
+                            int reads, int from_reads, int from_writes, int from_cpl,
+                            int head);
+    int c_rob;
+    int my_inum;
+    int idx;
+    claim_issue(ctx, token, 9, len, c_rob, my_inum);
+    claim_wait(ctx, c_rob, from_cpl, idx);
+    if (idx >= 0) begin
+      expect_value($sformatf("trap cause of %s", cause.name()), 64'(cpls[idx].trap), 64'(cause));
+      expect_value($sformatf("trap information of %s", cause.name()), 64'(cpls[idx].info),
+                   64'(info));
+    end
+    claim_drain();
+    if (claim_reads.size() - from_reads != reads) begin
+      fail($sformatf("%s: %0d claim reads, expected %0d", cause.name(),
+                     claim_reads.size() - from_reads, reads));
+    end
+    if (claim_writes.size() != from_writes) fail($sformatf("%s: claim wrote", cause.name()));
+    expect_value("head after a trap", 64'(claim_regs.free_head), 64'(head));
+    do_flush(ctx);
+    inum[ctx] = my_inum;
+    if (my_inum != c_inum) fail("claim numbered out of turn");
+  endtask
+
+  // Every copy line in order with a full strobe, from the first copy write on.
+  function automatic void expect_copy(int frame, int new_frame, int first, int lines);
+    if (claim_writes.size() < first + lines) begin
+      fail($sformatf("%0d copy writes, expected %0d", claim_writes.size() - first, lines));
+      return;
+    end
+    for (int i = 0; i < lines; i++) begin
+      if (claim_writes[first+i].addr != frame_addr(new_frame) + ADDR_W'(64 * i) ||
+          claim_writes[first+i].strb != '1) begin
+        fail($sformatf("copy write %0d to %h with strobe %h", i, claim_writes[first+i].addr,
+                       claim_writes[first+i].strb));
+        return;
+      end
+    end
+    for (int k = 0; k < 64 * lines; k++) begin
+      if (mem_byte(frame_addr(new_frame) + ADDR_W'(k)) != mem_byte(frame_addr(frame) + ADDR_W'(k))) begin
+        fail($sformatf("byte %0d of the new frame differs from the old frame", k));
+        return;
+      end
+    end
+  endfunction
+
+  // Claim reads from a given one on: entry, count and ring lines, then the copy lines in order.
+  function automatic void expect_reads(int first, logic [ADDR_W-1:0] singles[$], int frame,
+                                       int lines);
+    if (claim_reads.size() - first != singles.size() + lines) begin
+      fail($sformatf("%0d claim reads, expected %0d", claim_reads.size() - first,
+                     singles.size() + lines));
+      return;
+    end
+    foreach (singles[i]) begin
+      if (claim_reads[first+i].addr != line_of(singles[i]) || claim_reads[first+i].slot != 0) begin
+        fail($sformatf("claim read %0d of %h on slot %0d, expected %h", i,
+                       claim_reads[first+i].addr, claim_reads[first+i].slot, line_of(singles[i])));
+      end
+    end
+    for (int i = 0; i < lines; i++) begin
+      claim_rd_t rd;
+      rd = claim_reads[first+singles.size()+i];
+      if (rd.addr != frame_addr(frame) + ADDR_W'(64 * i) || rd.slot != i % CLAIM_SLOTS) begin
+        fail($sformatf("copy read %0d of %h on slot %0d", i, rd.addr, rd.slot));
+        return;
+      end
+    end
+  endfunction
+
+  // Updates after the copy: the new count, the entry and the old count, one at a time.
+  function automatic void expect_updates(int first, int block, int frame, int new_frame,
+                                         int count, int done);
+    logic [ADDR_W-1:0] addr[3];
+    logic [63:0] strb[3];
+    addr[0] = line_of(count_addr(new_frame));
+    strb[0] = 64'h3 << (count_addr(new_frame) % 64);
+    addr[1] = line_of(entry_addr(block));
+    strb[1] = 64'hff << (entry_addr(block) % 64);
+    addr[2] = line_of(count_addr(frame));
+    strb[2] = 64'h3 << (count_addr(frame) % 64);
+    if (claim_writes.size() - first != done) begin
+      fail($sformatf("%0d update writes, expected %0d", claim_writes.size() - first, done));
+      return;
+    end
+    for (int u = 0; u < done; u++) begin
+      if (claim_writes[first+u].addr != addr[u] || claim_writes[first+u].strb != strb[u]) begin
+        fail($sformatf("update write %0d to %h with strobe %h, expected %h with %h", u,
+                       claim_writes[first+u].addr, claim_writes[first+u].strb, addr[u], strb[u]));
+      end
+      if (claim_writes[first+u].aw_at <= claim_writes[first+u-1].b_at) begin
+        fail($sformatf("update write %0d sent before the B of the write before it", u));
+      end
+    end
+  endfunction
+
+  task automatic claim_cases();
+    int c_rob;
+    int c_inum;
+    int idx;
+    int n_rd;
+    int n_wr;
+    int n_cpl;
+    int n_inv;
+    int n_err;
+    int n_head;
+    int fence_done;
+    logic [ADDR_W-1:0] singles[$];
+
+    // COUNT 1, HELD OFF FIRST
+    // The claim waits while hold is set, then reads the entry and the count and writes nothing.
+    n_rd  = claim_reads.size();
+    n_wr  = claim_writes.size();
+    n_cpl = cpls.size();
+    n_inv = inv_at.size();
+    claim_prepare(2, 'h1000, 1, 'h1100, 0, 3);
+    claim_regs.hold = 1'b1;
+    claim_issue(0, 37, 5, 100, c_rob, c_inum);
+    repeat (100) @(negedge clk);
+    if (claim_reads.size() != n_rd || !fence_busy[0]) fail("claim started while held");
+    claim_regs.hold = 1'b0;
+    claim_wait(0, c_rob, n_cpl, idx);
+    if (idx >= 0) expect_value("count 1 trap", 64'(cpls[idx].trap), 64'(TRAP_NONE));
+    singles = '{entry_addr(2), count_addr('h1000)};
+    expect_reads(n_rd, singles, 0, 0);
+    if (claim_writes.size() != n_wr) fail("claim of count 1 wrote");
+    if (inv_at.size() != n_inv) fail("claim of count 1 invalidated");
+    claim_commit(0, c_rob, c_inum, 'h1000, 1'b0);
+    expect_value("head after count 1", 64'(claim_regs.free_head), 0);
+    $display("claim of count 1: completed at %0d", cpl_at[idx]);
+
+    // COUNT 2, COPY OF A 4 KIB FRAME
+    // Behind a committed store of the context, whose partial line must be written first. The
+    // ring head wraps from 7 to 0 and the ring word has bits 31:28 set.
+    begin
+      logic [ADDR_W-1:0] store_base;
+      int block;
+      int frame;
+      int new_frame;
+      block      = 9;
+      frame      = 'h1203;
+      new_frame  = 'h1342;
+      store_base = 40'hd0000;
+      n_rd       = claim_reads.size();
+      n_wr       = claim_writes.size();
+      n_cpl      = cpls.size();
+      n_inv      = inv_at.size();
+      n_head     = head_adv_at.size();
+      claim_prepare(block, frame, 2, new_frame, 7, 2);
+      do_store(0, store_base, 4096, 0, 16, 12, 1);
+      claim_issue(1, 16 * block + 6, 6, 200, c_rob, c_inum);
+      claim_wait(1, c_rob, n_cpl, idx);
+      if (idx >= 0) expect_value("copy trap", 64'(cpls[idx].trap), 64'(TRAP_NONE));
+      if (!b_cycle.exists(store_base) || claim_reads.size() == n_rd ||
+          claim_reads[n_rd].due <= b_cycle[store_base]) begin
+        fail("claim read before the B of an older store line");
+      end
+      singles = '{entry_addr(block), count_addr(frame), CL_FREE + ADDR_W'(4 * 7)};
+      expect_reads(n_rd, singles, frame, CL_LINES);
+      expect_copy(frame, new_frame, n_wr, CL_LINES);
+      expect_updates(n_wr + CL_LINES, block, frame, new_frame, 2, 3);
+      if (claim_writes.size() >= n_wr + CL_LINES + 1 &&
+          claim_writes[n_wr+CL_LINES].aw_at <= claim_writes[n_wr+CL_LINES-1].b_at) begin
+        fail("update written before the last copy B");
+      end
+      expect_value("new count", get_bytes(count_addr(new_frame), 2), 1);
+      expect_value("old count", get_bytes(count_addr(frame), 2), 1);
+      expect_value("entry", get_bytes(entry_addr(block), 8), make_entry(new_frame, 1'b1));
+      expect_value("other entry", get_bytes(entry_addr(block ^ 1), 8), make_entry(frame + 1, 1'b1));
+      expect_value("neighbour of the old count", get_bytes(count_addr(frame ^ 1), 2), 'h7777);
+      expect_value("neighbour of the new count", get_bytes(count_addr(new_frame ^ 1), 2), 'h5555);
+      expect_value("head after the copy", 64'(claim_regs.free_head), 0);
+      if (head_adv_at.size() != n_head + 1 || claim_writes.size() < n_wr + CL_LINES + 1 ||
+          head_adv_at[$] != claim_writes[n_wr+CL_LINES].b_at) begin
+        fail("head not advanced exactly in the cycle of the new count's B");
+      end
+      if (inv_at.size() != n_inv + 1 || inv_seq[$] != 6) begin
+        fail("copy not followed by one invalidate of its sequence");
+      end else begin
+        if (inv_at[$] <= claim_writes[$].b_at) fail("invalidate before the last B");
+        if (idx >= 0 && cpl_at[idx] <= inv_at[$]) fail("claim completed before its invalidate");
+      end
+      claim_commit(1, c_rob, c_inum, new_frame, 1'b1);
+      do_fence(fence_done, 1);
+      $display("claim with copy: reads from %0d, completed at %0d", claim_reads[n_rd].due,
+               cpl_at[idx]);
+    end
+
+    // PRECISE TRAPS
+    // Count 0, an empty ring, an invalid entry and bounds, each with the accesses it needs.
+    n_rd  = claim_reads.size();
+    n_wr  = claim_writes.size();
+    n_cpl = cpls.size();
+    claim_prepare(3, 'h1400, 0, 'h1480, 1, 4);
+    claim_trap(0, 16 * 3 + 1, 100, inum[0], TRAP_COUNT, 3, 2, n_rd, n_wr, n_cpl, 1);
+
+    n_rd = claim_reads.size();
+    claim_prepare(21, 'h1500, 3, 'h1580, 4, 4);
+    claim_trap(1, 16 * 21, 400, inum[1], TRAP_NO_FRAME, 21, 2, n_rd, n_wr, n_cpl, 4);
+
+    n_rd = claim_reads.size();
+    claim_prepare(4, 'h1600, 2, 'h1680, 2, 5, 1'b0);
+    claim_trap(0, 16 * 4 + 15, 100, inum[0], TRAP_BT_FAULT, 4, 1, n_rd, n_wr, n_cpl, 2);
+
+    n_rd = claim_reads.size();
+    claim_prepare(5, 'h1700, 2, 'h1780, 2, 5);
+    claim_trap(1, 90, 90, inum[1], TRAP_BOUNDS, 90, 0, n_rd, n_wr, n_cpl, 2);
+    $display("claim traps: count 0, no free frame, invalid entry and bounds taken");
+
+    // READ ERROR ON THE COPY
+    // The sixth copy read answers SLVERR. It is a bus error of the context with the line address,
+    // the claim never completes, and nothing of the tables changes.
+    begin
+      int my_inum;
+      n_rd   = claim_reads.size();
+      n_wr   = claim_writes.size();
+      n_cpl  = cpls.size();
+      n_inv  = inv_at.size();
+      n_err  = wr_errs.size();
+      n_head = head_adv_at.size();
+      claim_prepare(6, 'h1800, 2, 'h1880, 3, 6);
+      claim_rd_err_addr = frame_addr('h1800) + 40'd320;
+      claim_issue(0, 16 * 6, 7, 100, c_rob, my_inum);
+      claim_drain();
+      if (wr_errs.size() != n_err + 1) begin
+        fail("copy read error not reported once");
+      end else begin
+        expect_value("read error context", 64'(wr_errs[$].ctx), 0);
+        expect_value("read error address", 64'(wr_errs[$].info), 64'(claim_rd_err_addr));
+      end
+      if (!fence_busy[0]) fail("failed claim left its fence slot before the flush");
+      do_flush(0);
+      inum[0] = my_inum;
+      repeat (4) @(negedge clk);
+      if (fence_busy[0]) fail("fence slot held after the flush");
+      if (find_cpl(0, c_rob, n_cpl) >= 0) fail("claim completed after a read error");
+      foreach (claim_writes[i]) begin
+        if (i >= n_wr && (claim_writes[i].addr >> CL_SHIFT) != ADDR_W'('h1880)) begin
+          fail("claim wrote outside the new frame after a read error");
+        end
+      end
+      expect_value("old count after a read error", get_bytes(count_addr('h1800), 2), 2);
+      expect_value("new count after a read error", get_bytes(count_addr('h1880), 2), 0);
+      expect_value("entry after a read error", get_bytes(entry_addr(6), 8),
+                   make_entry('h1800, 1'b1));
+      if (head_adv_at.size() != n_head || inv_at.size() != n_inv) begin
+        fail("head advanced or invalidate sent after a read error");
+      end
+      $display("claim read error: reported at %0d", wr_errs[$].cycle);
+    end
+
+    // WRITE ERROR ON THE ENTRY
+    // The new count is written and the head advances with its B. The entry write answers
+    // SLVERR, so the old count is never written, and the invalidate still goes out.
+    begin
+      int my_inum;
+      n_rd   = claim_reads.size();
+      n_wr   = claim_writes.size();
+      n_cpl  = cpls.size();
+      n_inv  = inv_at.size();
+      n_err  = wr_errs.size();
+      n_head = head_adv_at.size();
+      claim_prepare(13, 'h1900, 4, 'h1980, 5, 1);
+      claim_wr_err_addr = line_of(entry_addr(13));
+      claim_issue(1, 16 * 13 + 2, 8, 300, c_rob, my_inum);
+      claim_drain();
+      if (wr_errs.size() != n_err + 1) begin
+        fail("entry write error not reported once");
+      end else begin
+        expect_value("write error context", 64'(wr_errs[$].ctx), 1);
+        expect_value("write error address", 64'(wr_errs[$].info), 64'(claim_wr_err_addr));
+      end
+      do_flush(1);
+      inum[1] = my_inum;
+      repeat (4) @(negedge clk);
+      if (find_cpl(1, c_rob, n_cpl) >= 0) fail("claim completed after a write error");
+      expect_copy('h1900, 'h1980, n_wr, CL_LINES);
+      expect_updates(n_wr + CL_LINES, 13, 'h1900, 'h1980, 4, 2);
+      expect_value("new count after an entry error", get_bytes(count_addr('h1980), 2), 1);
+      expect_value("old count after an entry error", get_bytes(count_addr('h1900), 2), 4);
+      expect_value("entry after its write error", get_bytes(entry_addr(13), 8),
+                   make_entry('h1900, 1'b1));
+      expect_value("head after an entry error", 64'(claim_regs.free_head), 6);
+      if (head_adv_at.size() != n_head + 1) fail("head not advanced once by the new count's B");
+      if (inv_at.size() != n_inv + 1 || inv_seq[$] != 8) fail("no invalidate after an entry error");
+      $display("claim write error: reported at %0d", wr_errs[$].cycle);
+    end
+
+    // FLUSH DURING THE COPY
+    // Nothing is written after the flush, no table changes and no invalidate is sent.
+    begin
+      int my_inum;
+      n_rd   = claim_reads.size();
+      n_wr   = claim_writes.size();
+      n_cpl  = cpls.size();
+      n_inv  = inv_at.size();
+      n_err  = wr_errs.size();
+      n_head = head_adv_at.size();
+      claim_prepare(30, 'h1a00, 2, 'h1a80, 6, 2);
+      claim_issue(0, 16 * 30 + 9, 10, 1000, c_rob, my_inum);
+      while (claim_writes.size() < n_wr + 10) @(negedge clk);
+      do_flush(0);
+      inum[0] = my_inum;
+      claim_drain();
+      repeat (4) @(negedge clk);
+      if (find_cpl(0, c_rob, n_cpl) >= 0) fail("flushed claim completed");
+      foreach (claim_writes[i]) begin
+        if (i >= n_wr && (claim_writes[i].addr >> CL_SHIFT) != ADDR_W'('h1a80)) begin
+          fail("flushed claim wrote outside the new frame");
+        end
+      end
+      if (claim_writes.size() >= n_wr + CL_LINES) fail("flushed claim finished its copy");
+      expect_value("old count after a flush", get_bytes(count_addr('h1a00), 2), 2);
+      expect_value("new count after a flush", get_bytes(count_addr('h1a80), 2), 0);
+      expect_value("entry after a flush", get_bytes(entry_addr(30), 8), make_entry('h1a00, 1'b1));
+      expect_value("head after a flush", 64'(claim_regs.free_head), 6);
+      if (head_adv_at.size() != n_head || inv_at.size() != n_inv || wr_errs.size() != n_err) begin
+        fail("flush during the copy advanced the head, invalidated or reported an error");
+      end
+      $display("claim flushed during the copy: %0d lines written", claim_writes.size() - n_wr);
+    end
+
+    // FLUSH AFTER THE NEW COUNT IS SENT
+    // The head still advances with that write's B and the invalidate still goes out.
+    begin
+      int my_inum;
+      n_rd   = claim_reads.size();
+      n_wr   = claim_writes.size();
+      n_cpl  = cpls.size();
+      n_inv  = inv_at.size();
+      n_err  = wr_errs.size();
+      n_head = head_adv_at.size();
+      claim_prepare(40, 'h1b00, 3, 'h1b80, 6, 2);
+      claim_issue(1, 16 * 40 + 3, 11, 1000, c_rob, my_inum);
+      @(negedge clk);
+      while (!(awvalid && awid == AXI_ID_W'(NUM_LINES) && awaddr == line_of(count_addr('h1b80)))) begin
+        @(negedge clk);
+      end
+      do_flush(1);
+      inum[1] = my_inum;
+      claim_drain();
+      repeat (4) @(negedge clk);
+      if (find_cpl(1, c_rob, n_cpl) >= 0) fail("claim flushed in its updates completed");
+      expect_updates(n_wr + CL_LINES, 40, 'h1b00, 'h1b80, 3, 1);
+      expect_value("new count after a flush in the updates", get_bytes(count_addr('h1b80), 2), 1);
+      expect_value("old count after a flush in the updates", get_bytes(count_addr('h1b00), 2), 3);
+      expect_value("entry after a flush in the updates", get_bytes(entry_addr(40), 8),
+                   make_entry('h1b00, 1'b1));
+      expect_value("head after a flush in the updates", 64'(claim_regs.free_head), 7);
+      if (head_adv_at.size() != n_head + 1) fail("head not advanced after a flushed count write");
+      if (inv_at.size() != n_inv + 1 || inv_seq[$] != 11) begin
+        fail("no invalidate after a flush in the updates");
+      end
+      if (wr_errs.size() != n_err) fail("flush in the updates reported an error");
+      $display("claim flushed in its updates: head advanced at %0d", head_adv_at[$]);
+    end
+
+    if (claim_busy || fence_busy != '0 || !s_idle) fail("claim engine or fence slots busy at the end");
+    if (copy_pulses != 1) fail($sformatf("%0d copy events, expected 1", copy_pulses));
   endtask
 
   function automatic void expect_bytes(logic [ADDR_W-1:0] addr, int preg, int first, int count);
@@ -890,6 +1554,7 @@ module tb_scatter;
     rdata       = '0;
     rlast       = 1'b0;
     bvalid      = 1'b0;
+    bresp       = '0;
     bid         = '0;
     rd_pipe_v   = '0;
     repeat (5) @(posedge clk);
@@ -1296,6 +1961,9 @@ module tb_scatter;
       end
       $display("flush of a refused read: store behind it written, fence at %0d", fence_done);
     end
+
+    // CLAIMS
+    claim_cases();
 
     // RANDOM PHASE
     for (int p = 0; p < NUM_PREGS; p++) vrf_cnt[p] = 0;
