@@ -264,12 +264,15 @@ module elk_scatter_axi
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [WQ_W:0] aw_ahead_q;  // AW handshakes less last W beats taken
+  logic          w_last_taken;
+
+  assign w_last_taken = wvalid_o && wready_i && wlast_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_ahead_q <= '0;
     end else begin
-      aw_ahead_q <= aw_ahead_q + (WQ_W + 1)'(aw_fire) - (WQ_W + 1)'(wvalid_o && wready_i && wlast_o);
+      aw_ahead_q <= aw_ahead_q + (WQ_W + 1)'(aw_fire) - (WQ_W + 1)'(w_last_taken);
     end
   end
 

@@ -655,16 +655,30 @@ module elk_scatter_claim
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  logic                  cpl_due_q;  // started and neither completed nor flushed
-  logic                  flushed_q;
-  logic [CLAIM_SLOT_W:0] reads_out_q;
+  logic                    cpl_due_q;  // started and neither completed nor flushed
+  logic                    flushed_q;
+  logic                    flush_hit_q;
+  logic [  CLAIM_SLOT_W:0] reads_out_q;
+  logic [             1:0] upd_step_prev_q;
+  logic [CLAIM_SLOT_W-1:0] rd_slot;
+  logic                    err_drop;
+  logic                    step_in_order;
+
+  assign rd_slot = single_want ? '0 : alloc_q;
+  assign err_drop = flush_hit || flush_hit_q;
+  assign step_in_order = (upd_step_q == upd_step_prev_q) || (upd_step_q == '0) ||
+                         (upd_step_q == upd_step_prev_q + 2'd1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cpl_due_q   <= 1'b0;
-      flushed_q   <= 1'b0;
-      reads_out_q <= '0;
+      cpl_due_q       <= 1'b0;
+      flushed_q       <= 1'b0;
+      flush_hit_q     <= 1'b0;
+      reads_out_q     <= '0;
+      upd_step_prev_q <= '0;
     end else begin
+      flush_hit_q     <= flush_hit;
+      upd_step_prev_q <= upd_step_q;
       if (start_valid_i && idle_o) begin
         cpl_due_q <= 1'b1;
         flushed_q <= 1'b0;
@@ -680,22 +694,21 @@ module elk_scatter_claim
   `ELK_ASSERT(ReadOnlyWhenBusy, rd_valid_o |-> busy_o)
   `ELK_ASSERT(WriteOnlyWhenBusy, wr_valid_o |-> busy_o)
   `ELK_ASSERT(ReadsInFlight, reads_out_q <= (CLAIM_SLOT_W + 1)'(CLAIM_SLOTS))
-  `ELK_ASSERT(ReadSlotFree, rd_start |-> !slot_busy[rd_start&&single_want?'0 : alloc_q])
+  `ELK_ASSERT(ReadSlotFree, rd_start |-> !slot_busy[rd_slot])
   `ELK_ASSERT(ReadGap, rd_accept |=> !rd_valid_o [* (READ_GAP - 1)])
   `ELK_ASSERT(BeatOfOpenRead, r_valid_i |-> slot_rd_q[r_slot_i])
   `ELK_ASSERT(BeatLast, r_valid_i |-> r_last_i == (beat_q[r_slot_i] == BEAT_CNT_W'(LINE_BEATS - 1)))
   `ELK_ASSERT(CplOncePerStart, cpl_take |-> cpl_due_q)
   `ELK_ASSERT(NoCplAfterFlush, cpl_valid_o |-> cpl_due_q)
   `ELK_ASSERT(UpdateOneAtATime, wr_take && upd_phase_q |-> wout_q == '0)
-  `ELK_ASSERT(UpdateInOrder, upd_step_q != $past(upd_step_q) |-> upd_step_q == $past(upd_step_q)
-                             + 2'd1 || upd_step_q == '0)
+  `ELK_ASSERT(UpdateInOrder, step_in_order)
   `ELK_ASSERT(UpdateAfterCopy, upd_wr_start |-> slot_busy == '0)
   `ELK_ASSERT(WDoneOfTakenWrite, w_done_i && !upd_phase_q |-> slot_wr_q[w_done_slot_i])
   `ELK_ASSERT(BExpected, b_valid_i |-> wout_q != '0)
   `ELK_ASSERT(WritesBounded, wout_q <= WOUT_W'(MAX_WRITES))
   `ELK_ASSERT_HS(ReadHs, rd_valid_o, rd_ready_i, rd_o)
   `ELK_ASSERT_HS_DROP(WriteHs, wr_valid_o, wr_take_i, {wr_addr_o, wr_slot_o}, abort_q)
-  `ELK_ASSERT_HS_DROP(ErrHs, err_valid_o, err_ready_i, {err_ctx_o, err_info_o}, abort_q)
+  `ELK_ASSERT_HS_DROP(ErrHs, err_valid_o, err_ready_i, {err_ctx_o, err_info_o}, err_drop)
   `ELK_ASSERT_HS(InvHs, inv_valid_o, inv_ready_i, inv_seq_o)
   `ELK_ASSERT_HS_DROP(CplHs, cpl_valid_o, cpl_ready_i, cpl_o, abort_q)
   `ELK_ASSERT_KNOWN(RdValidKnown, rd_valid_o)

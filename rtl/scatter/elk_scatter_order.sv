@@ -215,13 +215,18 @@ module elk_scatter_order
   assign idle_o = (fence_q == '0);
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  logic claim_cpl_held;
+
+  assign claim_cpl_held = fence_q[claim_cpl_i.ctx] && claim_q[claim_cpl_i.ctx] &&
+                          started_q[claim_cpl_i.ctx];
+
+  `ELK_ASSERT(ClaimCplHeld, claim_cpl_valid_i |-> claim_cpl_held)
+`endif
   `ELK_ASSERT(FenceSlotFree, fence_valid_i && fence_ready_o |-> !fence_q[fence_ctx_i])
   `ELK_ASSERT(StoreCplNotFlushed,
               store_cpl_valid_i |-> !(flush_valid_i && flush_ctx_i == store_cpl_i.ctx))
   `ELK_ASSERT(ClaimStartIdle, claim_start_o |-> claim_idle_i && !hold_i)
-  `ELK_ASSERT(
-      ClaimCplHeld,
-      claim_cpl_valid_i |-> fence_q[claim_cpl_i.ctx] && claim_q[claim_cpl_i.ctx] && started_q[claim_cpl_i.ctx])
   `ELK_ASSERT_INIT(CtxPow2, (1 << CTX_W) == NUM_CTX)
   `ELK_ASSERT_KNOWN(CplValidKnown, cpl_valid_o)
   `ELK_ASSERT_KNOWN(ClaimStartKnown, claim_start_o)

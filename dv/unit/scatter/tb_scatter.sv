@@ -522,7 +522,9 @@ module tb_scatter;
         inv_at.push_back(cycle);
         inv_seq.push_back(int'(claim_inv_seq));
       end
-      if (wr_err_valid) wr_errs.push_back('{cycle: cycle, ctx: int'(wr_err_ctx), info: wr_err_info});
+      if (wr_err_valid) begin
+        wr_errs.push_back('{cycle: cycle, ctx: int'(wr_err_ctx), info: wr_err_info});
+      end
       if (s_cpl_valid) begin
         cpls.push_back(s_cpl);
         cpl_at.push_back(cycle);
@@ -790,7 +792,9 @@ module tb_scatter;
     if (results.size() != n + 1) begin
       fail($sformatf("%0d claim results after one commit", results.size() - n));
     end else begin
-      if (results[n].cycle != claim_cmt_at[$] + 1) fail("claim result not in the cycle after commit");
+      if (results[n].cycle != claim_cmt_at[$] + 1) begin
+        fail("claim result not in the cycle after commit");
+      end
       expect_value("result context", 64'(results[n].result.ctx), 64'(ctx));
       expect_value("result number", 64'(results[n].result.inum), 64'(c_inum));
       expect_value("result frame", 64'(results[n].result.frame), 64'(frame));
@@ -840,7 +844,9 @@ module tb_scatter;
       end
     end
     for (int k = 0; k < 64 * lines; k++) begin
-      if (mem_byte(frame_addr(new_frame) + ADDR_W'(k)) != mem_byte(frame_addr(frame) + ADDR_W'(k))) begin
+      logic [ADDR_W-1:0] offset;
+      offset = ADDR_W'(k);
+      if (mem_byte(frame_addr(new_frame) + offset) != mem_byte(frame_addr(frame) + offset)) begin
         fail($sformatf("byte %0d of the new frame differs from the old frame", k));
         return;
       end
@@ -1136,7 +1142,8 @@ module tb_scatter;
       claim_prepare(40, 'h1b00, 3, 'h1b80, 6, 2);
       claim_issue(1, 16 * 40 + 3, 11, 1000, c_rob, my_inum);
       @(negedge clk);
-      while (!(awvalid && awid == AXI_ID_W'(NUM_LINES) && awaddr == line_of(count_addr('h1b80)))) begin
+      while (!(awvalid && awid == AXI_ID_W'(NUM_LINES) &&
+               awaddr == line_of(count_addr('h1b80)))) begin
         @(negedge clk);
       end
       do_flush(1);
@@ -1158,8 +1165,41 @@ module tb_scatter;
       $display("claim flushed in its updates: head advanced at %0d", head_adv_at[$]);
     end
 
-    if (claim_busy || fence_busy != '0 || !s_idle) fail("claim engine or fence slots busy at the end");
-    if (copy_pulses != 1) fail($sformatf("%0d copy events, expected 1", copy_pulses));
+    // TWO CONTEXTS CLAIM BLOCKS OF ONE FRAME
+    // Blocks 50 and 51 map one frame with count 2. The claim served first copies, and the other
+    // waits for the engine, then finds count 1 and keeps the frame.
+    begin
+      int rob_of[2];
+      int inum_of[2];
+      int idx_of[2];
+      int first;
+      n_cpl = cpls.size();
+      n_inv = inv_at.size();
+      claim_prepare(50, 'h1c00, 2, 'h1c80, 1, 5);
+      put_bytes(entry_addr(51), make_entry('h1c00, 1'b1), 8);
+      fork
+        claim_issue(0, 16 * 50, 12, 1000, rob_of[0], inum_of[0]);
+        claim_issue(1, 16 * 51, 12, 1000, rob_of[1], inum_of[1]);
+      join
+      claim_wait(0, rob_of[0], n_cpl, idx_of[0]);
+      claim_wait(1, rob_of[1], n_cpl, idx_of[1]);
+      if (idx_of[0] >= 0 && idx_of[1] >= 0) begin
+        first = (cpl_at[idx_of[0]] < cpl_at[idx_of[1]]) ? 0 : 1;
+        expect_value("entry of the first claim", get_bytes(entry_addr(50 + first), 8),
+                     make_entry('h1c80, 1'b1));
+        expect_value("entry of the second claim", get_bytes(entry_addr(51 - first), 8),
+                     make_entry('h1c00, 1'b1));
+        expect_value("shared frame's count", get_bytes(count_addr('h1c00), 2), 1);
+        expect_value("copied frame's count", get_bytes(count_addr('h1c80), 2), 1);
+        if (inv_at.size() != n_inv + 1) fail("two claims of one frame sent not one invalidate");
+        claim_commit(first, rob_of[first], inum_of[first], 'h1c80, 1'b1);
+        claim_commit(1 - first, rob_of[1-first], inum_of[1-first], 'h1c00, 1'b0);
+        $display("two claims of one frame: context %0d copied", first);
+      end
+    end
+
+    if (claim_busy || fence_busy != '0 || !s_idle) fail("claim engine or fence busy at the end");
+    if (copy_pulses != 2) fail($sformatf("%0d copy events, expected 2", copy_pulses));
   endtask
 
   function automatic void expect_bytes(logic [ADDR_W-1:0] addr, int preg, int first, int count);
