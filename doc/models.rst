@@ -183,6 +183,8 @@ We made these choices in the model:
 - A gather reads its frame from memory when its R arrives. It waits for the B of an older store of its context, which stands for the store ordering of the scatter unit that the message model checks.
 - The memory applies a write when it returns the B. After an error response an update write may or may not have been written, and a copied line is undefined.
 - The engine samples ``FREE_HEAD`` when it issues the ring read and checks for an empty ring when the count arrives.
+- ``FREE_HEAD`` advances in the step in which the B of the count write of ``g`` arrives. This holds for an error response too, and for a claim that was discarded while that write was outstanding, because the engine drains and still takes the B.
+- A discarded claim that issued an update write requests the invalidate of its sequence once its last response is in. The engine stays busy until the translator takes the request and then goes idle without a completion.
 
 Checks
 ~~~~~~
@@ -191,12 +193,12 @@ Checks
 - Counts: no frame ever has more mappings than its count. The two are equal whenever no claim is between its update writes, unless an update write got an error response.
 - Free frames: a frame between ``FREE_HEAD`` and ``FREE_TAIL`` that the engine does not hold has count 0 and no mapping, and no gather or store touches it. No store writes a frame whose count is above one.
 - Engine: a busy engine serves one running claim, every started claim completes once or is discarded, and every run can finish (a liveness property). Deadlock detection is on.
-- Cover points: the second claim finds count 1, a claim traps for want of a free frame, the engine drains after a discard, a discarded claim keeps ``g`` out of the ring, the second context stores into ``f``, a walk of ``f`` is cancelled, and in scenario 2 a gather of context 1 runs after the store. A cover point that is never reached fails the run.
+- Cover points: the second claim finds count 1, a claim traps for want of a free frame, the engine drains after a discard, a discarded claim invalidates its sequence, a discarded claim keeps ``g`` out of the ring, the second context stores into ``f``, a walk of ``f`` is cancelled, and in scenario 2 a gather of context 1 runs after the store. A cover point that is never reached fails the run.
 
 Results
 ~~~~~~~
 
-The model passes with every rule in place in 34,401 states and 2 s of search on two threads, about 7 s with generation and compilation. Every rule removed gave the counterexample below. The third column gives the run with ``AXI_ERRORS`` cleared, which has no error responses.
+The model passes with every rule in place in 35,871 states and 2 s of search on two threads, about 7 s with generation and compilation. Every rule removed gave the counterexample below. The third column gives the run with ``AXI_ERRORS`` cleared, which has no error responses.
 
 .. list-table::
    :header-rows: 1
@@ -234,12 +236,12 @@ The model passes with every rule in place in 34,401 states and 2 s of search on 
      - younger gathers and loads issue after the claim commits
      - a younger gather's error response flushes the context during the count write of ``g``, so ``g`` keeps count 1 with no mapping
      - the read-back of the entry returns ``f`` before the entry write, so the store goes into ``f``, which sequence 1 still maps
-   * - ``FIX_DISCARD_TAKES_FRAME``
-     - a claim discarded during its update writes advances ``FREE_HEAD``
+   * - ``FIX_HEAD_AT_FIRST_UPDATE``
+     - ``FREE_HEAD`` advances with the B of the count write of ``g``, not at the end of the claim
      - the count write of ``g`` gets an error response, ``FREE_HEAD`` stays, and ``g`` is back in the ring with count 1
      - none, because only an error response discards a claim during its updates
 
-``FIX_DISCARD_TAKES_FRAME`` is a rule the model added. Without it, an error response on the entry write leaves ``g`` mapped by sequence 0 and still at ``FREE_HEAD``. The other context's claim, which software cannot hold back, then takes ``g`` a second time. Both sequences map ``g`` with count 1, and the other context's store changes the block of sequence 0. With the rule, that claim traps for want of a free frame or finds count 1. A frame whose count write went through but whose entry write did not is then lost to the ring until software recounts.
+With ``FIX_HEAD_AT_FIRST_UPDATE`` cleared, ``FREE_HEAD`` advances only at the end of a claim that was not discarded. An error response on the entry write then leaves ``g`` mapped by sequence 0 and still at ``FREE_HEAD``. The other context's claim, which software cannot hold back, takes ``g`` a second time. Both sequences map ``g`` with count 1, and the other context's store changes the block of sequence 0. With the rule, that claim traps for want of a free frame or finds count 1. A frame whose count write went through but whose entry write did not is then lost to the ring until software recounts.
 
 Two rules protect more than the error path. Without the fence, an older gather can still be reading ``f`` when another context becomes its only owner and writes it. Without the load rule, the read-back of the entry can return the old frame.
 
@@ -253,4 +255,5 @@ What the claim model leaves out
 - Walk errors, the next-line fetch, pins and replacement.
 - Errors on store writes, the combining lines and the arbitration of engine writes with them at AW. A store is one line write.
 - More than one error response in a run, and claims of both contexts in scenario 2.
+- Re-running a ``CLAIM`` after its trap. For this reason the invalidate that a discarded claim sends is not shown necessary here, and the model also passes without it. The re-run needs it, because it finds ``g`` with count 1 and ends without an invalidate, so a translation to ``f`` cached before the entry write would otherwise stay in the translator.
 - A read that meets a write between the memory update and its B.

@@ -9,7 +9,7 @@ const
   FIX_INVALIDATE_BEFORE_DONE  : true;   -- the sequence is invalidated before completion
   FIX_INVALIDATE_CANCELS_WALK : true;   -- a walk in flight installs nothing after an invalidate
   FIX_GATHER_AFTER_CLAIM      : true;   -- younger gathers and loads issue after the commit
-  FIX_DISCARD_TAKES_FRAME     : true;   -- a claim discarded during its updates advances FREE_HEAD
+  FIX_HEAD_AT_FIRST_UPDATE    : true;   -- FREE_HEAD advances with the B of the count write of g
   AXI_ERRORS                  : true;   -- one response of the run may be an error
 
 -- SIZES
@@ -57,7 +57,7 @@ type
     claim  : enum { C_IDLE, C_RUNNING, C_ENDED };   -- checker
   end;
 
-  phase_t : enum { E_IDLE, E_ENTRY, E_COUNT, E_RING, E_COPY, E_UPDATE, E_INV, E_DRAIN };
+  phase_t : enum { E_IDLE, E_ENTRY, E_COUNT, E_RING, E_COPY, E_UPDATE, E_INV, E_DRAIN, E_DRAIN_INV };
   copy_t  : enum { CP_READ, CP_WRITE, CP_DONE };
   upd_st  : enum { U_TODO, U_SENT, U_DONE };
 
@@ -159,6 +159,11 @@ begin
   return engine[e].phase != E_IDLE;
 end;
 
+function discarded(e: eng_t): boolean;
+begin
+  return engine[e].phase = E_DRAIN | engine[e].phase = E_DRAIN_INV;
+end;
+
 function outstanding(e: eng_t): boolean;
 begin
   return engine[e].rd |
@@ -245,10 +250,20 @@ begin
   head := (head + 1) % RING;
 end;
 
+-- A discarded claim that issued an update write still invalidates its
+-- sequence, because the entry may already name g.
 procedure settle(e: eng_t);
+var c: ctx_t; updated: boolean;
 begin
   if engine[e].phase = E_DRAIN & !outstanding(e) then
+    c := engine[e].ctx;
+    updated := exists u: upd_t do engine[e].upd[u] != U_TODO end;
     idle_engine(e);
+    if updated then
+      inv_req[seq_of(c)] := true;
+      engine[e].phase := E_DRAIN_INV;
+      engine[e].ctx := c;
+    endif;
   endif;
 end;
 
@@ -256,9 +271,6 @@ procedure discard(e: eng_t);
 begin
   assert ctx[engine[e].ctx].claim = C_RUNNING "discard of a claim that is not running";
   ctx[engine[e].ctx].claim := C_ENDED;
-  if FIX_DISCARD_TAKES_FRAME & engine[e].phase = E_UPDATE then
-    advance_head();
-  endif;
   engine[e].phase := E_DRAIN;
   settle(e);
 end;
@@ -275,7 +287,7 @@ begin
   end;
   ctx[c].trap := false;
   for e: eng_t do
-    if busy(e) & engine[e].phase != E_DRAIN & engine[e].ctx = c then
+    if busy(e) & !discarded(e) & engine[e].ctx = c then
       discard(e);
     endif;
   end;
@@ -289,7 +301,7 @@ begin
   end;
 end;
 
--- After the last B: FREE_HEAD, invalidate, completion.
+-- After the last B: invalidate, completion.
 procedure try_finish(e: eng_t);
 var s: seq_t;
 begin
@@ -297,7 +309,7 @@ begin
   if engine[e].phase = E_UPDATE &
      (forall u: upd_t do engine[e].upd[u] = U_DONE end) &
      (forall l: line_t do engine[e].copy[l] = CP_DONE end) then
-    advance_head();
+    if !FIX_HEAD_AT_FIRST_UPDATE then advance_head(); endif;
     inv_req[s] := true;
     if FIX_INVALIDATE_BEFORE_DONE then
       engine[e].phase := E_INV;
@@ -482,7 +494,11 @@ begin
   invalidate(s);
   inv_req[s] := false;
   for e: eng_t do
-    if engine[e].phase = E_INV & seq_of(engine[e].ctx) = s then complete(e, false); endif;
+    if engine[e].phase = E_INV & seq_of(engine[e].ctx) = s then
+      complete(e, false);
+    elsif engine[e].phase = E_DRAIN_INV & seq_of(engine[e].ctx) = s then
+      idle_engine(e);
+    endif;
   end;
 end;
 end;
@@ -685,6 +701,9 @@ begin
     counts_undefined := true;
   endif;
 
+  -- g leaves the ring whatever the response, also while draining.
+  if FIX_HEAD_AT_FIRST_UPDATE & u = 0 then advance_head(); endif;
+
   if engine[e].phase = E_DRAIN then
     settle(e);
   elsif !ok then
@@ -725,7 +744,7 @@ invariant "a free frame has no mapping and count 0"
 
 invariant "a busy engine serves a running claim"
   forall e: eng_t do
-    (busy(e) & engine[e].phase != E_DRAIN) ->
+    (busy(e) & !discarded(e)) ->
       (ctx[engine[e].ctx].claim = C_RUNNING & ctx[engine[e].ctx].insn[engine[e].pc].state = I_ISSUED)
   end;
 
@@ -741,6 +760,9 @@ cover "no free frame"
 
 cover "engine drains after a discard"
   engine[0].phase = E_DRAIN & outstanding(0);
+
+cover "a discarded claim invalidates its sequence"
+  engine[0].phase = E_DRAIN_INV;
 
 cover "a discarded claim keeps g out of the ring"
   head = tail & count_mem[F_SPARE] = 1 & mappings(F_SPARE) = 0 & !busy(0);

@@ -10,7 +10,7 @@ MODEL_FIXES := elk_msg:FIX_COMMITTED_COMBINE elk_msg:FIX_FLUSH_SQUASHED_ONLY \
                elk_claim:FIX_FENCE_BEFORE_CLAIM elk_claim:FIX_ONE_ENGINE \
                elk_claim:FIX_COPY_BEFORE_ENTRY elk_claim:FIX_UPDATE_ORDER \
                elk_claim:FIX_INVALIDATE_BEFORE_DONE elk_claim:FIX_INVALIDATE_CANCELS_WALK \
-               elk_claim:FIX_GATHER_AFTER_CLAIM elk_claim:FIX_DISCARD_TAKES_FRAME
+               elk_claim:FIX_GATHER_AFTER_CLAIM elk_claim:FIX_HEAD_AT_FIRST_UPDATE
 
 model:
 	mkdir -p $(MODEL_OUT)
