@@ -1273,7 +1273,7 @@ Before a context writes into a block whose frame may be shared, it issues ``CLAI
 6. It writes the count of ``g`` as 1, writes entry ``b`` with frame ``g`` and every other field unchanged, and writes the count of ``f`` as its value less one, in this order and each after the B response of the one before. ``FREE_HEAD`` advances in the cycle in which the B response of the first of these writes arrives.
 7. It removes every cached translation of the sequence id, exactly as a ``XLATE_INV`` write does, and completes.
 
-The sequence id, length, table base and ``page_shift`` are those in force for the ``CLAIM`` in its context. The writes of step 6 carry only the bytes of the count or the entry in ``WSTRB``, and the copy writes carry all 64. ``CLAIM_RESULT[c]`` is written in the cycle after the ``CLAIM`` commits, with the frame that the block maps from then on (``f`` after step 3, ``g`` after step 7), the copied bit and the ``CLAIM``'s instruction number. It keeps that value until the next ``CLAIM`` of the context commits. Software reads it once the ``CLAIM`` has committed and compares the instruction number with that of its own ``CLAIM``, and then points a ring at the frame for its ``SCATTER`` or ``QSCATTER``.
+The sequence id, length, table base and ``page_shift`` are those in force for the ``CLAIM`` in its context. A ``page_shift`` below 7, as under the reset geometry, copies one line. The writes of step 6 carry only the bytes of the count or the entry in ``WSTRB``, and the copy writes carry all 64. ``CLAIM_RESULT[c]`` is written in the cycle after the ``CLAIM`` commits, with the frame that the block maps from then on (``f`` after step 3, ``g`` after step 7), the copied bit and the ``CLAIM``'s instruction number. It keeps that value until the next ``CLAIM`` of the context commits. Software reads it once the ``CLAIM`` has committed and compares the instruction number with that of its own ``CLAIM``, and then points a ring at the frame for its ``SCATTER`` or ``QSCATTER``.
 
 Order
 ~~~~~
@@ -1314,7 +1314,7 @@ Rules for software
 ~~~~~~~~~~~~~~~~~~
 
 - Software writes the count table, a block table, ``COUNT_BASE``, ``FREE_BASE``, ``FREE_SIZE`` and ``FREE_HEAD`` only while hold is 1 and ``CLAIM_CTRL`` bit 1 (busy) reads 0. Busy is high while the engine serves a ``CLAIM`` or waits for the responses of a discarded one. ``FREE_TAIL`` may be written at any time. A ``CLAIM`` that could start waits while hold is 1.
-- Frames in the free ring have count 0 and no mapping. Software writes a ring word and waits until that write has completed before it moves ``FREE_TAIL`` past it. A write of ``FREE_HEAD`` or ``FREE_TAIL`` with a value not below ``FREE_SIZE`` is ignored.
+- Frames in the free ring have count 0 and no mapping. Software writes a ring word and waits until that write has completed before it moves ``FREE_TAIL`` past it. A write of ``FREE_HEAD`` or ``FREE_TAIL`` with a value not below ``FREE_SIZE`` is ignored. Software that changes ``FREE_SIZE`` writes ``FREE_HEAD`` and ``FREE_TAIL`` after it, and the block's behavior is undefined while either is not below ``FREE_SIZE``.
 - A frame is forked (its count raised) or freed only after every context that has written it or gathered from it has completed a ``FENCE`` and shows no uncommitted instruction in ``CTX_STATUS``. No store writes the count table, a block table, a frame in the free ring or a frame whose count is above 1.
 - The copy covers ``2^page_shift`` bytes, so every byte that a sequence addresses through a frame lies inside it: ``max(k_off, v_off) * 4096`` plus the heads' span at ``head_shift`` must not exceed ``2^page_shift``. Every frame that the count table names is used with one ``page_shift``.
 - Counts never exceed 65535.

@@ -35,7 +35,7 @@ An instruction passes the units in this order.
      - per-class burst queues, AR arbitration, read-tag grant
    * - Scatter
      - ``elk_scatter``
-     - store buffer, ring addresses, combining lines, AW, W and B, fences
+     - store buffer, ring addresses, combining lines, AW, W and B, fences, claim engine
    * - Register file
      - ``elk_vrf``
      - four banks with per-bank read and write arbitration
@@ -127,6 +127,15 @@ The channels between the units are these.
    * - ``vrf_set``
      - rename, register file
      - written bits to set for results that a flush discarded after their mapping committed
+   * - ``cr``, ``claim_inv``
+     - scatter, scheduler and translator
+     - claim line reads, and the invalidate of a claimed sequence
+   * - ``claim_regs``, ``claim_head_adv``, ``claim_result``, ``claim_copy``
+     - front end and scatter
+     - claim registers, and what the engine sends back to them
+   * - ``fence_busy``
+     - scatter, issue
+     - contexts that hold a ``FENCE`` or ``CLAIM`` in the scatter unit
    * - ``idle``, ``quiesce``, ``lane_grp_req``, ``lane_grp_en``
      - units and power controller
      - idle state, command stop, lane-group requests and enables
@@ -830,7 +839,7 @@ No grant and no ``walk_ready_o`` depends on ``ARREADY`` in the same cycle, becau
 Scatter unit
 ------------
 
-The scatter unit (``elk_scatter``) is built from the store buffer (``elk_scatter_store``) with the converter and packer of ``QSCATTER`` (``elk_scatter_quant``, ``elk_scatter_pack``), the ring address generator (``elk_scatter_merge``), the combining lines (``elk_scatter_lines``), the AXI write channels (``elk_scatter_axi``) and the order block for store generations, fences and completions (``elk_scatter_order``).
+The scatter unit (``elk_scatter``) is built from the store buffer (``elk_scatter_store``) with the converter and packer of ``QSCATTER`` (``elk_scatter_quant``, ``elk_scatter_pack``), the ring address generator (``elk_scatter_merge``), the combining lines (``elk_scatter_lines``), the AXI write channels (``elk_scatter_axi``) the order block for store generations, fences, claims and completions (``elk_scatter_order``), and the claim engine (``elk_scatter_claim``).
 
 Store buffer
 ~~~~~~~~~~~~
@@ -906,6 +915,64 @@ Fences
 - One fence per context can be held. It completes when every older instruction of its context has committed (the unit follows ``cmt`` to know the next number to commit), no committed store of the context is waiting to merge, no line of the context is busy, and no read of the context is queued or on a tag. The read activity of the gather unit reaches the fence through one extra register, for timing.
 - Younger gathers are expected to wait in issue until the fence commits, as for a store. If one were sent earlier, its reads would only delay the fence.
 - A store completion and a fence completion never share a cycle, and the store goes first.
+
+Claim engine
+~~~~~~~~~~~~
+
+A ``CLAIM`` enters the scatter unit on ``si`` as a ``FENCE`` does and takes its context's fence slot in the order block, with a claim bit and its arguments: ``t``, the sequence id, length and table base, and ``page_shift``. The issue unit carries these in the store-queue entry's ring field, which a ``CLAIM`` does not use, so the entry does not grow. ``fence_busy`` is the fence slot's flop, and issue keeps a second ``FENCE`` or ``CLAIM`` of the context out of the store port while it is high or while the port register holds one, so a claim waiting for the engine never holds the port.
+
+When the slot's fence condition holds, the order block offers the claim to the engine. A round-robin pick, starting after the context served last, starts one claim in a cycle in which the engine is idle, ``hold`` is low and the context is not being flushed. The slot then keeps a started bit, so a claim is given to the engine once. Completions leave on ``cpl_store`` with store completions first, then the engine's, which waits in the engine until taken, then fences.
+
+The engine (``elk_scatter_claim``) is a sequencer with one state for each step of the specification and a test state after each read:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - State
+     - Work
+   * - ``CS_BOUNDS``
+     - bounds test, and the line address of the entry
+   * - ``CS_ENTRY``, ``CS_ENTRY_TEST``
+     - entry read, valid test, and the line address of the old frame's count
+   * - ``CS_COUNT``, ``CS_COUNT_TEST``
+     - count read, and the test for 0, 1 and above
+   * - ``CS_FREE_TEST``, ``CS_FREE``
+     - empty test against the registered head and tail, and the ring read
+   * - ``CS_SETUP``
+     - first lines of both frames and the line count of the page, and the line address of the new frame's count
+   * - ``CS_COPY``
+     - up to four line reads in flight and their writes
+   * - ``CS_UPDATE``
+     - the three update writes, one at a time
+   * - ``CS_INV``
+     - invalidate of the sequence id
+   * - ``CS_DONE``
+     - completion, held until the order block takes it
+   * - ``CS_DRAIN``
+     - after a flush or an error, waits for every outstanding response
+
+One 34-bit adder forms every table line address, each in the state before the address is used, so no address add shares a cycle with a read's data. The single reads of the entry, count and ring word use slot 0 of the copy buffer.
+
+- Copy buffer. Four line slots of 64 bytes in flops, each with its line number and a state: read offered, line in, or AW taken. R beats from the top's registered beat are registered once more with their beat number and written into the slot in the next cycle. Reads are offered in line order into the next slot once it is free, and a slot is written out whole when its last beat is in. A read offer is registered, held until the scheduler takes it, and followed by at least 15 cycles without an offer.
+- Writes. The engine offers one line at a time to ``elk_scatter_axi``, which takes it at AW in turn with the combining lines. Both share the W queue, which holds 16 entries, so claim writes and lines keep their AW order on W. W data comes from the copy slot, or, for an update write, from one 64-bit word repeated over the line under a strobe of the count's two bytes or the entry's eight. At most eight engine writes wait for B, and B responses with ``BID`` 8 come back to the engine in order.
+- Updates. Each update write is offered after the B response of the one before. The head advance to the register block is combinational from the B of the first, so ``FREE_HEAD`` moves in the cycle of that response, whatever its value.
+- Errors. An error response stops the engine at once, as a flush would, and it reports the error on the unit's ``wr_err`` port with the line address, after any line error of the same cycle. An error on the entry read instead completes the claim with a block-table fault. Errors on responses after a stop are not reported.
+- Flush. A flush of the claim's context stops it in any state. Offers not yet taken are withdrawn, except a read offer, which stays until the scheduler takes it, and its beats are then dropped. The engine drains, sends the invalidate if an update write had been taken, and goes idle without a completion. The order block frees the slot in the flush cycle.
+- Results. The engine keeps the frame and the copied bit of each context's last completed claim, and writes ``CLAIM_RESULT`` and the ``CNT_COPIES`` event from a register in the cycle after the claim's commit, which the unit finds on ``cmt`` by its opcode.
+
+``claim_busy`` is high in every state but ``CS_IDLE``. It keeps the scatter unit from idle and is ORed into the read activity that the power controller's run decision uses, so a quiescence request while the engine serves or drains a claim is denied at once.
+
+A ``page_shift`` below 7 copies one line, and the reset geometry therefore copies one line.
+
+Outside the scatter unit
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+- Scheduler. A claim read is taken into a one-entry register and goes to AR after walks and before data grants, with ``ARID = CLAIM_ID_BASE + slot`` and the other AR fields of a walk. The AR register's input is an AND-OR of the three sources, selected by the walk's valid and the claim register's valid, so the grant's path gains no mux level.
+- Top. R beats go to the gather unit below ``WALK_ID_BASE``, to the translator from ``WALK_ID_BASE`` to ``CLAIM_ID_BASE - 1``, and to the scatter unit above that.
+- Translator. The engine's invalidate enters beside ``XLATE_INV``, which goes first in a cycle where both come. The engine's request comes from a flop.
+- Commit. A ``CLAIM`` is a hazard from allocation, so the safe number stops at it until it completes.
+- Register block. The claim registers drive ``claim_regs`` from their flops. An APB write of ``FREE_HEAD`` wins over an advance in the same cycle, and a head or tail value not below ``FREE_SIZE`` is dropped.
 
 Register file
 -------------
