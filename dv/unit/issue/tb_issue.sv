@@ -99,6 +99,7 @@ module tb_issue;
   int free_robs[$];  // reorder-buffer entries, unique among the uops in flight
   bit written[NUM_PREGS];  // the register file's written bits, as this testbench keeps them
   logic [NUM_PREGS-1:0] rw_prev;
+  int si_fence_prev = -1;  // context of a FENCE or CLAIM in the store port register, or -1
   int next_inum[NUM_CTX];
   int committed[NUM_CTX];
   int rob_used;
@@ -396,6 +397,8 @@ module tb_issue;
       if ((x.port != P_GI) && (rob[c][j].port == x.port) && (rob[c][j].vis_cycle > prev)) return 0;
     end
     if ((x.port == P_SI) && x.uop.dec.src_a.valid && !rw_prev[x.uop.psrc_a[0]]) return 0;
+    if ((x.port == P_SI) && (x.uop.dec.op inside {OP_FENCE, OP_CLAIM}) && (si_fence_prev == c))
+      return 0;
     if (((x.port == P_MI) || (x.port == P_AI)) && (cred_prev[slot_port(x.port)][c] == 0)) return 0;
     if ((x.port == P_MI) && lane_op(x.uop.dec.op) && ($signed(safe_prev2[c] - x.uop.dec.inum) < 0))
       return 0;
@@ -717,6 +720,8 @@ module tb_issue;
     safe_prev = safe_inum;
     cmt_prev = cmt_inum;
     rw_prev = reg_written;
+    si_fence_prev = (port_valid[P_SI] && (port_uop[P_SI].dec.op inside {OP_FENCE, OP_CLAIM})) ?
+        int'(port_uop[P_SI].dec.ctx) : -1;
     hold_prev = hold;
 
     // producers write their registers when they complete
