@@ -7,12 +7,14 @@ class elk_axi_burst;
   bit [1:0] resp;
   int qos;
   longint unsigned accept_cycle;
+  elk_claim_access access;  // claim engine transfers only
 endclass
 
 class elk_axi_region;
   longint unsigned low;
   longint unsigned high;  // exclusive
   int              value;  // latency, or error responses left
+  bit              claim_only;  // errors: only transfers of the claim engine take them
 endclass
 
 // AXI4 slave with memory, random latency and backpressure, and protocol checks.
@@ -65,6 +67,10 @@ class elk_axi_slave;
   longint unsigned error_reads[$];  // burst addresses answered with SLVERR
   longint unsigned error_writes[$];
 
+  // CLAIM ENGINE
+  elk_claim_access claim_log[$];  // every claim transfer, in AR and AW order
+  longint unsigned claim_ar_cycles[$];
+
   // BLOCK TABLES
   // Line of the first entry and line of the last entry of every sequence configured so far.
   // Walks are checked only once a table is known.
@@ -90,19 +96,23 @@ class elk_axi_slave;
     slow_regions.push_back(region);
   endfunction
 
-  function void add_read_error(longint unsigned low, longint unsigned high, int count = 1);
+  function void add_read_error(longint unsigned low, longint unsigned high, int count = 1,
+                               bit claim_only = 0);
     elk_axi_region region = new();
     region.low   = low;
     region.high  = high;
     region.value = count;
+    region.claim_only = claim_only;
     read_errors.push_back(region);
   endfunction
 
-  function void add_write_error(longint unsigned low, longint unsigned high, int count = 1);
+  function void add_write_error(longint unsigned low, longint unsigned high, int count = 1,
+                                bit claim_only = 0);
     elk_axi_region region = new();
     region.low   = low;
     region.high  = high;
     region.value = count;
+    region.claim_only = claim_only;
     write_errors.push_back(region);
   endfunction
 
@@ -135,6 +145,7 @@ class elk_axi_slave;
   endfunction
 
   function void reset_state();
+    claim_ar_cycles.delete();
     reads.delete();
     aw_queue.delete();
     b_pending.delete();
@@ -148,8 +159,9 @@ class elk_axi_slave;
   endfunction
 
   static function bit hit(ref elk_axi_region regions[$], input longint unsigned addr,
-                          input bit consume);
+                          input bit consume, input bit is_claim = 0);
     foreach (regions[i]) begin
+      if (regions[i].claim_only && !is_claim) continue;
       if (addr >= regions[i].low && addr < regions[i].high && regions[i].value > 0) begin
         if (consume) regions[i].value--;
         return 1;
@@ -185,6 +197,30 @@ class elk_axi_slave;
     if ((addr % 4096) + beats * AXI_STRB_W > 4096)
       fail($sformatf("%s id %0d address 0x%0h, %0d beats, crosses 4 KiB", channel, id, addr, beats
            ));
+  endfunction
+
+  // A claim read is one line in a slot of its own, like a walk. The engine offers at most one
+  // read every 16 cycles, so five claim reads span 64 cycles, less what walks ahead of them on the
+  // scheduler's path and AR backpressure can bunch up.
+  function void check_claim_read(elk_axi_burst burst, int qos);
+    burst.access = new();
+    burst.access.id = burst.id;
+    burst.access.addr = burst.addr;
+    burst.access.cycle = cycle;
+    claim_log.push_back(burst.access);
+    if (burst.addr % 64 != 0)
+      fail($sformatf("AR claim read 0x%0h not a 64-byte line", burst.addr));
+    if (burst.beats != WALK_BEATS)
+      fail($sformatf("AR claim id %0d ARLEN %0d is not one line", burst.id, burst.beats - 1));
+    if (qos != 15) fail($sformatf("AR claim read 0x%0h with ARQOS %0d", burst.addr, qos));
+    if (id_busy.exists(burst.id))
+      fail($sformatf("AR claim id %0d reused while its read is outstanding", burst.id));
+    id_busy[burst.id] = 1;
+    claim_ar_cycles.push_back(cycle);
+    if (claim_ar_cycles.size() > 5) void'(claim_ar_cycles.pop_front());
+    if (claim_ar_cycles.size() == 5 && claim_ar_cycles[4] - claim_ar_cycles[0] < 32)
+      fail($sformatf("five claim reads within %0d cycles, from cycle %0d",
+                     claim_ar_cycles[4] - claim_ar_cycles[0], claim_ar_cycles[0]));
   endfunction
 
   // CYCLE
@@ -233,10 +269,13 @@ class elk_axi_slave;
           walks_past_end++;
           fail($sformatf("AR walk 0x%0h lies past the last entry of every block table", burst.addr));
         end
+      end else if (burst.id < CLAIM_ID_BASE + CLAIM_SLOTS) begin
+        check_claim_read(burst, vif.arqos);
       end else begin
-        fail($sformatf("AR id %0d outside tags and walks", burst.id));
+        fail($sformatf("AR id %0d outside tags, walks and claim reads", burst.id));
       end
-      burst.resp = hit(read_errors, burst.addr, 1) ? 2'b10 : 2'b00;
+      burst.resp = hit(read_errors, burst.addr, 1, burst.access != null) ? 2'b10 : 2'b00;
+      if (burst.access != null) burst.access.resp = burst.resp;
       if (burst.resp != 0) begin
         error_reads.push_back(burst.addr);
         $display("axi: cycle %0d: SLVERR injected on read id %0d address 0x%0h", cycle, burst.id,
@@ -266,7 +305,8 @@ class elk_axi_slave;
           reads.delete(i);
           break;
         end
-        if (r_current.id < NUM_TAGS) id_busy.delete(r_current.id);
+        if (r_current.id < NUM_TAGS || r_current.access != null) id_busy.delete(r_current.id);
+        if (r_current.access != null) r_current.access.done_cycle = cycle;
       end
       r_current = null;
     end
@@ -314,8 +354,20 @@ class elk_axi_slave;
       check_burst("AW", burst.id, burst.addr, vif.awlen, vif.awsize, vif.awburst);
       if (burst.addr % 64 != 0 || burst.beats != WALK_BEATS)
         fail($sformatf("AW 0x%0h, %0d beats, is not one 64-byte line", burst.addr, burst.beats));
-      if (burst.id >= STORE_ENTRIES)
-        fail($sformatf("AW id %0d is not a store-buffer line", burst.id));
+      if (burst.id == CLAIM_ENGINE_AWID) begin
+        burst.access = new();
+        burst.access.write = 1;
+        burst.access.id = burst.id;
+        burst.access.addr = burst.addr;
+        burst.access.cycle = cycle;
+        claim_log.push_back(burst.access);
+        if (vif.awqos != 4'd15)
+          fail($sformatf("AW of the claim engine 0x%0h with AWQOS %0d", burst.addr, vif.awqos));
+      end else if (burst.id >= 8) begin
+        fail($sformatf("AW id %0d is neither a combining line nor the claim engine", burst.id));
+      end else if (vif.awqos >= NUM_CLASSES) begin
+        fail($sformatf("AW line %0d with AWQOS %0d, not a class", burst.id, vif.awqos));
+      end
       if (line_busy.exists(burst.addr >> 6))
         fail($sformatf("AW 0x%0h while a write of the line is outstanding", burst.addr));
       line_busy[burst.addr>>6] = 1;
@@ -337,9 +389,11 @@ class elk_axi_slave;
                "W beat %0d of %0d of AW 0x%0h has WLAST %0d", beat, burst.beats, burst.addr, last));
         for (int b = 0; b < AXI_STRB_W; b++)
         if (strb[b]) mem.write_byte(burst.addr + beat * AXI_STRB_W + b, data[8*b+:8]);
+        if (burst.access != null) burst.access.strobe[beat*AXI_STRB_W+:AXI_STRB_W] = strb;
       end
       // Data is written even on an injected error, so memory compares stay meaningful.
-      burst.resp = hit(write_errors, burst.addr, 1) ? 2'b10 : 2'b00;
+      burst.resp = hit(write_errors, burst.addr, 1, burst.access != null) ? 2'b10 : 2'b00;
+      if (burst.access != null) burst.access.resp = burst.resp;
       if (burst.resp != 0) begin
         error_writes.push_back(burst.addr);
         $display("axi: cycle %0d: SLVERR injected on write id %0d address 0x%0h", cycle, burst.id,
@@ -352,6 +406,7 @@ class elk_axi_slave;
     // Write response
     if (b_current != null && vif.bvalid && vif.bready) begin
       line_busy.delete(b_current.addr >> 6);
+      if (b_current.access != null) b_current.access.done_cycle = cycle;
       b_current = null;
     end
     if (b_current == null && b_pending.size() != 0 && b_pending[0].ready_cycle <= cycle &&

@@ -83,6 +83,20 @@ class elk_env;
     foreach (words[i]) void'(issue(c, words[i]));
   endfunction
 
+  // The model's half of issue, for a word the design already has. Claims of several contexts
+  // run in an order only the design decides, so their words reach the model afterwards.
+  function int model_issue(int c, bit [63:0] word);
+    int cause = model.execute(c, word);
+    if (cause == TRAP_NONE) regmon.results.record(model, c, word);
+    return cause;
+  endfunction
+
+  // Claim registers on both sides.
+  task claim_write(bit [APB_ADDR_W-1:0] addr, bit [31:0] data);
+    apb.write(addr, data);
+    model.claim_reg_write(addr, data);
+  endtask
+
   task wait_cycles(int count);
     repeat (count) @(posedge vif.clk);
   endtask
@@ -204,9 +218,33 @@ class elk_env;
       apb.read64(APB_CNT_QSAT, value);
       if (value != model.qsat) fail($sformatf("CNT_QSAT %0d, model %0d", value, model.qsat));
     end
+    if (model.claims.size() != 0 || model.claim_regs_used) begin
+      apb.read64(ADDR_CNT_COPIES, value);
+      if (value != model.copies)
+        fail($sformatf("CNT_COPIES %0d, model %0d", value, model.copies));
+    end
     if (!model.any_trap) begin
       apb.read64(APB_CNT_MACS, value);
       if (value != model.macs) fail($sformatf("CNT_MACS %0d, model %0d", value, model.macs));
+    end
+  endtask
+
+  // Claim registers and results against the model, with the engine idle.
+  task check_claim_regs();
+    bit [APB_ADDR_W-1:0] addrs[$] = '{ADDR_CLAIM_CTRL, ADDR_COUNT_BASE_LO, ADDR_COUNT_BASE_HI,
+                                      ADDR_FREE_BASE_LO, ADDR_FREE_BASE_HI, ADDR_FREE_SIZE,
+                                      ADDR_FREE_HEAD, ADDR_FREE_TAIL};
+    if (model.claims.size() == 0 && !model.claim_regs_used) return;
+    for (int c = 0; c < NUM_CTX; c++) begin
+      addrs.push_back(ADDR_CLAIM_RESULT + 8 * c);
+      addrs.push_back(ADDR_CLAIM_RESULT + 8 * c + 4);
+    end
+    foreach (addrs[i]) begin
+      bit [31:0] value;
+      bit [31:0] want = model.claim_reg_read(addrs[i]);
+      apb.read(addrs[i], value);
+      if (value != want)
+        fail($sformatf("claim register 0x%04h reads %08h, model %08h", addrs[i], value, want));
     end
   endtask
 
@@ -215,6 +253,7 @@ class elk_env;
     check_traps();
     if (commits && counters_exact) check_commits();
     check_counters();
+    check_claim_regs();
   endtask
 
   // RESUME on both sides, then the words from the recorded number on.

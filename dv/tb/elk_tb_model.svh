@@ -43,6 +43,14 @@ function automatic bit [63:0] enc_qscatter(int vs1, int ring, int qf, bf16_t qm)
   return encode(OP_QSCATTER, .vs1(vs1), .fields((36'(ring) << 34) | (36'(qf) << 32) | 36'(qm)));
 endfunction
 
+function automatic bit [63:0] enc_claim(int token, bit noise = 1);
+  bit [63:0] word = encode(OP_CLAIM);
+  // Every field but the token is ignored, so noise there must change nothing.
+  if (noise) word[57:16] = {$urandom, $urandom};
+  word[15:0] = token;
+  return word;
+endfunction
+
 function automatic string op_name(bit [63:0] word);
   elk_op_e op = elk_op_e'(word[63:58]);
   string   name = op.name();
@@ -95,6 +103,20 @@ class elk_ctx_state;
   endfunction
 endclass
 
+class elk_model_mark;
+  int claims;
+  int unsigned free_head;
+  longint unsigned copies;
+  bit any_trap;
+  bit [63:0] results[NUM_CTX];
+  int unsigned inum[NUM_CTX];
+  int unsigned commits[NUM_CTX];
+  bit [1:0] trap[NUM_CTX];
+  int trap_cause[NUM_CTX];
+  int unsigned trap_inum[NUM_CTX];
+  longint unsigned trap_info[NUM_CTX];
+endclass
+
 // TRANSACTION-LEVEL REFERENCE MODEL
 class elk_model;
   elk_mem mem;
@@ -107,6 +129,18 @@ class elk_model;
   longint unsigned qsat;  // CNT_QSAT
   longint unsigned qscatters;  // executed, for the tests that read CNT_QSAT
   int qsat_of[longint unsigned];  // by context and instruction number, until a bus error rewinds
+
+  // CLAIM ENGINE
+  longint unsigned count_base;
+  longint unsigned free_base;
+  int unsigned free_size;
+  int unsigned free_head;
+  int unsigned free_tail;
+  bit claim_hold;
+  bit [63:0] claim_result[NUM_CTX];  // +0 in 31:0, the instruction number in 63:32
+  longint unsigned copies;  // CNT_COPIES
+  elk_claim_rec claims[$];  // every CLAIM run, in model order
+  bit claim_regs_used;
 
   function new(elk_mem image);
     mem = image;
@@ -223,6 +257,7 @@ class elk_model;
   // An AXI error response: the record names the oldest uncommitted instruction.
   function void bus_error(int c, int unsigned oldest, longint unsigned addr);
     if (ctx[c].trap.valid) return;
+    discard_claims(c, oldest);
     any_trap = 1;
     ctx[c].trap.valid = 1;
     ctx[c].trap.cause = TRAP_BUS;
@@ -379,6 +414,7 @@ class elk_model;
         if (saturated_count != 0) qsat_of[(longint'(c) << 32) | s.inum] = saturated_count;
       end
       OP_FENCE: ;
+      OP_CLAIM: return claim(c, w, info);
 
       // MAC ARRAY
       OP_QLOAD: begin
@@ -464,6 +500,197 @@ class elk_model;
       default: return TRAP_ILLEGAL;
     endcase
     return TRAP_NONE;
+  endfunction
+
+  // CLAIM
+  function bit [15:0] read_count(longint unsigned addr);
+    return {mem.read_byte((addr + 1) & ADDR_MASK), mem.read_byte(addr & ADDR_MASK)};
+  endfunction
+
+  function void write_count(longint unsigned addr, bit [15:0] value);
+    mem.write_byte(addr & ADDR_MASK, value[7:0]);
+    mem.write_byte((addr + 1) & ADDR_MASK, value[15:8]);
+  endfunction
+
+  function longint unsigned count_addr(int frame);
+    return (count_base + 2 * longint'(frame)) & ADDR_MASK;
+  endfunction
+
+  function int claim(int c, bit [63:0] w, ref longint unsigned info);
+    elk_ctx_state s = ctx[c];
+    elk_claim_rec rec = new();
+    elk_bt_entry_t entry;
+    longint unsigned line;
+    rec.ctx = c;
+    rec.inum = s.inum;
+    rec.token = w[15:0];
+    rec.block = rec.token >> 4;
+    rec.seq_id = s.seq_id;
+    rec.page_shift = s.page_shift;
+    rec.size = free_size;
+    rec.head = free_head;
+    claims.push_back(rec);
+
+    // Bounds, entry and count
+    if (rec.token >= s.seq_len) begin
+      info = rec.token;
+      rec.cause = TRAP_BOUNDS;
+      rec.info = info;
+      return rec.cause;
+    end
+    rec.entry_addr = (s.bt_base + 8 * rec.block) & ADDR_MASK;
+    rec.entry = mem.read_dword(rec.entry_addr);
+    entry = rec.entry;
+    line = rec.entry_addr & ~longint'(63);
+    info = rec.block;
+    rec.info = info;
+    if (!entry.valid || line inside {bt_fault_lines}) begin
+      rec.cause = TRAP_BT_FAULT;
+      return rec.cause;
+    end
+    rec.frame = entry.frame;
+    rec.count_addr = count_addr(rec.frame);
+    rec.count = read_count(rec.count_addr);
+    if (rec.count == 0) begin
+      rec.cause = TRAP_COUNT;
+      return rec.cause;
+    end
+    rec.prev_result = claim_result[c];
+    if (rec.count == 1) begin
+      claim_result[c] = {s.inum, 1'b1, 1'b0, 2'b0, 28'(rec.frame)};
+      return TRAP_NONE;
+    end
+
+    // Free frame
+    if (free_head == free_tail) begin
+      rec.cause = TRAP_NO_FRAME;
+      return rec.cause;
+    end
+    rec.free_addr = (free_base + 4 * longint'(free_head)) & ADDR_MASK;
+    rec.new_frame = mem.read_word(rec.free_addr) & 32'h0fff_ffff;
+    rec.new_count_addr = count_addr(rec.new_frame);
+    rec.new_count_before = read_count(rec.new_count_addr);
+
+    // Copy
+    rec.source = (longint'(rec.frame) << s.page_shift) & ADDR_MASK;
+    rec.target = (longint'(rec.new_frame) << s.page_shift) & ADDR_MASK;
+    rec.lines = (1 << s.page_shift) / 64;
+    for (int i = 0; i < rec.lines; i++) begin
+      longint unsigned from = ((rec.source >> 6) + i) & (ADDR_MASK >> 6);
+      longint unsigned to = ((rec.target >> 6) + i) & (ADDR_MASK >> 6);
+      rec.target_before.push_back(mem.lines.exists(to) ? mem.lines[to] : '0);
+      mem.lines[to] = mem.lines.exists(from) ? mem.lines[from] : '0;
+    end
+
+    // Updates
+    write_count(rec.new_count_addr, 1);
+    free_head = (free_head + 1 == free_size) ? 0 : free_head + 1;
+    entry.frame = rec.new_frame;
+    mem.write_dword(rec.entry_addr, entry);
+    write_count(rec.count_addr, 16'(rec.count - 1));
+    rec.copied = 1;
+    copies++;
+    claim_result[c] = {s.inum, 1'b1, 1'b1, 2'b0, 28'(rec.new_frame)};
+    if (verbose) $display("model: claim %s", rec.show());
+    return TRAP_NONE;
+  endfunction
+
+  // A bus error discards every uncommitted CLAIM of the context: none of them writes
+  // CLAIM_RESULT or counts a copy. Memory is set by claim_partial.
+  function void discard_claims(int c, int unsigned oldest);
+    for (int i = claims.size() - 1; i >= 0; i--) begin
+      elk_claim_rec rec = claims[i];
+      if (rec.ctx != c || rec.inum < oldest || rec.discarded || rec.cause != TRAP_NONE) continue;
+      rec.discarded = 1;
+      claim_result[c] = rec.prev_result;
+      if (rec.copied) copies--;
+    end
+  endfunction
+
+  // Memory and FREE_HEAD after a discarded claim that had issued the update writes up to stage.
+  // STAGE_NONE leaves the copy's target as it was before, and the caller takes the lines the
+  // design wrote.
+  function void claim_partial(elk_claim_rec rec, elk_claim_stage_e stage);
+    elk_bt_entry_t entry = rec.entry;
+    if (!rec.copied) return;
+    if (stage == STAGE_ALL) return;
+    write_count(rec.count_addr, 16'(rec.count));
+    if (stage == STAGE_ENTRY) return;
+    mem.write_dword(rec.entry_addr, entry);
+    if (stage == STAGE_COUNT_NEW) return;
+    write_count(rec.new_count_addr, rec.new_count_before);
+    free_head = rec.head;
+    for (int i = 0; i < rec.lines; i++)
+      mem.lines[((rec.target >> 6) + i) & (ADDR_MASK >> 6)] = rec.target_before[i];
+  endfunction
+
+  // Undo of claims tried in one order, so that another order can be tried
+  function void mark(ref elk_model_mark saved);
+    saved = new();
+    saved.claims = claims.size();
+    saved.free_head = free_head;
+    saved.copies = copies;
+    saved.any_trap = any_trap;
+    foreach (ctx[c]) begin
+      saved.results[c] = claim_result[c];
+      saved.inum[c] = ctx[c].inum;
+      saved.commits[c] = ctx[c].commits;
+      saved.trap[c] = {ctx[c].trap.valid, ctx[c].trap.imprecise};
+      saved.trap_cause[c] = ctx[c].trap.cause;
+      saved.trap_inum[c] = ctx[c].trap.inum;
+      saved.trap_info[c] = ctx[c].trap.info;
+    end
+  endfunction
+
+  function void rewind(elk_model_mark saved);
+    while (claims.size() > saved.claims) claim_partial(claims.pop_back(), STAGE_NONE);
+    free_head = saved.free_head;
+    copies = saved.copies;
+    any_trap = saved.any_trap;
+    foreach (ctx[c]) begin
+      claim_result[c] = saved.results[c];
+      ctx[c].inum = saved.inum[c];
+      ctx[c].commits = saved.commits[c];
+      {ctx[c].trap.valid, ctx[c].trap.imprecise} = saved.trap[c];
+      ctx[c].trap.cause = saved.trap_cause[c];
+      ctx[c].trap.inum = saved.trap_inum[c];
+      ctx[c].trap.info = saved.trap_info[c];
+    end
+  endfunction
+
+  // CLAIM REGISTERS
+  function void claim_reg_write(bit [APB_ADDR_W-1:0] addr, bit [31:0] data);
+    claim_regs_used = 1;
+    case (addr)
+      ADDR_CLAIM_CTRL: claim_hold = data[0];
+      ADDR_COUNT_BASE_LO: count_base = {count_base[39:32], data[31:6], 6'b0};
+      ADDR_COUNT_BASE_HI: count_base = {data[7:0], count_base[31:0]};
+      ADDR_FREE_BASE_LO: free_base = {free_base[39:32], data[31:6], 6'b0};
+      ADDR_FREE_BASE_HI: free_base = {data[7:0], free_base[31:0]};
+      ADDR_FREE_SIZE: free_size = data[23:0];
+      ADDR_FREE_HEAD: if (data < free_size) free_head = data;
+      ADDR_FREE_TAIL: if (data < free_size) free_tail = data;
+      default: ;
+    endcase
+  endfunction
+
+  // The value a read returns while the engine is idle.
+  function bit [31:0] claim_reg_read(bit [APB_ADDR_W-1:0] addr);
+    if (addr >= ADDR_CLAIM_RESULT && addr < ADDR_CLAIM_RESULT + 8 * NUM_CTX)
+      return claim_result[(addr-ADDR_CLAIM_RESULT)/8][32*addr[2]+:32];
+    case (addr)
+      ADDR_CNT_COPIES: return copies[31:0];
+      ADDR_CNT_COPIES + 4: return copies[63:32];
+      ADDR_CLAIM_CTRL: return 32'(claim_hold);
+      ADDR_COUNT_BASE_LO: return {count_base[31:6], 6'b0};
+      ADDR_COUNT_BASE_HI: return 32'(count_base[39:32]);
+      ADDR_FREE_BASE_LO: return {free_base[31:6], 6'b0};
+      ADDR_FREE_BASE_HI: return 32'(free_base[39:32]);
+      ADDR_FREE_SIZE: return free_size;
+      ADDR_FREE_HEAD: return free_head;
+      ADDR_FREE_TAIL: return free_tail;
+      default: return 0;
+    endcase
   endfunction
 
   function f32_t qk_score(int c, bit [7:0] kgroup[], bit [7:0] scales[], int j, int h, int so);

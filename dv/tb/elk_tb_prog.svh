@@ -191,6 +191,11 @@ class elk_attn;
       end
     end
 
+    write_inputs(mem);
+  endfunction
+
+  // Query, the constants of the kernel and the diagonal mask.
+  function void write_inputs(elk_mem mem);
     for (int e = 0; e < HEAD_DIM * QHEADS; e++) begin
       bf16_t value = random_bf16(2.0);
       mem.write_byte(q_addr + 2 * e, value[7:0]);
