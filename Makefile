@@ -27,7 +27,8 @@ TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_or
   room_bound room_at_cap room_bus_error rows_pv rows_lane r22_committed_write_pending \
   r23_squash_read_source r24_trap_after_committed_alu r25_qchannel_committed_work \
   r27_bus_error_restart rand_release qscatter_int8 qscatter_fp8 qscatter_flush qscatter_sat qscatter_ring mixed_formats \
-  qload_formats two_ring_order flush_store_read
+  qload_formats two_ring_order flush_store_read claim_fork claim_race claim_traps claim_errors \
+  claim_flush_older claim_reset claim_qchannel claim_regs
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf \
   top-large-attn_perf250 top-small-room_blocked_class
 

@@ -14,6 +14,7 @@ package elk_tb_pkg;
 
   `include "elk_tb_num.svh"
   `include "elk_tb_mem.svh"
+  `include "elk_tb_claim.svh"
   `include "elk_tb_model.svh"
   `include "elk_tb_regmon.svh"
   `include "elk_tb_axi.svh"
@@ -22,6 +23,7 @@ package elk_tb_pkg;
   `include "elk_tb_env.svh"
   `include "elk_tb_rand.svh"
   `include "elk_tb_rows.svh"
+  `include "elk_tb_cow.svh"
 
   `include "elk_test_base.svh"
   `include "elk_test_formats.svh"
@@ -50,6 +52,9 @@ package elk_tb_pkg;
   `include "elk_test_qload.svh"
   `include "elk_test_two_ring_order.svh"
   `include "elk_test_flush_store_read.svh"
+  `include "elk_test_claim.svh"
+  `include "elk_test_claim_traps.svh"
+  `include "elk_test_claim_power.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -190,6 +195,38 @@ package elk_tb_pkg;
       end
       "flush_store_read": begin
         elk_test_flush_store_read test = new(env);
+        return test;
+      end
+      "claim_fork": begin
+        elk_test_claim_fork test = new(env);
+        return test;
+      end
+      "claim_race": begin
+        elk_test_claim_race test = new(env);
+        return test;
+      end
+      "claim_traps": begin
+        elk_test_claim_traps test = new(env);
+        return test;
+      end
+      "claim_errors": begin
+        elk_test_claim_errors test = new(env);
+        return test;
+      end
+      "claim_flush_older": begin
+        elk_test_claim_flush_older test = new(env);
+        return test;
+      end
+      "claim_reset": begin
+        elk_test_claim_reset test = new(env);
+        return test;
+      end
+      "claim_qchannel": begin
+        elk_test_claim_qchannel test = new(env);
+        return test;
+      end
+      "claim_regs": begin
+        elk_test_claim_regs test = new(env);
         return test;
       end
       "rob_full", "store_strict", "flush_every_tag", "fault_mid_gather": begin
