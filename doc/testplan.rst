@@ -289,6 +289,83 @@ These tests follow the specification's ``QSCATTER`` and Quantization sections an
 
 The end-of-program checks compare ``CNT_QSAT`` with the model in every test in which the model has run a ``QSCATTER``.
 
+Copy-on-write claims
+--------------------
+
+These tests follow the specification's ``CLAIM`` instruction, its claim registers and the software rules for shared prefix pages. Software keeps its count table, free ring and block tables in a testbench class (``elk_claim_sw``) and edits them on both sides only with ``CLAIM_CTRL.hold`` set and busy read back as 0. Frames are 4 KiB (``page_shift`` 12) except in one case of ``claim_race``, so K and V share the page and every byte of a frame is filled, which makes the memory comparison check the whole copy.
+
+The model runs a ``CLAIM`` when the test sends it, as it does every other word. Claims of several contexts sent together run in an order only the design decides, so those words go to the design alone. Once every context is idle the test reads each context's ``CLAIM_RESULT`` and trap record and runs the claims in the model in each order in turn, keeping the first order that gives the same results and records. No such order fails the test. The claim transfers on AXI are then compared with the claims in that order:
+
+- every read and write line and every ``WSTRB``, with one claim at a time and nothing that no claim asked for,
+- the entry, count and free-ring reads on slot 0, each sent after the previous one returned,
+- each copy line written after its read returned, lowest line first,
+- the count of the new frame written after every copy write had its B, the entry after that write's B, and the count of the old frame after the entry's B.
+
+The AXI slave also checks every claim read for a 64-byte line of one burst on an ``ARID`` from ``CLAIM_ID_BASE`` to ``CLAIM_ID_BASE + 3`` with ``ARQOS`` 15 and no ID reused while its read is outstanding, every write with ``AWID`` 8 for ``AWQOS`` 15, and that any five claim reads span at least 32 cycles. Injected errors can be limited to claim transfers, so that a walk or a gather of the same line does not take them. The end-of-program checks compare ``CNT_COPIES``, ``CLAIM_CTRL``, the free-ring registers and every ``CLAIM_RESULT`` with the model, and the tests compare the count table in memory with the tables of the live sequences. A count below the number of tables that map its frame fails in every test. In a run without errors every count and entry must also equal software's records.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Program and check
+   * - ``claim_fork``
+     - Six rounds. A parent of one to three frames, the last partly filled, or a sequence kept from the round before, is forked into two to four sequences, with the counts raised under hold. Each context gathers its tail block, so the translator holds the old entry, then claims the block of its next token. The contexts claim together, at most one sequence each at a time, so the small build runs four sequences in two waves. Each sequence then points ring 1 at its token slot in the frame its ``CLAIM_RESULT`` names, writes the token by ``SCATTER`` or, for INT8 and FP8, by ``QSCATTER`` from BF16, and runs the attention kernel over all of its tokens. Outputs, frames, tables and counts must be bit-exact against the model. The other sequences are freed at the start of the next round, and frames whose count falls to 0 go back to a ring of six words, which wraps every few rounds.
+   * - ``claim_race``
+     - Two rounds of contexts sending a ``CLAIM`` of blocks that map one frame, with nothing older to wait for, so the claims meet within a few cycles: count 2 on two sequences, count 1 on one sequence named by two contexts, count 65535 on a sequence per context and, on the large build, count 3 on three sequences with a fourth context naming the first. Then two cases on 16 KiB pages, with K and V 4 KiB apart and a frame number past the top of the address space first in the ring, whose address is taken modulo 2^40. Each sequence appends a token to the frame it now maps, and every context reads its tail back.
+   * - ``claim_traps``
+     - Context 0 holds a V group and probabilities in registers and has one ``PV`` in its accumulators. Four ``CLAIM`` words trap, each followed by a ``PV`` of the same group: an invalid entry (cause 2), a token one past the length (cause 3), an empty free ring (cause 6) and a count of 0 (cause 7). The record must match the model exactly, and the accumulators, dumped after ``RESUME``, must hold one ``PV`` fewer than they would if the younger one had run. The entry, the ring or the count is then repaired and the words run again from the record.
+   * - ``claim_errors``
+     - An error response on each access of a claim of a block with count 2, each on a fresh pair of sequences: the entry read (a block-table fault), the count read, the free-ring read, the first, a middle and the last copy read and copy write, and each of the three update writes. Every other case is the imprecise bus error with the line address. Memory must then hold exactly what the claim had written, with each line of the new frame either as before or copied, ``FREE_HEAD`` moved only from the count write of the new frame on, and no update write after the failing one. After ``RESUME`` the claim runs again from the record, finds the old frame or the new one with count 1, and the sequence appends a token and reads its block back, which needs the translator invalidated even where the first claim stopped among its update writes.
+   * - ``claim_flush_older``
+     - Sixteen rounds of a ``SCATTER`` whose line gets an error on B, or a ``GATHER`` whose read does, directly ahead of a ``CLAIM`` of a shared block, with the B latency stepping from 2 to 62 cycles. The flush must leave nothing written by the claim, no claim transfer other than the entry read, no ``CLAIM_RESULT`` and no copy counted. The test prints how many rounds saw the entry read of the flushed claim on AXI, and after ``RESUME`` the claim runs whole.
+   * - ``claim_reset``
+     - Three rounds of a reset after the first, then a random number of copy writes. Every claim register must read 0 after it. Software writes the registers back from its records under hold, the counts and tables must be as before the claim, and the claim then runs again and copies the whole frame.
+   * - ``claim_qchannel``
+     - A quiescence request while a claim copies, and one while a claim flushed by an error on its second copy read drains the write of its first line with no read left on AXI (reads at a fixed 100 cycles, B after 1,500), must both be denied by the third edge with the command readies never dropped. Busy reads 1 while the claim drains, and once the engine is idle a request is accepted.
+   * - ``claim_regs``
+     - Reset values, the fields of every claim register, ``FREE_HEAD`` and ``FREE_TAIL`` writes at or above the size ignored, read-only results and counter, and ``PSLVERR`` on the unlisted addresses around the claim registers and on the results of contexts the build lacks. A claim sent with hold set must put nothing on AXI and stay uncommitted for 600 cycles, start only after hold clears, and show busy while it runs. Hold set while a claim runs returns busy 0 only after its last response.
+
+Each test fails unless it reaches its cover points, which the tests count from the claims the model ran and from the monitors, and prints as ``cover claim:`` lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Point
+     - Tests
+     - Hit when
+   * - ``copy``
+     - all but ``claim_errors``
+     - a claim commits that copied a frame
+   * - ``keep``
+     - ``claim_fork``, ``claim_race``, ``claim_traps``
+     - a claim commits that found count 1
+   * - ``ring_wrap``
+     - ``claim_fork``
+     - a claim takes the last word of the free ring, so ``FREE_HEAD`` returns to 0
+   * - ``race``
+     - ``claim_race``
+     - two contexts' claims of one frame were taken on the command port within 16 cycles of each other and both completed
+   * - ``count_65535``, ``large_page``, ``address_wrap``
+     - ``claim_race``
+     - a claim copies a frame of count 65535, a page above 4 KiB, or to a frame whose address passes 2^40
+   * - ``trap_bt_fault``, ``trap_bounds``, ``trap_no_frame``, ``trap_count``
+     - ``claim_traps``
+     - a claim traps with cause 2, 3, 6 or 7
+   * - ``error_entry`` to ``error_count_old``
+     - ``claim_errors``
+     - an injected error met the entry read, count read, free-ring read, a copy read or write, or each update write
+   * - ``flush_during_claim``
+     - ``claim_flush_older``, reported only
+     - the entry read of a claim was on AXI before an older access's error flushed it
+   * - ``reset_in_copy``
+     - ``claim_reset``
+     - reset came after some copy writes of a claim and before its last
+   * - ``qchannel_running``, ``qchannel_draining``, ``hold_then_busy``
+     - ``claim_qchannel``, ``claim_regs``
+     - a request met a running claim, or a flushed claim with only writes open, and busy read 1 after hold cleared
+
 Random programs
 ---------------
 

@@ -28,6 +28,10 @@ The testbench top is ``tb_elk`` (dv/tb/tb_elk.sv). It instantiates ``elk_vpu``, 
      - Builds one context's attention run: block table of randomly permuted pages, KV data in the chosen format, query, constants, ring geometry and the program
    * - ``elk_env``
      - Holds the parts above and the end-of-program checks
+   * - ``elk_claim_sw``
+     - Software's count table, free ring and block tables of one page size for the claim tests, with forks, frees and appends written on both sides
+   * - ``elk_claim_kit``
+     - Sends claims of several contexts, finds the order the design took, and checks the claim transfers on AXI against the model's claims
    * - ``elk_test_*``
      - One class per test, in dv/tests/
    * - ``elk_tb_vrf_if``
@@ -46,14 +50,17 @@ End-of-program checks
 - Trap records. ``TRAP[c]``, ``IRQ_STATUS`` and ``irq_o`` against the model's records. For an imprecise record the cause, flag and information are compared exactly and the instruction number against the oldest uncommitted instruction.
 - Instruction numbers. ``CNT_COMMITS[c]`` against the model's commits, and every trap record's number.
 - Counters that the specification defines exactly. ``CNT_RBEATS``, ``CNT_RBUSY``, ``CNT_WALKS`` and ``CNT_CLASS[k]`` against the slave's own counts, and ``CNT_MACS`` against the model while no trap has been taken.
+- Claims. Once a test has run a ``CLAIM`` or written a claim register, ``CNT_COPIES``, ``CLAIM_CTRL``, the count and free-ring registers and every ``CLAIM_RESULT`` against the model. A bus error discards the model's uncommitted claims, which then neither write a result nor count a copy, and the test sets the memory the claim left.
 
 The AXI slave checks on every transfer:
 
 - burst type INCR, full-width size, beat-aligned address, no 4 KiB crossing,
-- data reads of at most four beats, walks of exactly one 64-byte line with ``ARID`` from the walk range,
+- data reads of at most four beats, walks of exactly one 64-byte line with ``ARID`` from the walk range, claim reads of exactly one line with ``ARID`` from the claim range and ``ARQOS`` 15, and any five claim reads at least 32 cycles apart,
 - every walk on a line from that of the first entry to that of the last entry of a block table that some ``CFG_SEQ`` of the test has named (base and length), so a next-line fetch past the end of a table fails,
 - no ``ARID`` reused while its burst is outstanding,
-- writes of exactly one aligned 64-byte line with a store-line ``AWID``, never two writes of one line outstanding, ``WLAST`` on the last beat only.
+- writes of exactly one aligned 64-byte line, with ``AWID`` 0 to 7 and ``AWQOS`` a class or ``AWID`` 8 and ``AWQOS`` 15, never two writes of one line outstanding, ``WLAST`` on the last beat only.
+
+The slave logs every claim transfer with its handshake and response cycles and, for writes, the bytes written, and an injected error can be limited to claim transfers.
 
 Concurrent assertions in ``tb_elk`` check that AR, AW and W payloads hold still under backpressure, that control outputs are never unknown out of reset, the ``AxLOCK``, ``AxCACHE``, ``AxPROT`` and walk ``ARQOS`` values, and that ``RREADY`` and ``BREADY`` are high from the second edge after reset. A separate check flags any ready or valid output, ``irq_o``, ``qactive_o``, ``qdeny_o`` or ``ret_req_o`` high, or ``qacceptn_o`` low, while ``rst_ni`` is low.
 
