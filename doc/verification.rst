@@ -453,6 +453,18 @@ The model and the NumPy checks were first brought up against a stand-in for the 
    * - ``rand_release`` with mixed formats
      - pass
      - On the design with the token tree, seeds 1 to 3 of both builds. Seed 1 had mixed formats on both builds and runs as before. On seeds 2 and 3 every context had drawn INT8 or FP8, so the last context now runs BF16. ``rand1`` on the large build and ``rand2`` on the small one also pass on seeds 1 to 3
+   * - ``claim_fork``, ``claim_race``
+     - pass
+     - On the design with the claim engine, seeds 1 to 6 of both builds. Every output, frame, table and count matched the model, and every wave found an order of the engine that gives the design's results. ``claim_fork`` ran 12 copies and 6 claims that kept their frame on the large build at seed 1, with the free ring wrapping twice. With the model changed to write the new frame's count as 2, or to leave ``FREE_HEAD`` in place, or with the expected entry write put before the count write, the tests failed at that claim
+   * - ``claim_traps``, ``claim_errors``
+     - pass
+     - Seeds 1 to 6 of both builds. An error on copy read 62 of 64 left 57 lines copied on the large build at seed 1, the engine having stopped the reads and writes behind it, and an error on copy write 63 left all 64 lines written, because the slave writes the data of a line it answers with an error. After each error the count table stayed at or above the mappings, with the frame of the new count's write leaked and the old frame one count high after the entry's write, as the specification allows
+   * - ``claim_flush_older``
+     - pass
+     - Seeds 1 to 6 of both builds, 192 flushes by a store's B error or a gather's read error at B latencies of 2 to 62 cycles. None of them met a claim that had put its entry read on AXI, so in this design the error reached commit before any read of the claim went out. The case of the specification in which an older access's error stops a running claim is therefore not reached at the top level. A claim flushed by its own error after it has reads and writes open is reached in ``claim_errors`` and ``claim_qchannel``
+   * - ``claim_reset``, ``claim_qchannel``, ``claim_regs``
+     - pass
+     - Seeds 1 to 6 of both builds. Resets came after 1 to 62 of 64 copy writes. Both requests during a claim were denied at the third edge with the command readies high, the one during the drain with only the first line's write open, and the request once the engine was idle was accepted at the eighth edge
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
 
