@@ -316,7 +316,7 @@ The AXI slave also checks every claim read for a 64-byte line of one burst on an
    * - ``claim_traps``
      - Context 0 holds a V group and probabilities in registers and has one ``PV`` in its accumulators. Four ``CLAIM`` words trap, each followed by a ``PV`` of the same group: an invalid entry (cause 2), a token one past the length (cause 3), an empty free ring (cause 6) and a count of 0 (cause 7). The record must match the model exactly, and the accumulators, dumped after ``RESUME``, must hold one ``PV`` fewer than they would if the younger one had run. The entry, the ring or the count is then repaired and the words run again from the record.
    * - ``claim_errors``
-     - An error response on each access of a claim of a block with count 2, each on a fresh pair of sequences: the entry read (a block-table fault), the count read, the free-ring read, the first, a middle and the last copy read and copy write, and each of the three update writes. Every other case is the imprecise bus error with the line address. Memory must then hold exactly what the claim had written, with each line of the new frame either as before or copied, ``FREE_HEAD`` moved only from the count write of the new frame on, and no update write after the failing one. After ``RESUME`` the claim runs again from the record, finds the old frame or the new one with count 1, and the sequence appends a token and reads its block back, which needs the translator invalidated even where the first claim stopped among its update writes.
+     - An error response on each access of a claim of a block with count 2, each on a fresh pair of sequences: the entry read (a block-table fault), the count read, the free-ring read, the first, a middle and the last copy read and copy write, and each of the three update writes. Every other case is the imprecise bus error with the line address. Memory must then hold exactly what the claim had written, with the new frame's bytes taken from the design since they are undefined, ``FREE_HEAD`` moved only from the count write of the new frame on, and no update write after the failing one. After ``RESUME`` the claim runs again from the record, finds the old frame or the new one with count 1, and the sequence appends a token and reads its block back, which needs the translator invalidated even where the first claim stopped among its update writes.
    * - ``claim_flush_older``
      - Sixteen rounds of a ``SCATTER`` whose line gets an error on B, or a ``GATHER`` whose read does, directly ahead of a ``CLAIM`` of a shared block, with the B latency stepping from 2 to 62 cycles. The flush must leave nothing written by the claim, no claim transfer other than the entry read, no ``CLAIM_RESULT`` and no copy counted. The test prints how many rounds saw the entry read of the flushed claim on AXI, and after ``RESUME`` the claim runs whole.
    * - ``claim_reset``

@@ -458,7 +458,7 @@ The model and the NumPy checks were first brought up against a stand-in for the 
      - On the design with the claim engine, seeds 1 to 6 of both builds. Every output, frame, table and count matched the model, and every wave found an order of the engine that gives the design's results. ``claim_fork`` ran 12 copies and 6 claims that kept their frame on the large build at seed 1, with the free ring wrapping twice. With the model changed to write the new frame's count as 2, or to leave ``FREE_HEAD`` in place, or with the expected entry write put before the count write, the tests failed at that claim
    * - ``claim_traps``, ``claim_errors``
      - pass
-     - Seeds 1 to 6 of both builds. An error on copy read 62 of 64 left 57 lines copied on the large build at seed 1, the engine having stopped the reads and writes behind it, and an error on copy write 63 left all 64 lines written, because the slave writes the data of a line it answers with an error. After each error the count table stayed at or above the mappings, with the frame of the new count's write leaked and the old frame one count high after the entry's write, as the specification allows
+     - Seeds 1 to 6 of both builds. An error on copy read 62 of 64 left 57 lines copied on the large build at seed 1, the engine having stopped the reads and writes behind it, and an error on copy write 63 left all 64 lines written, because the slave writes the data of a line it answers with an error. The bytes of the new frame are undefined after such an error, so the model takes them from memory, and every line we saw held either its old bytes or the copy. After each error the count table stayed at or above the mappings, with the frame of the new count's write leaked and the old frame one count high after the entry's write, as the specification allows
    * - ``claim_flush_older``
      - pass
      - Seeds 1 to 6 of both builds, 192 flushes by a store's B error or a gather's read error at B latencies of 2 to 62 cycles. None of them met a claim that had put its entry read on AXI, so in this design the error reached commit before any read of the claim went out. The case of the specification in which an older access's error stops a running claim is therefore not reached at the top level. A claim flushed by its own error after it has reads and writes open is reached in ``claim_errors`` and ``claim_qchannel``
