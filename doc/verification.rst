@@ -28,6 +28,10 @@ The testbench top is ``tb_elk`` (dv/tb/tb_elk.sv). It instantiates ``elk_vpu``, 
      - Builds one context's attention run: block table of randomly permuted pages, KV data in the chosen format, query, constants, ring geometry and the program
    * - ``elk_env``
      - Holds the parts above and the end-of-program checks
+   * - ``elk_claim_sw``
+     - Software's count table, free ring and block tables of one page size for the claim tests, with forks, frees and appends written on both sides
+   * - ``elk_claim_kit``
+     - Sends claims of several contexts, finds the order the design took, and checks the claim transfers on AXI against the model's claims
    * - ``elk_test_*``
      - One class per test, in dv/tests/
    * - ``elk_tb_vrf_if``
@@ -46,14 +50,17 @@ End-of-program checks
 - Trap records. ``TRAP[c]``, ``IRQ_STATUS`` and ``irq_o`` against the model's records. For an imprecise record the cause, flag and information are compared exactly and the instruction number against the oldest uncommitted instruction.
 - Instruction numbers. ``CNT_COMMITS[c]`` against the model's commits, and every trap record's number.
 - Counters that the specification defines exactly. ``CNT_RBEATS``, ``CNT_RBUSY``, ``CNT_WALKS`` and ``CNT_CLASS[k]`` against the slave's own counts, and ``CNT_MACS`` against the model while no trap has been taken.
+- Claims. Once a test has run a ``CLAIM`` or written a claim register, ``CNT_COPIES``, ``CLAIM_CTRL``, the count and free-ring registers and every ``CLAIM_RESULT`` against the model. A bus error discards the model's uncommitted claims, which then neither write a result nor count a copy, and the test sets the memory the claim left.
 
 The AXI slave checks on every transfer:
 
 - burst type INCR, full-width size, beat-aligned address, no 4 KiB crossing,
-- data reads of at most four beats, walks of exactly one 64-byte line with ``ARID`` from the walk range,
+- data reads of at most four beats, walks of exactly one 64-byte line with ``ARID`` from the walk range, claim reads of exactly one line with ``ARID`` from the claim range and ``ARQOS`` 15, and any five claim reads at least 32 cycles apart,
 - every walk on a line from that of the first entry to that of the last entry of a block table that some ``CFG_SEQ`` of the test has named (base and length), so a next-line fetch past the end of a table fails,
 - no ``ARID`` reused while its burst is outstanding,
-- writes of exactly one aligned 64-byte line with a store-line ``AWID``, never two writes of one line outstanding, ``WLAST`` on the last beat only.
+- writes of exactly one aligned 64-byte line, with ``AWID`` 0 to 7 and ``AWQOS`` a class or ``AWID`` 8 and ``AWQOS`` 15, never two writes of one line outstanding, ``WLAST`` on the last beat only.
+
+The slave logs every claim transfer with its handshake and response cycles and, for writes, the bytes written, and an injected error can be limited to claim transfers.
 
 Concurrent assertions in ``tb_elk`` check that AR, AW and W payloads hold still under backpressure, that control outputs are never unknown out of reset, the ``AxLOCK``, ``AxCACHE``, ``AxPROT`` and walk ``ARQOS`` values, and that ``RREADY`` and ``BREADY`` are high from the second edge after reset. A separate check flags any ready or valid output, ``irq_o``, ``qactive_o``, ``qdeny_o`` or ``ret_req_o`` high, or ``qacceptn_o`` low, while ``rst_ni`` is low.
 
@@ -446,6 +453,18 @@ The model and the NumPy checks were first brought up against a stand-in for the 
    * - ``rand_release`` with mixed formats
      - pass
      - On the design with the token tree, seeds 1 to 3 of both builds. Seed 1 had mixed formats on both builds and runs as before. On seeds 2 and 3 every context had drawn INT8 or FP8, so the last context now runs BF16. ``rand1`` on the large build and ``rand2`` on the small one also pass on seeds 1 to 3
+   * - ``claim_fork``, ``claim_race``
+     - pass
+     - On the design with the claim engine, seeds 1 to 6 of both builds. Every output, frame, table and count matched the model, and every wave found an order of the engine that gives the design's results. ``claim_fork`` ran 12 copies and 6 claims that kept their frame on the large build at seed 1, with the free ring wrapping twice. With the model changed to write the new frame's count as 2, or to leave ``FREE_HEAD`` in place, or with the expected entry write put before the count write, the tests failed at that claim
+   * - ``claim_traps``, ``claim_errors``
+     - pass
+     - Seeds 1 to 6 of both builds. An error on copy read 62 of 64 left 57 lines copied on the large build at seed 1, the engine having stopped the reads and writes behind it, and an error on copy write 63 left all 64 lines written, because the slave writes the data of a line it answers with an error. The bytes of the new frame are undefined after such an error, so the model takes them from memory, and every line we saw held either its old bytes or the copy. After each error the count table stayed at or above the mappings, with the frame of the new count's write leaked and the old frame one count high after the entry's write, as the specification allows
+   * - ``claim_flush_older``
+     - pass
+     - Seeds 1 to 6 of both builds, 192 flushes by a store's B error or a gather's read error at B latencies of 2 to 62 cycles. None of them met a claim that had put its entry read on AXI, so in this design the error reached commit before any read of the claim went out. The case of the specification in which an older access's error stops a running claim is therefore not reached at the top level. A claim flushed by its own error after it has reads and writes open is reached in ``claim_errors`` and ``claim_qchannel``
+   * - ``claim_reset``, ``claim_qchannel``, ``claim_regs``
+     - pass
+     - Seeds 1 to 6 of both builds. Resets came after 1 to 62 of 64 copy writes. Both requests during a claim were denied at the third edge with the command readies high, the one during the drain with only the first line's write open, and the request once the engine was idle was accepted at the eighth edge
 
 The gather unit testbench sets the same-cycle cases of the test plan itself after its random phases, as ``commit_and_flush_same_cycle`` and ``cmt_grant_same_cycle``, and both pass on both builds (``make unit-gather-large``, ``make unit-gather-small``).
 
