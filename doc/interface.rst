@@ -1649,3 +1649,4 @@ We kept to the architecture except in these points, each of which the microarchi
 - A register's count of readers falls when a reading instruction completes, for all its sources together, and not after the last group it reads of each. A flush clears the counts of every register of its context rather than taking off the unread sources of each discarded reader. Only a context's own instructions read its registers, and after a flush none of them is still running, so no done bit per source is needed.
 - A register is also held until the instruction that took it commits, and not only until its MAC or ALU writes are done. A MAC or ALU instruction completes with its last write, so one bit per register covers the pending writes of the architecture, and every result stays in place until its instruction commits.
 - MAC and ALU writes keep the flush epoch of their context and do not carry the instruction number. A precise trap is taken only when the trapping instruction is its context's oldest, when every older instruction has completed and written its last group. A bus error discards every uncommitted instruction of its context, including those whose mapping is committed, and leaves their destinations undefined (Traps and restart). Every write in flight at a flush therefore comes from an instruction numbered at or after the flush's number, and dropping the writes of the old epoch drops exactly those. The epoch also tells a discarded write from one of a restarted instruction with the same number, which a number alone cannot.
+- Shared pages (``CLAIM``, the count table and the free ring) are a feature that the architecture does not describe. They follow a plan of our own, reviewed in the same way (design review, rows R37 to R47).

@@ -15,6 +15,13 @@ Weaknesses and open points
 - Keeping the query in both lane layouts added 4,164 registers to every MAC lane (4,096 of query and 68 of query-load data), 66,624 in the large build and 33,040 in the small one. In ``make synth`` the sixteen large lanes are 2,332,672 cells and 327,918 um2, and the whole large build 3,438,584 cells, 615,613 registers and 512,633 um2. A ``QLOAD`` also takes ``8n`` steps of the array instead of ``4n``.
 - A line that is taken closes every open line of its address, also one of another context, where the specification leaves the order between contexts free. Two contexts that write one line address in turn therefore lose some write combining.
 - ``flush_store_read`` reaches a flush that withdraws a waiting store's register-file read only on some seeds, and not on seed 1 of the large build, which ``make test`` runs. Its hits come in rounds with a read error, none in a round with a bounds trap. The scatter unit test sets the case directly in both builds.
+- Shared pages have not been through whole-block synthesis, layout or netlist sign-off. The figures of ``make synth``, ``make pnr`` and the equivalence runs in the README are of the design before them. The scatter unit with the claim engine, synthesized alone for the large build (``make synth-one-elk_scatter``), meets the layout estimate by 14 ps, on ``flush_ctx_i`` into the completion port.
+- The claim engine copies a frame one 64-byte line a read, with at most four reads in flight and at most one new read every 16 cycles, so a frame of 16 MiB takes millions of cycles, and every other ``CLAIM`` in the block waits for it (the specification, Shared pages).
+- The block does not check that a sequence's K and V lie inside its frames, which the copy assumes (the specification, Shared pages, Rules for software).
+- An error response on an update write of a ``CLAIM`` can leave a frame out of the free ring with no mapping, or a count one too high. Software finds such frames only by recounting the tables.
+- ``claim_flush_older`` never reaches a flush by an older access's error while a ``CLAIM`` is running, because in this design the error reaches commit before the claim's first read is sent. The scatter unit test sets the case directly, and ``claim_errors`` covers a claim stopped by its own error.
+- ``claim_fork`` uses 4 KiB pages with K and V in one place (``k_off`` and ``v_off`` both 0), to keep within the frame-layout rule, so its attention runs with K equal to V. Separate K and V are exercised only on the 16 KiB pages of ``claim_race``.
+- The claim model does not show that a discarded ``CLAIM`` must remove its sequence's translations, because it never runs a ``CLAIM`` again after a trap (see the protocol models document, Claim model).
 - The two-path adders of the MAC lanes, with four near differences, their leading-zero counts and two far sums for every element, take about 276,000 of the 2,332,672 cells of the sixteen large lanes and a tenth of their area (``make synth``).
 - The coverage build leaves the four functions of the MAC package's two-path FP32 adder out of line coverage (``dv/coverage.vlt``), because their line points in every element of every lane kept the MAC array's verilation busy for over 25 minutes. The package's other functions get no line points from Verilator in these builds either, so no line of the MAC package is counted in ``make coverage``. ``make formal-fp32_add`` proves the adder for every operand pair, and the other functions are checked only through the results of the unit and top-level tests.
 - ``make elab`` prints one warning in each build, at the power unit's lane enable register, which feeds the boxed clock gate. It is a false alarm of the check (tools notes, Elaboration check).

@@ -509,7 +509,7 @@ Every test first runs on an unchanged copy, and a row whose test fails there get
    * - no build, time-out
      - The copy does not compile, or the test runs past 300 s of wall-clock time (``MUTANT_TIMEOUT``). Neither counts as a kill
 
-A survivor gets a new test in its unit's testbench, with expected values from the testbench's model, or an equivalence proof, and at most two rows may be waived. The design is never weakened to catch a fault. An equivalence configuration reads the mutant from the runner's copy, so the mutant runs first, from the repository root::
+Row m57 changes the beat select of the write channel, which has one beat a line in the large build, so it runs against the small build's scatter unit test. A survivor gets a new test in its unit's testbench, with expected values from the testbench's model, or an equivalence proof, and at most two rows may be waived. The design is never weakened to catch a fault. An equivalence configuration reads the mutant from the runner's copy, so the mutant runs first, from the repository root::
 
    MUTANT_DIR=build/mutants dv/mutants/run.sh m25
    eqy -f dv/formal/elk_mac_out_m25.eqy -d build/eqy/m25
