@@ -13,7 +13,8 @@ top_tests="formats smoke attn_bf16_1ctx attn_4ctx reset traps corner rand1 rand2
   scatter_during_walk flush_frees_registers commit_and_flush_same_cycle qos_table qchannel counters
   power_regs power_wake streams_first_group streams_flush_qk streams_flush_drain rob_full store_strict
   flush_every_tag fault_mid_gather large_tables qscatter_int8 qscatter_fp8 qscatter_flush qscatter_sat
-  qscatter_ring"
+  qscatter_ring claim_fork claim_race claim_traps claim_errors claim_flush_older claim_reset
+  claim_qchannel claim_regs"
 
 fail() {
   echo "coverage: FAIL: $*" >&2
