@@ -241,7 +241,8 @@ The plan was reviewed against the requirements before design work started, by wo
      - Software forked a sequence (raised a count) while a ``CLAIM`` of another context had read the same count and was copying. The engine then wrote the old count less one and lost the fork's reference. Software that took a frame from the free ring for a new block raced the engine for ``FREE_HEAD`` in the same way.
      - high
      - ``CLAIM_CTRL`` has a hold bit that keeps every ``CLAIM`` from starting and a busy bit. Software edits counts, tables and the ring head only with hold set and busy clear.
-     - ``claim_fork``, forks and frees under hold while other contexts' ``CLAIM`` instructions wait
+     - * ``claim_fork``, every fork and free under hold
+       * ``claim_regs``, a ``CLAIM`` sent under hold puts nothing on AXI until hold clears
    * - R40
      - Software polled ``CTX_STATUS`` after a ``CLAIM`` that trapped, read the unchanged entry, and pointed a ring at the shared frame. After the restart the ``CLAIM`` moved the block to a new frame and the ``SCATTER`` wrote the token into the frame of another beam.
      - high
@@ -261,9 +262,9 @@ The plan was reviewed against the requirements before design work started, by wo
      - A bus error of an older store's B response arrived two cycles after the ``CLAIM`` had started, because the store's line had already left the busy set. The engine, built to run until its own end, completed the discarded reorder-buffer entry.
      - medium
      - The engine stops at any step on a flush of its context, waits for its responses without reporting their errors, and never completes after a flush.
-     - * ``claim_flush_older``
-       * scatter unit test, flush during the copy
+     - * scatter unit test, flush during the copy and right after the first update write
        * claim model, ``FIX_FENCE_BEFORE_CLAIM``
+       * ``claim_flush_older`` tries the case at the top level and does not reach it (known issues)
    * - R44
      - A quiescence request while the engine still waited for the responses of a flushed ``CLAIM`` saw no uncommitted work and no gather read, started to quiesce and accepted with claim reads outstanding.
      - medium
@@ -273,12 +274,14 @@ The plan was reviewed against the requirements before design work started, by wo
      - Four copy slots on the walk port, with memory answering in eight cycles, offered a read about every two cycles, and every walk offered in a grant cycle cancelled the scheduler's pick, so data bursts were hardly granted during a 16 MiB copy.
      - medium
      - The engine offers at most one read every 16 cycles, after the translator's walks.
-     - ``claim_fork`` with the read-bandwidth counters of the run; scheduler unit tests unchanged
+     - * the AXI slave of every claim test, which fails any five claim reads within 32 cycles
+       * the engine's assertion ``ReadGap``
    * - R46
      - A second ``FENCE`` or ``CLAIM`` of a context whose ``CLAIM`` waited for the engine took the store port's output register and held the ``SCATTER`` of every other context for the length of a copy.
      - medium
      - Issue does not send a ``FENCE`` or ``CLAIM`` of a context that already holds one in the scatter unit.
-     - ``claim_race``, contexts with two ``CLAIM`` instructions in a row beside stores of the others
+     - * issue unit test, whose model holds a ``FENCE`` back while the store port register holds one of its context
+       * issue assertion ``a_one_fence_held`` in every test
    * - R47
      - Several points were undefined for a verifier: the order in which waiting contexts get the engine, a ``FREE_TAIL`` write in the cycle of the empty check, counts of 0 and above 65535, the ring's capacity and out-of-range head and tail writes, the address and event of ``CNT_COPIES``, the QOS and cache fields of claim transfers, and the store-queue entry, which lacked the ``CLAIM``'s fields.
      - medium

@@ -49,6 +49,7 @@ Elkhorn-VPU is an out-of-order vector unit for language-model decode attention. 
 - Hardware block-table translation through a 64-entry fully associative cache tagged by sequence and logical block, with four walks in flight, next-line fetch and invalidate by sequence, then page-split bursts, 64 read tags and a read reorder buffer allocated at grant.
 - Ring-buffer scatter with wrap inside a burst, write combining of committed bytes, and store-to-gather ordering in both directions.
 - Quantize-on-write: `QSCATTER` converts BF16 tokens to INT8 or FP8 E4M3 on their way to the ring, at the source read rate, and counts saturated elements at commit.
+- Copy-on-write shared prefix pages: frames carry reference counts in a table in memory, and `CLAIM` makes a sequence's block private before it is written, copying a shared frame into one taken from a free ring, remapping the block table and moving the count, with the result readable per context.
 - Credit-aware weighted fair queueing over bytes, and a two-level arbitration table mode.
 - Precise traps on block-table fault, bounds, ring misalignment and illegal instructions, imprecise bus errors, and restart by instruction number.
 - Lane-group clock enables, idle retention requests and an AMBA Q-channel whose answers leave from registers of their own.
@@ -64,7 +65,7 @@ make elab       # synthesis reads the design: no latch, loop, undriven or multip
 make formal     # proofs of read-tag reuse, of the scheduler and of the FP32 adder
 make mutants    # deliberate one-line test bugs, each run against its test
 make coverage   # line and branch coverage under Verilator
-make model      # Murphi models of the read-tag and store-ordering rules (outside CI)
+make model      # Murphi models of the read-tag, store-ordering and claim rules (outside CI)
 make synth      # synthesis of the large build at the slow corner (outside CI)
 make pnr        # layout of the small build (outside CI)
 make signoff    # equivalence, a test and a reset check on the small build's netlist (outside CI)
