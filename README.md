@@ -72,27 +72,28 @@ make signoff    # equivalence, a test and a reset check on the small build's net
 make signoff-equiv-units   # equivalence of the routed netlist one unit at a time (outside CI)
 ```
 
-`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone of 20d47b4 with an empty home folder it passed in 27 minutes on eight cores, with at most 7.9 GB of the machine's memory in use ([doc/verification.rst](doc/verification.rst), Continuous integration).
+`make test` is the test command. Continuous integration (`.ci/run`) installs NumPy and ml-dtypes into a local virtual environment and runs lint, test, elab, formal, mutants and coverage. On a clean clone of 65233dd with an empty home folder it passed in 22 minutes on eight cores, with at most 8.4 GB of the machine's memory in use ([doc/verification.rst](doc/verification.rst), Continuous integration).
 
 ## Measured results
 
-Every unit of the architecture is in both builds, quantize-on-write included. The large build meets its clock by the layout estimate, and the small build's layout meets setup and hold at both corners with its routed netlist proved equal to the RTL module by module. This is release 1.0. Synthesis ran on commit fa3aa5f and layout and netlist sign-off on 4917e6c, which hold the same RTL, constraints and layout scripts as 20d47b4. The commits after 20d47b4 change documents and the equivalence check's time budget of the MAC lanes only. The other figures are those of one `.ci/run` on a clean clone of 20d47b4.
+Every unit of the architecture is in both builds, quantize-on-write and shared pages included. Release 1.0 is commit f6bc11f: its large build meets its clock by the layout estimate, and the small build's layout meets setup and hold at both corners with its routed netlist proved equal to the RTL module by module. Synthesis ran on commit fa3aa5f and layout and netlist sign-off on 4917e6c, which hold the RTL of release 1.0. Shared pages (`CLAIM`) came after the release and have not been through whole-block synthesis, layout or netlist sign-off (see the known issues). The test, coverage, mutant and continuous-integration figures are those of one `.ci/run` on a clean clone of 65233dd, which holds shared pages, and the commits after it change documents only.
 
 | Target | Requirement | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
-| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.0e-3 to 3.4e-3, BF16 2.3e-3 to 3.1e-3; query slices loaded under mixed formats bit-exact | `make test` (top-*-attn_*, top-*-mixed_formats, top-*-qload_formats, py-attn) | 20d47b4 |
+| Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.0e-3 to 3.4e-3, BF16 2.3e-3 to 3.1e-3; query slices loaded under mixed formats bit-exact | `make test` (top-*-attn_*, top-*-mixed_formats, top-*-qload_formats, py-attn) | 65233dd |
 | Quantize-on-write (`QSCATTER`), INT8 and FP8 E4M3 | bytes and saturation count bit-exact to the model; attention over quantized tokens within the specification's bound of float64 | bit-exact; worst head's relative L2 error 1.6e-2 for INT8 (bound 7.0e-2) and 5.8e-2 for FP8 (bound 0.133) | `make test` (top-*-qscatter_*, py-quant, py-qattn) | 20d47b4 |
-| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.916 (0.899 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) | 20d47b4 |
+| Shared pages (`CLAIM`), both builds | outputs, frames, block tables, counts and claim registers bit-exact to the model; no frame mapped more often than its count | as required in all eight claim tests, with forks, races, every trap cause, an error on each access kind, flushes, reset and quiescence | `make test` (top-*-claim_*) | 65233dd |
+| Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.916 (0.899 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) | 65233dd |
 | Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) | 20d47b4 |
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) | 20d47b4 |
 | Q-channel answer | within 64 cycles | accept and deny within 64; `qacceptn_o` and `qdeny_o` driven by registers | `make test` (top-*-qchannel, unit-power-*), `make elab` (elab-qchannel) | 20d47b4 |
 | Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) | 20d47b4 |
-| Line and branch coverage | 90% | 99.3% lines, 97.9% branches; all 133 cover points hit (four functions of the MAC package left out, see the known issues) | `make coverage` | 20d47b4 |
-| Mutants | every one caught, at most two waived | 42 rows: 40 killed, 2 waived | `make mutants` | 20d47b4 |
+| Line and branch coverage | 90% | 99.3% lines, 97.9% branches; 148 of 155 cover points hit, the 7 missed all on claim paths (four functions of the MAC package left out; both in the known issues) | `make coverage` | 65233dd |
+| Mutants | every one caught, at most two waived | 46 rows: 44 killed, 2 waived | `make mutants` | 65233dd |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` | 20d47b4 |
 | FP32 adder of the lanes and the score buffer (`fp32_add_prepare`, `fp32_add_complete`) | equal to the reference add of the specification's numerics; a value already known passes unchanged | proved for every operand pair and every value | `make formal` (formal-fp32_add) | 20d47b4 |
-| Continuous-integration run, clean clone, empty home folder | under thirty minutes and 16 GiB | passed in 27 minutes, 7.9 GB of used memory | `.ci/run` | 20d47b4 |
-| Protocol models of the read-tag and store-ordering rules | no error with every rule, a counterexample without each | as required | `make model` | 26ef54d |
+| Continuous-integration run, clean clone, empty home folder | under thirty minutes and 16 GiB | passed in 22 minutes, 8.4 GB of used memory | `.ci/run` | 65233dd |
+| Protocol models of the read-tag, store-ordering and claim rules | no error with every rule, a counterexample without each | as required; the claim model in 35,871 states | `make model` | 979cf09 |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | met by 15 ps (a MAC lane's element register into its product register); -268.2 ps under an ideal clock, information only; 3,438,584 cells, 512,633 um2 | `make synth` | fa3aa5f |
 | Layout, small build | routed, no DRC, no negative slack | all 1,540,958 nets routed, no router DRC violation, setup +162.3 ps (slow corner) and +314.1 ps (fast), hold +23.9 ps (slow) and +8.1 ps (fast); 1,403,835 cells | `make pnr`, `make pnr-report` | 4917e6c |
 | Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | every module of the routed netlist proved equal to its RTL (102 proofs: the units, lanes, arrays, rename's free list and 80 reader counts, and the top); smoke test and reset check pass | `make signoff-equiv-units`, `make signoff` (signoff-smoke, signoff-reset) | 4917e6c |
