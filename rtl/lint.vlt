@@ -17,9 +17,3 @@ lint_off -rule SYMRSVDWORD -file "*rtl/elk_pkg.sv"
 // The synchronized reset is asynchronous to the flops it clears and also gates the assertions'
 // disable iff, which Verilator counts as a synchronous use.
 lint_off -rule SYNCASYNCNET
-
-// The scatter unit's claim engine is not connected yet, so it leaves these inputs unread.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/scatter/elk_scatter.sv" -match "*'claim_regs_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/scatter/elk_scatter.sv" -match "*'claim_inv_ready_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/scatter/elk_scatter.sv" -match "*'cr_r*_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/scatter/elk_scatter.sv" -match "*'cr_ready_i'*"
