@@ -2385,11 +2385,16 @@ The latest path of the estimate moved between units from run to run as the desig
    * - also with the token sums as a pairwise tree
      - +20
      - a MAC lane's element register (``elem_q``) into its product register (``mul_q``)
-   * - also with the query in both lane layouts (present)
+   * - also with the query in both lane layouts (release 1.0)
      - +15
      - a MAC lane's element register (``elem_q``) into its product register (``mul_q``)
+   * - also with shared pages (present)
+     - +7
+     - a scheduler class queue's ``head_q`` into the granted burst (``pick_burst_q``)
 
-On the present design, with the query in both lane layouts (see MAC array, Lane layout), ``make synth`` meets the clock by 15 ps by the estimate. It gives 3,438,584 cells, 615,613 of them registers, and 512,633 um2 of cell area, in about 6 minutes on six threads. The sixteen MAC lanes take 2,332,672 cells and 396,304 registers of it. Under the ideal clock the worst slack is -268.2 ps, and the 2,000 worst endpoints are spread over the front end (304, -175.1 ps, a command queue head), the vector ALU (286, -146.1 ps), the gather unit (128, -139.4 ps), the MAC array (111, -118.4 ps, the score buffer), the scheduler (106, -268.2 ps, the table's ``hp_sent_q``) and the scatter unit (71, -24.1 ps). The design with the token sums as a tree met the clock by 20 ps with 3,254,476 cells, 548,977 of them registers, and 485,281 um2 of cell area, in 5.4 minutes on four threads with a peak of 11.8 GB. The tree adds 17,629 cells and 2,108 registers to the run before it. Under the ideal clock its worst slack was -207.2 ps, and its 2,000 worst endpoints were spread over the vector ALU (288, -207.2 ps, an adder's first stage), commit (43, -188.4 ps), the scheduler (122, -149.6 ps), the translator (801, -110.2 ps), the gather unit (128, -95.8 ps), the MAC lanes (338, -69.8 ps) and the scatter unit (2, -64.5 ps). No endpoint of the score buffer is among them. The runs before it are described below.
+On the present design, with shared pages, ``make synth`` meets the clock by 7 ps by the estimate, on the scheduler's path from a class queue's head into the granted burst. It gives 3,456,336 cells, 620,261 of them registers, and 515,107 um2 of cell area, in about 6 minutes on two threads. That is 17,752 cells and 4,648 registers more than on the design of release 1.0. Under the ideal clock the worst slack is -313.4 ps, and the 2,000 worst endpoints are spread over the scheduler (300, -313.4 ps, the same path), the front end (81, -205.7 ps), the vector ALU (357, -201.4 ps), the gather unit (96, -114.7 ps), commit (30, -112.4 ps), the scatter unit (3, -58.9 ps, the combining lines' address), the MAC array (103, -57.6 ps, the score buffer) and the translator (14, -41.0 ps).
+
+On the design of release 1.0, with the query in both lane layouts (see MAC array, Lane layout), ``make synth`` met the clock by 15 ps by the estimate. It gave 3,438,584 cells, 615,613 of them registers, and 512,633 um2 of cell area, in about 6 minutes on six threads. The sixteen MAC lanes take 2,332,672 cells and 396,304 registers of it. Under the ideal clock the worst slack was -268.2 ps, and the 2,000 worst endpoints were spread over the front end (304, -175.1 ps, a command queue head), the vector ALU (286, -146.1 ps), the gather unit (128, -139.4 ps), the MAC array (111, -118.4 ps, the score buffer), the scheduler (106, -268.2 ps, the table's ``hp_sent_q``) and the scatter unit (71, -24.1 ps). The design with the token sums as a tree met the clock by 20 ps with 3,254,476 cells, 548,977 of them registers, and 485,281 um2 of cell area, in 5.4 minutes on four threads with a peak of 11.8 GB. The tree adds 17,629 cells and 2,108 registers to the run before it. Under the ideal clock its worst slack was -207.2 ps, and its 2,000 worst endpoints were spread over the vector ALU (288, -207.2 ps, an adder's first stage), commit (43, -188.4 ps), the scheduler (122, -149.6 ps), the translator (801, -110.2 ps), the gather unit (128, -95.8 ps), the MAC lanes (338, -69.8 ps) and the scatter unit (2, -64.5 ps). No endpoint of the score buffer is among them. The runs before it are described below.
 
 Each of the first ten paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, the lanes' accumulate stage, see Accumulate stage, and the chain itself, see MAC array, Token sums as a tree), and each run but the last found another. On the design before the tree ``make synth`` gave 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders added 275,740 cells to the run before them. The estimate missed the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints were in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The score buffer synthesized alone had -128 ps on the chain under the ideal clock, against -330.0 ps in the whole block (see Token chain adder), so the whole-block run did not build the chain as short as synthesis can. In the synthesized netlist of the small build the chain's latest path ran through 20 full adders in series from ``sum_o`` in its first 1.4 ns, a ripple carry that synthesis built for one of the plain subtractions of the adder's first half (the exponent differences and the near differences), where the far sums use the package's prefix adder (``prefix_add``). Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
 
