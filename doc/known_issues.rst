@@ -15,7 +15,7 @@ Weaknesses and open points
 - Keeping the query in both lane layouts added 4,164 registers to every MAC lane (4,096 of query and 68 of query-load data), 66,624 in the large build and 33,040 in the small one. In ``make synth`` the sixteen large lanes are 2,332,672 cells and 327,918 um2, and the whole large build 3,438,584 cells, 615,613 registers and 512,633 um2. A ``QLOAD`` also takes ``8n`` steps of the array instead of ``4n``.
 - A line that is taken closes every open line of its address, also one of another context, where the specification leaves the order between contexts free. Two contexts that write one line address in turn therefore lose some write combining.
 - ``flush_store_read`` reaches a flush that withdraws a waiting store's register-file read only on some seeds, and not on seed 1 of the large build, which ``make test`` runs. Its hits come in rounds with a read error, none in a round with a bounds trap. The scatter unit test sets the case directly in both builds.
-- Shared pages have been through whole-block synthesis of the large build (``make synth`` meets the clock by 7 ps by the estimate) but not through layout or netlist sign-off. The figures of ``make pnr`` and the equivalence runs in the README are of the design before them.
+- Shared pages have been through whole-block synthesis of the large build (``make synth`` meets the clock by 7 ps by the estimate) and layout of the small build (``make pnr`` meets setup and hold at both corners), but not through netlist sign-off. The figures of the equivalence runs and the netlist tests in the README are of the design before them.
 - The claim engine copies a frame one 64-byte line a read, with at most four reads in flight and at most one new read every 16 cycles, so a frame of 16 MiB takes millions of cycles, and every other ``CLAIM`` in the block waits for it (the specification, Shared pages).
 - The block does not check that a sequence's K and V lie inside its frames, which the copy assumes (the specification, Shared pages, Rules for software).
 - An error response on an update write of a ``CLAIM`` can leave a frame out of the free ring with no mapping, or a count one too high. Software finds such frames only by recounting the tables.
@@ -46,5 +46,5 @@ Weaknesses and open points
 - From a random start state the block's outputs can be active at the first clock edge of the run while ``rst_ni`` is already low, because the internal reset can start asserted with no falling edge in simulation. The testbench skips that one edge in its reset check.
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - The rename register and the reorder buffer's dispatch register keep the fields of all three issue queues side by side, so a gather still carries the 88-bit ring and a scatter the 84 bits of sequence and geometry. Only the issue queue entries keep the fields of one unit (see the microarchitecture, section Issue queues).
-- The small build is 1,403,835 cells in the synthesis of the present layout (microarchitecture, Layout of the small build), and three fifths of its 277,684 registers are in the four MAC lanes (41,161 each), because the accumulator rows and the query stay in flops and the row stages add pipeline registers. The microarchitecture's Cell count and Timing sections list the units with the suggested changes.
+- The small build is 1,419,762 cells in the synthesis of the present layout (microarchitecture, Layout of the small build), and three fifths of its 281,517 registers are in the four MAC lanes (41,161 each), because the accumulator rows and the query stay in flops and the row stages add pipeline registers. The microarchitecture's Cell count and Timing sections list the units with the suggested changes.
 - Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 42 rows, of which 40 are killed and these 2 waived.

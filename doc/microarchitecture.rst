@@ -2398,7 +2398,7 @@ On the design of release 1.0, with the query in both lane layouts (see MAC array
 
 Each of the first ten paths was fixed in the RTL (the forwarding select is registered once for each head, see MAC array, the front end's queue heads, see Front-end queue heads, the translator's one-hot victim test, see Block-table translator, the table search, see Scheduler table search, rename's counts and free list, see Rename, the score buffer's rounding stage, the chain's two-path adder, see Token chain adder, the lanes' accumulate stage, see Accumulate stage, and the chain itself, see MAC array, Token sums as a tree), and each run but the last found another. On the design before the tree ``make synth`` gave 3,236,847 cells, 546,869 of them registers, and 483,005 um2 of cell area, in 6 minutes on six threads. The lanes' two-path adders added 275,740 cells to the run before them. The estimate missed the clock by 88 ps, again on the token chain, and the ideal clock by 330.0 ps on the same path. Under the ideal clock 1,697 of the 2,000 worst endpoints were in the MAC array, 128 in the gather unit's read tags (``rcv_q``, -326.6 ps), 137 in the scheduler's table (``hp_sent_q``, -204.0 ps), and a few in the front end, the vector ALU, the scatter unit's ring address and rename's free list (-79.5 to -135.9 ps). The score buffer synthesized alone had -128 ps on the chain under the ideal clock, against -330.0 ps in the whole block (see Token chain adder), so the whole-block run did not build the chain as short as synthesis can. In the synthesized netlist of the small build the chain's latest path ran through 20 full adders in series from ``sum_o`` in its first 1.4 ns, a ripple carry that synthesis built for one of the plain subtractions of the adder's first half (the exponent differences and the near differences), where the far sums use the package's prefix adder (``prefix_add``). Synthesis notes that a slower, more thorough run often closes a miss of this size, at three to six times the run time, which we have not tried.
 
-The synthesis of ``make pnr`` of the whole small build on the design of the present layout meets the clock by 4 ps by its estimate and misses it by 331.7 ps under an ideal clock. The layout repairs the latter (see Layout of the small build).
+The synthesis of ``make pnr`` of the whole small build on the design of the present layout misses the clock by 53 ps by its estimate and by 360.5 ps under an ideal clock. The layout repairs both (see Layout of the small build).
 
 Layout of the small build
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2428,7 +2428,7 @@ The ports are timed against ``port_clk``, a clock of the same period whose sourc
 
 The estimates of placement, clock tree synthesis and global routing now use the extraction rules of the final step, where they used the platform's layer values alone (see Tools, Layout). With the layer values the estimate put the fast-corner clock tree later than extraction did. A path between two registers loses only the change in skew, but an output is timed against the fixed latency of ``port_clk`` and loses the whole shift. Hold repair of the last layout therefore found every endpoint met by its margin after global routing (+10.0 ps in the table below), left the outputs alone, and extraction found them short. A macro pin fed by a long wire lost a few picoseconds in the same way. The requirement, the uncertainty and the port delays are unchanged. With the extraction rules, hold repair after clock tree synthesis found 1,363 failing endpoints, down to -119.3 ps, among them outputs such as ``m_axi_bready_o`` and the data pins of the register-file macros, and padded all of them.
 
-The present layout ran on the design with the query in both lane layouts, the Q-channel answers from registers and a new combining line closing every open line of its address. Its synthesis gives 1,403,835 cells, 277,684 of them registers, in 203,021 um2 of cell area, and meets the clock by 4 ps by its estimate and misses it by 331.7 ps under an ideal clock before repair. Setup timing is below (``make pnr``, slow corner, and ``make pnr-report`` for the last row).
+The present layout ran on the design with shared pages. Its synthesis gives 1,419,762 cells, 281,517 of them registers, in 205,626 um2 of cell area, and misses the clock by 53 ps by its estimate (commit's ``head_q`` into ``map_q``) and by 360.5 ps under an ideal clock before repair. Setup timing is below (``make pnr``, slow corner).
 
 .. list-table::
    :header-rows: 1
@@ -2437,18 +2437,20 @@ The present layout ran on the design with the query in both lane layouts, the Q-
      - Worst setup slack (ps)
      - Worst endpoint
    * - Synthesis, ideal clock
-     - -331.7
+     - -360.5
      - before repair
    * - Clock tree, after repair
-     - +45.5
-     - ``u_qos/u_table.weight_q``, from the reset synchronizer
+     - +218.9
+     - ``u_qos/pick_burst_q``
    * - Global route, after repair
-     - +159.1
-     - ``u_mac/g_lane[1].u_lane/fwd_align_q``, from the reset synchronizer
+     - +169.1
+     - ``qactive_o``
    * - Routed, extracted (sign-off)
-     - +162.3
-     - the slow corner
+     - +175.4
+     - ``qactive_o`` from ``cmd_valid_i``, the slow corner
 
-At sign-off hold has +23.9 ps at the slow corner and +8.1 ps at the fast one, and setup has +314.1 ps at the fast corner. The router connected all 1,540,958 nets with no DRC violation, and the flow wrote the SPEF and the GDS. Hold repair found 1,204 failing endpoints after clock tree synthesis and added 2,844 buffers there. The block ends at 211,981 um2 of cells, 47% of the core. ``make pnr`` took 27 minutes on 6 cores, synthesis included, with peaks of 14.1 GB in clock tree synthesis and 15.9 GB in detailed routing.
+At sign-off hold has +35.1 ps at the slow corner and +9.1 ps at the fast one, and setup has +336.4 ps at the fast corner. The router connected all 1,558,763 nets with no DRC violation, and the flow wrote the SPEF and the GDS. Hold repair found 2,771 failing endpoints after clock tree synthesis and added 5,831 buffers there, and 6,783 more after global routing. The block ends at 214,818 um2 of cells, 47% of the core. ``make pnr`` took 20 minutes on 6 cores, synthesis included, with peaks of 14.5 GB in clock tree synthesis and 16.2 GB in detailed routing.
 
-The layout before this one, of the design with the token sums as a tree, routed 1,445,627 nets with +228.9 ps of setup at the slow corner and +9.3 ps of hold at the fast one. Earlier layouts routed 1,386,189 nets (with the token chain's one-cycle adder, +225.7 ps and +8.3 ps), 1,279,883 nets (before quantize-on-write, +124.4 ps and +8.5 ps) and 1,299,302 nets (before the two-path adders, +250.5 ps and +8.5 ps), and 1,285,920 nets before the front end's queue head registers (+169.7 ps and +3.8 ps), where extraction took up to 6.2 ps from the margin of 10 ps at the fast corner.
+The layout of release 1.0, with the query in both lane layouts, synthesized to 1,403,835 cells, 277,684 of them registers, in 203,021 um2, met the clock by 4 ps by its estimate and missed it by 331.7 ps under an ideal clock. It routed 1,540,958 nets with +162.3 ps of setup (slow corner) and +314.1 ps (fast), and hold of +23.9 ps (slow) and +8.1 ps (fast), in 27 minutes with a peak of 15.9 GB in detailed routing.
+
+The layout before that of release 1.0, of the design with the token sums as a tree, routed 1,445,627 nets with +228.9 ps of setup at the slow corner and +9.3 ps of hold at the fast one. Earlier layouts routed 1,386,189 nets (with the token chain's one-cycle adder, +225.7 ps and +8.3 ps), 1,279,883 nets (before quantize-on-write, +124.4 ps and +8.5 ps) and 1,299,302 nets (before the two-path adders, +250.5 ps and +8.5 ps), and 1,285,920 nets before the front end's queue head registers (+169.7 ps and +3.8 ps), where extraction took up to 6.2 ps from the margin of 10 ps at the fast corner.
