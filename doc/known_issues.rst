@@ -15,7 +15,6 @@ Weaknesses and open points
 - Keeping the query in both lane layouts added 4,164 registers to every MAC lane (4,096 of query and 68 of query-load data), 66,624 in the large build and 33,040 in the small one. In ``make synth`` the sixteen large lanes are 2,332,672 cells and 327,918 um2, and the whole large build 3,438,584 cells, 615,613 registers and 512,633 um2. A ``QLOAD`` also takes ``8n`` steps of the array instead of ``4n``.
 - A line that is taken closes every open line of its address, also one of another context, where the specification leaves the order between contexts free. Two contexts that write one line address in turn therefore lose some write combining.
 - ``flush_store_read`` reaches a flush that withdraws a waiting store's register-file read only on some seeds, and not on seed 1 of the large build, which ``make test`` runs. Its hits come in rounds with a read error, none in a round with a bounds trap. The scatter unit test sets the case directly in both builds.
-- Shared pages have been through whole-block synthesis of the large build (``make synth`` meets the clock by 7 ps by the estimate) and layout of the small build (``make pnr`` meets setup and hold at both corners), but not through netlist sign-off. The figures of the equivalence runs and the netlist tests in the README are of the design before them.
 - The claim engine copies a frame one 64-byte line a read, with at most four reads in flight and at most one new read every 16 cycles, so a frame of 16 MiB takes millions of cycles, and every other ``CLAIM`` in the block waits for it (the specification, Shared pages).
 - The block does not check that a sequence's K and V lie inside its frames, which the copy assumes (the specification, Shared pages, Rules for software).
 - An error response on an update write of a ``CLAIM`` can leave a frame out of the free ring with no mapping, or a count one too high. Software finds such frames only by recounting the tables.

@@ -618,7 +618,7 @@ The netlists of the small build are checked by ``make signoff``, outside CI, onc
 
 Every array whose depth is not a power of two is read through a view that defines every index code (microarchitecture, Cell count), so no read of the reference can pass the end of an array. A read that did would be unknown in the reference, and the check would take it as a don't-care and list it in its log.
 
-The smoke test and the reset check pass on the routed netlist of the present layout, which has the token sums as a tree, quantize-on-write and the lanes' two-path adders (``make signoff-smoke``, ``make signoff-reset``). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the modules are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
+The smoke test and the reset check pass on the routed netlist of the present layout, which has shared pages (``make signoff-smoke``, ``make signoff-reset``, 2 minutes together). In a netlist run the register monitor is fed nothing, because the router leaves output bits that no unit reads without a driver, such as the number that a map commit carries. The smoke test then stands on its results against the model and on the AXI and lane-clock monitors. The whole flat routed netlist of an earlier layout gave no answer in 34 minutes within 12 GB (``make signoff-equiv``, exit 2, which fails), so the modules are proved one at a time. We also ran the reset check once with reset never asserted, and it failed at its first check with those outputs unknown, so the check does see unknown values.
 
 The unit proofs read the netlist that the layout used, in which synthesis keeps the twelve units, the two lane modules, rename's free list and its reader count module. The router keeps them too, with a module of its own for each copy (``\elk_mac_lane_g_lane[1].u_lane``, ``\elk_rename_readers_g_readers[7].u_readers``), and each copy is proved alone. Rename compares the sources with every register itself and gives each count its column of matches, so the 80 counts are one module without a register number, proved once for each copy. The router also removes the logic behind output bits that the parent leaves open, and the drivers of lane or unit inputs that the module below does not read. The proof ties both kinds of bit to 0 in both designs and compares every other bit.
 
@@ -626,66 +626,66 @@ An input bit of a box is tied only where the box's own module in the same netlis
 
 The top is proved with the checker's control rule off, because with the rule on it stops at once at the reset synchronizer, which drives the reset pins of the units as boxes. Glitches on those pins are not looked for in that proof.
 
-The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. Every check of the run stayed within 3 GB, with 600 s for a unit and 1,200 s for a MAC lane, the MAC array and the translator, three checks side by side (``EQUIV_JOBS``), beside a ``.ci/run`` on the same machine. The first MAC lane copy of the present layout gave no answer in 1,200 s, and the same check alone with a budget of 3,600 s proved it equal. The lanes now get 2,400 s, and ``make signoff-equiv-units`` run again alone with that budget proved all 102 modules equal, the four lane copies in 287 to 1,110 s, 2,067 to 3,120 MB.
+The table gives each module's result, with the seconds of its step and the peak memory that the checker reported. On the present layout ``make signoff-equiv-units`` proved all 102 modules equal in 15 minutes, three checks side by side (``EQUIV_JOBS``), with 600 s for a unit, 1,200 s for the MAC array and the translator and 2,400 s for a MAC lane. Every check stayed within 2.5 GB. On the layout of release 1.0 the first MAC lane copy gave no answer in 1,200 s, beside a ``.ci/run`` on the same machine, and the same check alone with a budget of 3,600 s proved it equal, so the lanes now get 2,400 s. With that budget all 102 modules of that layout were proved equal, the four lane copies in 287 to 1,110 s, 2,067 to 3,120 MB.
 
 .. list-table::
    :header-rows: 1
    :widths: 24 38 38
 
    * - Module
-     - Routed netlist of the present layout (``make signoff-equiv-units``)
-     - Routed netlist of the layout before the two query layouts
+     - Routed netlist of the present layout, with shared pages (``make signoff-equiv-units``)
+     - Routed netlist of the layout of release 1.0
    * - ``elk_frontend``
+     - equal, 18 s, 625 MB
      - equal, 21 s, 615 MB
-     - equal, 30 s, 647 MB
    * - ``elk_rename``, free list and counts as boxes
+     - equal, 9 s, 350 MB
      - equal, 10 s, 288 MB
-     - equal, 13 s, 289 MB
    * - ``elk_preg_free_list``
+     - equal, 10 s, 279 MB
      - equal, 12 s, 280 MB
-     - equal, 14 s, 265 MB
    * - ``elk_rename_readers``, 80 copies
+     - equal, 5 to 8 s, 139 to 178 MB
      - equal, 5 to 10 s, 140 to 177 MB
-     - equal, 7 to 9 s, 135 to 171 MB
    * - ``elk_commit``
+     - equal, 70 s, 1,000 MB
      - equal, 88 s, 1,002 MB
-     - equal, 120 s, 988 MB
    * - ``elk_issue``
+     - equal, 17 s, 595 MB
      - equal, 20 s, 677 MB
-     - equal, 36 s, 750 MB
    * - ``elk_gather``
+     - equal, 23 s, 581 MB
      - equal, 31 s, 591 MB
-     - equal, 49 s, 733 MB
    * - ``elk_qos``
+     - equal, 102 s, 1,259 MB
      - equal, 108 s, 1,277 MB
-     - equal, 181 s, 1,226 MB
    * - ``elk_scatter``
+     - equal, 42 s, 979 MB
      - equal, 49 s, 906 MB
-     - equal, 62 s, 926 MB
    * - ``elk_vrf``
+     - equal, 6 s, 243 MB
      - equal, 9 s, 233 MB
-     - equal, 11 s, 241 MB
    * - ``elk_power``
+     - equal, 5 s, 149 MB
      - equal, 6 s, 146 MB
-     - equal, 9 s, 167 MB
    * - ``elk_valu_lane``, four copies
+     - equal, 22 to 29 s, 389 to 414 MB
      - equal, 21 to 23 s, 392 to 417 MB
-     - equal, 24 to 25 s, 379 to 408 MB
    * - ``elk_mac_lane``, four copies
+     - equal, 163 to 324 s, 1,921 to 2,446 MB
      - three equal, 370 to 1,058 s, 2,039 to 2,998 MB; the first copy no answer in its 1,200 s, then equal alone with 3,600 s, 740 s, 5,441 MB
-     - equal, 164 to 328 s, 1,822 to 2,211 MB
    * - ``elk_mac``, lanes as boxes
+     - equal, 218 s, 1,672 MB
      - equal, 577 s, 1,640 MB
-     - equal, 169 s, 1,628 MB
    * - ``elk_xlate``
+     - equal, 248 s, 1,249 MB
      - equal, 596 s, 1,206 MB
-     - equal, 337 s, 1,282 MB
    * - ``elk_valu``, lanes as boxes
+     - equal, 38 s, 893 MB
      - equal, 40 s, 930 MB
-     - equal, 56 s, 857 MB
    * - ``elk_vpu``, units as boxes
+     - equal with the control rule off, 13 s, 168 MB
      - equal with the control rule off, 12 s, 175 MB
-     - equal with the control rule off, 17 s, 172 MB
 
 The MAC array and the top were refused on the routed netlist before box inputs were tied. The vector ALU's check found no relation between the registers of the two designs, and the checker named 713 registers of the reference without a partner in the netlist, among them the pick stage's ``older_q``, the beat stage's ``s0_opnd_o`` and ``m1_q``. We split that proof on a netlist of the vector ALU alone that also kept its slot, pick, beat, reduce and output stages as modules. Each stage, and the ALU's own logic with all of them as boxes, was proved equal, except the output stage (``elk_valu_out``), which gave no answer. That stage read its tag and write queues of 19 entries past their end, which the reference takes as unknown and the netlist as some fixed value, and the checker found no relation between the registers of the two. Those reads are now defined for every index code, and on the same kind of netlist both the output stage alone and the vector ALU with only its lanes as boxes are proved equal. On the present layout, which has that change, the MAC array, the top and the vector ALU are proved equal.
 

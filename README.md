@@ -76,7 +76,7 @@ make signoff-equiv-units   # equivalence of the routed netlist one unit at a tim
 
 ## Measured results
 
-Every unit of the architecture is in both builds, quantize-on-write and shared pages included. Release 1.0 is commit f6bc11f: its large build met its clock by 15 ps by the layout estimate (synthesis on fa3aa5f), and the small build's layout met setup and hold at both corners with its routed netlist proved equal to the RTL module by module (layout and sign-off on 4917e6c). Shared pages (`CLAIM`) came after the release. The synthesis and layout figures below are of the design with them (6eaa906), and the netlist sign-off figures are still those of release 1.0 (see the known issues). The test, coverage, mutant and continuous-integration figures are those of one `.ci/run` on a clean clone of 65233dd, which holds shared pages, and the commits after it change documents only.
+Every unit of the architecture is in both builds, quantize-on-write and shared pages included. Release 1.0 is commit f6bc11f: its large build met its clock by 15 ps by the layout estimate (synthesis on fa3aa5f), and the small build's layout met setup and hold at both corners with its routed netlist proved equal to the RTL module by module (layout and sign-off on 4917e6c). Shared pages (`CLAIM`) came after the release. The synthesis, layout and netlist sign-off figures below are of the design with them (6eaa906). The test, coverage, mutant and continuous-integration figures are those of one `.ci/run` on a clean clone of 65233dd, which holds shared pages, and the commits after it change documents and the lint waivers only.
 
 | Target | Requirement | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
@@ -96,4 +96,4 @@ Every unit of the architecture is in both builds, quantize-on-write and shared p
 | Protocol models of the read-tag, store-ordering and claim rules | no error with every rule, a counterexample without each | as required; the claim model in 35,871 states | `make model` | 979cf09 |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | met by 7 ps (a scheduler class queue's head into the granted burst); -313.4 ps under an ideal clock, information only; 3,456,336 cells, 515,107 um2 | `make synth` | 6eaa906 |
 | Layout, small build | routed, no DRC, no negative slack | all 1,558,763 nets routed, no router DRC violation, setup +175.4 ps (slow corner) and +336.4 ps (fast), hold +35.1 ps (slow) and +9.1 ps (fast); 1,419,762 cells | `make pnr` | 6eaa906 |
-| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | every module of the routed netlist proved equal to its RTL (102 proofs: the units, lanes, arrays, rename's free list and 80 reader counts, and the top); smoke test and reset check pass | `make signoff-equiv-units`, `make signoff` (signoff-smoke, signoff-reset) | 4917e6c |
+| Netlist sign-off, small build | routed netlist equal to the RTL, one test on the netlist, control outputs known out of reset from X | every module of the routed netlist proved equal to its RTL (102 proofs: the units, lanes, arrays, rename's free list and 80 reader counts, and the top); smoke test and reset check pass | `make signoff-equiv-units`, `make signoff` (signoff-smoke, signoff-reset) | 6eaa906 |
