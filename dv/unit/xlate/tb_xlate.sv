@@ -23,6 +23,9 @@ interface xl_if (
   logic                           rready;
   logic                           inv_valid;
   logic          [  SEQ_ID_W-1:0] inv_seq;
+  logic                           claim_inv_valid;
+  logic          [  SEQ_ID_W-1:0] claim_inv_seq;
+  logic                           claim_inv_ready;
   logic                           flush_valid;
   logic          [     CTX_W-1:0] flush_ctx;
   logic                           cnt_walk;
@@ -69,9 +72,9 @@ module tb_xlate;
       .rready_o         (xif.rready),
       .inv_valid_i      (xif.inv_valid),
       .inv_seq_i        (xif.inv_seq),
-      .claim_inv_valid_i(1'b0),
-      .claim_inv_seq_i  ('0),
-      .claim_inv_ready_o(),
+      .claim_inv_valid_i(xif.claim_inv_valid),
+      .claim_inv_seq_i  (xif.claim_inv_seq),
+      .claim_inv_ready_o(xif.claim_inv_ready),
       .flush_valid_i    (xif.flush_valid),
       .flush_ctx_i      (xif.flush_ctx),
       .cnt_walk_o       (xif.cnt_walk),
@@ -386,6 +389,8 @@ module tb_xlate;
       vif.rlast <= 1'b0;
       vif.inv_valid <= 1'b0;
       vif.inv_seq <= '0;
+      vif.claim_inv_valid <= 1'b0;
+      vif.claim_inv_seq <= '0;
       vif.flush_valid <= 1'b0;
       vif.flush_ctx <= '0;
     endfunction
@@ -475,9 +480,10 @@ module tb_xlate;
         end
         walk_issued[w] = 0;
       end
-      if (vif.inv_valid) begin
+      if (vif.inv_valid || (vif.claim_inv_valid && vif.claim_inv_ready)) begin
         for (int i = 0; i < NUM_SEQS; i++) begin
-          if (seqs[i] != null && seqs[i].id == vif.inv_seq) begin
+          if (seqs[i] != null &&
+              seqs[i].id == (vif.inv_valid ? vif.inv_seq : vif.claim_inv_seq)) begin
             inv_count[i]++;
             last_inv[i] = cycle;
           end
@@ -1030,6 +1036,62 @@ module tb_xlate;
     $display("test partial line %s", (errors == errors_before) ? "passed" : "failed");
   endtask
 
+  // TEST: APB AND ENGINE INVALIDATES IN ONE CYCLE
+  // The APB invalidate of sequence 0 goes in its own cycle and the engine's of sequence 1 waits
+  // one cycle. Both sequences must then miss, and sequence 2 still hit on every block.
+  task automatic test_inv_both();
+    int errors_before = errors;
+    elk_xl_status_e status;
+    env.reset_dut(3);
+    for (int i = 0; i < 3; i++) env.make_table(i, 8, 100, 0);
+    for (int i = 0; i < 3; i++) begin
+      lookup_installing(i, 0, status);
+      env.settle();
+      for (int b = 0; b < 8; b++) begin
+        env.directed_lookup(0, i, b, status);
+        if (status != XL_HIT) fail($sformatf("sequence %0d block %0d not cached", i, b));
+      end
+    end
+
+    // One cycle without the drivers, so that nothing else writes the invalidate inputs
+    @(posedge xif.clk);
+    env.on_edge();
+    @(negedge xif.clk);
+    xif.inv_valid       <= 1'b1;
+    xif.inv_seq         <= env.seqs[0].id;
+    xif.claim_inv_valid <= 1'b1;
+    xif.claim_inv_seq   <= env.seqs[1].id;
+    env.invalidates++;
+    @(posedge xif.clk);
+    if (xif.claim_inv_ready) fail("engine invalidate taken beside an APB invalidate");
+    env.on_edge();
+    @(negedge xif.clk);
+    xif.inv_valid <= 1'b0;
+    @(posedge xif.clk);
+    if (!xif.claim_inv_ready) fail("engine invalidate not taken in the cycle after the APB one");
+    env.on_edge();
+    @(negedge xif.clk);
+    xif.claim_inv_valid <= 1'b0;
+    env.invalidates++;
+    env.model.invalidate(0);
+    env.model.invalidate(1);
+    env.run_cycles(2);
+
+    for (int i = 0; i < 2; i++) begin
+      lookup_installing(i, 3, status);
+      if (status != XL_MISS) fail($sformatf("sequence %0d still cached after its invalidate", i));
+      env.settle();
+    end
+    for (int i = 0; i < 3; i++) begin
+      for (int b = 0; b < 8; b++) begin
+        env.directed_lookup(0, i, b, status);
+        if (status != XL_HIT) fail($sformatf("sequence %0d block %0d missing at the end", i, b));
+      end
+    end
+    env.settle();
+    $display("test invalidates in one cycle %s", (errors == errors_before) ? "passed" : "failed");
+  endtask
+
   // PIN STEPS
   // The pin tests send one lookup at a time. A second replacement model leaves out the pin that
   // each case is about and must lose that entry to the fill lines, so that a translator without
@@ -1434,6 +1496,7 @@ module tb_xlate;
     test_parked();
     test_inv_at_return();
     test_partial_line();
+    test_inv_both();
     test_pin_other_gather();
     test_pin_split_gather();
     test_pin_miss_first();
