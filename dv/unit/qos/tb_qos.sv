@@ -10,6 +10,9 @@ interface qos_if (
   logic                                              walk_valid;
   elk_walk_req_t                                     walk;
   logic                                              walk_ready;
+  logic                                              cr_valid;
+  elk_claim_rd_t                                     cr;
+  logic                                              cr_ready;
   logic                                              cmt_valid;
   elk_cmt_t                                          cmt;
   logic                                              flush_valid;
@@ -66,9 +69,9 @@ module tb_qos;
       .walk_valid_i    (qif.walk_valid),
       .walk_i          (qif.walk),
       .walk_ready_o    (qif.walk_ready),
-      .cr_valid_i      (1'b0),
-      .cr_i            ('0),
-      .cr_ready_o      (),
+      .cr_valid_i      (qif.cr_valid),
+      .cr_i            (qif.cr),
+      .cr_ready_o      (qif.cr_ready),
       .cmt_valid_i     (qif.cmt_valid),
       .cmt_i           (qif.cmt),
       .flush_valid_i   (qif.flush_valid),
@@ -126,6 +129,10 @@ module tb_qos;
     elk_walk_req_t walk;
     logic walk_valid;
     logic walk_ready;
+    logic cr_fire;
+    elk_claim_rd_t cr;
+    logic cr_ready;
+    logic claim_wait;  // a claim read waits in the scheduler's register
     logic cmt_valid;
     elk_cmt_t cmt;
     logic flush_valid;
@@ -301,7 +308,8 @@ module tb_qos;
     // The grant check of a pick against this cycle's inputs and counters.
     function bit grant_passes(sample_t s, int c);
       if (queue[c].size() == 0 || !queue[c][0].live || killed_now(s, queue[c][0])) return 0;
-      return credit_ok(c) && s.tag_avail && !s.hold && s.ar_count < AR_DEPTH && !s.walk_valid;
+      return credit_ok(c) && s.tag_avail && !s.hold && s.ar_count < AR_DEPTH && !s.walk_valid &&
+             !s.claim_wait;
     endfunction
 
     function longint unsigned finish(int c);
@@ -499,8 +507,8 @@ module tb_qos;
         // The table is work-conserving within a few cycles of search.
         table_ready = 0;
         for (int c = 0; c < NUM_CLASSES; c++) if (elig[c] && in_table(c)) table_ready = 1;
-        if (!s.hold && s.tag_avail && s.ar_count < AR_DEPTH && !s.walk_valid && table_ready &&
-            !s.grant_valid) begin
+        if (!s.hold && s.tag_avail && s.ar_count < AR_DEPTH && !s.walk_valid && !s.claim_wait &&
+            table_ready && !s.grant_valid) begin
           table_wait++;
         end else begin
           table_wait = 0;
@@ -725,6 +733,14 @@ module tb_qos;
     slot_ret_t slot_rets[$];
     ar_expect_t ar_expect[$];
 
+    // claim reads offered, and the one the scheduler holds
+    elk_claim_rd_t claim_offers[$];
+    bit claim_wait;
+    ar_expect_t claim_entry;
+    longint unsigned claims_taken;
+    longint unsigned claims_beside_walk;
+    longint unsigned claims_over_pick;
+
     // bursts offered by simple sources, per class
     elk_burst_t pending[NUM_CLASSES][$];
     int offer_class;
@@ -794,6 +810,11 @@ module tb_qos;
       r_left = 0;
       slot_rets.delete();
       ar_expect.delete();
+      claim_offers.delete();
+      claim_wait = 0;
+      claims_taken = 0;
+      claims_beside_walk = 0;
+      claims_over_pick = 0;
       for (int c = 0; c < NUM_CLASSES; c++) begin
         pending[c].delete();
         granted_beats[c] = 0;
@@ -834,6 +855,8 @@ module tb_qos;
       vif.bq <= '0;
       vif.walk_valid <= 1'b0;
       vif.walk <= '0;
+      vif.cr_valid <= 1'b0;
+      vif.cr <= '0;
       vif.cmt_valid <= 1'b0;
       vif.cmt <= '0;
       vif.flush_valid <= 1'b0;
@@ -889,6 +912,10 @@ module tb_qos;
       s.walk_ready = vif.walk_ready;
       s.walk_fire = vif.walk_valid && vif.walk_ready;
       s.walk = vif.walk;
+      s.cr_fire = vif.cr_valid && vif.cr_ready;
+      s.cr = vif.cr;
+      s.cr_ready = vif.cr_ready;
+      s.claim_wait = claim_wait;
       s.cmt_valid = vif.cmt_valid;
       s.cmt = vif.cmt;
       s.flush_valid = vif.flush_valid;
@@ -932,6 +959,7 @@ module tb_qos;
           s.class_free[c] = CLASS_FREE_W'(QUEUE_DEPTH - model.count(c));
         end
         s.walk_ready = (s.ar_count < AR_DEPTH);
+        s.cr_ready   = 1'b1;
         after_reset  = 0;
       end
 
@@ -943,7 +971,10 @@ module tb_qos;
         if (model.count(c) != 0) all_empty = 0;
       end
       if (any_room_mismatch) fail("class_free differs from the queue occupancy");
-      if (s.idle !== (all_empty && s.ar_count == 0 && !model.pick_pending())) fail("idle_o wrong");
+      if (s.idle !== (all_empty && s.ar_count == 0 && !model.pick_pending() && !s.claim_wait)) begin
+        fail("idle_o wrong");
+      end
+      if (s.cr_ready !== !s.claim_wait) fail("cr_ready differs from the claim register");
       if (s.walk_ready !== (s.ar_count < AR_DEPTH)) fail("walk_ready differs from AR room");
       if (s.arvalid !== (s.ar_count != 0)) fail("arvalid differs from the AR buffer");
       if (s.bq_fire && model.count(s.bq.cls) >= QUEUE_DEPTH) fail("enqueue into a full queue");
@@ -1025,6 +1056,23 @@ module tb_qos;
         e.len  = 8'(WALK_BEATS - 1);
         e.qos  = 4'hf;
         ar_expect.push_back(e);
+      end
+
+      // Walks go to AR ahead of a waiting claim read, and the claim read ahead of a grant.
+      if (s.claim_wait && s.walk_valid && s.ar_count < AR_DEPTH) claims_beside_walk++;
+      if (s.claim_wait && !s.walk_valid && s.ar_count < AR_DEPTH) begin
+        if (s.grant_valid) fail("claim read and grant in one cycle");
+        if (model.pick_pending()) claims_over_pick++;
+        ar_expect.push_back(claim_entry);
+        claims_taken++;
+        claim_wait = 0;
+      end
+      if (s.cr_fire) begin
+        claim_entry.id   = AXI_ID_W'(CLAIM_ID_BASE) + AXI_ID_W'(s.cr.slot);
+        claim_entry.addr = s.cr.addr;
+        claim_entry.len  = 8'(WALK_BEATS - 1);
+        claim_entry.qos  = 4'hf;
+        claim_wait = 1;
       end
       if (s.slot_ret_valid && tags_held[s.slot_ret_class] != 0) tags_held[s.slot_ret_class]--;
       if (s.beat_ret_valid && beats_owed[s.beat_ret_class] != 0) beats_owed[s.beat_ret_class]--;
@@ -1127,6 +1175,7 @@ module tb_qos;
       drive_memory();
       drive_gather_control();
       drive_walk();
+      drive_claim();
       vif.hold <= hold_on;
       if (arready_off) vif.arready <= 1'b0;
       else if (alternate_ready) vif.arready <= (cycle % 2 == 0);
@@ -1285,6 +1334,15 @@ module tb_qos;
       end
     endfunction
 
+    function void drive_claim();
+      if (vif.cr_valid && !(prev_valid && prev.cr_fire)) return;
+      vif.cr_valid <= 1'b0;
+      if (claim_offers.size() != 0) begin
+        vif.cr_valid <= 1'b1;
+        vif.cr <= claim_offers.pop_front();
+      end
+    endfunction
+
     task run_cycles(longint unsigned n);
       repeat (n) begin
         @(posedge vif.clk);
@@ -1297,6 +1355,7 @@ module tb_qos;
     function bit drained();
       if (mem.size() != 0 || slot_rets.size() != 0 || ar_expect.size() != 0) return 0;
       if (vif.bq_valid || vif.walk_valid || active != null) return 0;
+      if (vif.cr_valid || claim_wait || claim_offers.size() != 0) return 0;
       for (int c = 0; c < NUM_CLASSES; c++) if (model.count(c) != 0) return 0;
       return tag_pool.size() == NUM_TAGS;
     endfunction
@@ -1799,6 +1858,47 @@ module tb_qos;
     $display("test 8 %s", (errors == before_errors) ? "passed" : "failed");
   endtask
 
+  // TEST 9: CLAIM READS BESIDE WALKS AND GRANTS
+  // Claim reads come every few cycles on four slots while walks and bursts of five classes
+  // compete for AR. A walk offered with a claim read waiting goes first, a waiting claim read
+  // cancels the pick behind it, and every claim read reaches AR exactly once.
+  task automatic test_claim_reads();
+    int before_errors = errors;
+    longint unsigned offered = 0;
+
+    env.defaults();
+    env.latency_min = 10;
+    env.latency_max = 40;
+    env.walk_pct = 150;
+    env.arready_pct = 70;
+    env.reset_dut(3);
+    for (int t = 0; t < 6000; t++) begin
+      for (int c = 0; c < 5; c++) begin
+        if (env.pending[c].size() < 6) env.pending[c].push_back(env.new_burst(c, 3, '0, '0));
+      end
+      if (t < 5000 && env.claim_offers.size() == 0 && $urandom_range(0, 5) == 0) begin
+        elk_claim_rd_t rd;
+        rd.slot = CLAIM_SLOT_W'(offered % CLAIM_SLOTS);
+        rd.addr = ADDR_W'(40'h7000000000) | ADDR_W'({offered, 6'b0});
+        env.claim_offers.push_back(rd);
+        offered++;
+      end
+      env.run_cycles(1);
+    end
+    env.walk_pct = 0;
+    for (int n = 0; n < 4000 && !env.drained(); n++) env.run_cycles(1);
+    if (!env.drained()) fail("claim test did not drain");
+    env.check_accounting("test 9");
+    if (env.claims_taken != offered) begin
+      fail($sformatf("%0d claim reads offered, %0d sent to AR", offered, env.claims_taken));
+    end
+    if (env.claims_beside_walk == 0) fail("no walk offered beside a waiting claim read");
+    if (env.claims_over_pick == 0) fail("no claim read taken ahead of a pick");
+    $display("test 9: %0d claim reads, %0d beside a walk, %0d ahead of a pick", env.claims_taken,
+             env.claims_beside_walk, env.claims_over_pick);
+    $display("test 9 %s", (errors == before_errors) ? "passed" : "failed");
+  endtask
+
   // FIRST CYCLE AFTER RESET
   task automatic test_first_cycle();
     int before_errors = errors;
@@ -1837,6 +1937,7 @@ module tb_qos;
     test_zero_weight();
     test_hp_limit_zero();
     test_ar_full_and_hold();
+    test_claim_reads();
 
     if (errors == 0) begin
       $display("PASS tb_qos");
