@@ -53,6 +53,7 @@ module tb_scatter;
   logic                           vrf_rd_rvalid;
   logic          [   GROUP_W-1:0] vrf_rd_rdata;
   logic                           awvalid;
+  logic                           awready = 1'b1;
   logic          [  AXI_ID_W-1:0] awid;
   logic          [    ADDR_W-1:0] awaddr;
   logic          [           7:0] awlen;
@@ -166,7 +167,7 @@ module tb_scatter;
       .flush_valid_i    (flush_valid),
       .flush_ctx_i      (flush_ctx),
       .awvalid_o        (awvalid),
-      .awready_i        (1'b1),
+      .awready_i        (awready),
       .awid_o           (awid),
       .awaddr_o         (awaddr),
       .awlen_o          (awlen),
@@ -361,34 +362,42 @@ module tb_scatter;
   } claim_wr_t;
   claim_wr_t         claim_writes[$];
   logic [ADDR_W-1:0] claim_wr_err_addr = '1;
+  logic [ADDR_W-1:0] line_wr_err_addr = '1;
+  bit                b_hold = 1'b0;
 
   function automatic bit claim_wr_fails(wr_t w);
     return w.id == int'(NUM_LINES) && w.addr == claim_wr_err_addr;
   endfunction
+
+  function automatic bit wr_fails(wr_t w);
+    return claim_wr_fails(w) || (w.id != int'(NUM_LINES) && w.addr == line_wr_err_addr);
+  endfunction
   wr_t aw_q[$];
   wr_t b_q[$];
+  wr_t aw_log[$];  // every AW taken, in order
   int b_cycle[logic [ADDR_W-1:0]];
   int aw_cycle[logic [ADDR_W-1:0]];
   logic [63:0] strb_seen[logic [ADDR_W-1:0]];
 
   always @(negedge clk) begin
     bvalid <= 1'b0;
-    if (rst_n && b_q.size() > 0 && cycle >= b_q[0].due) begin
+    if (rst_n && !b_hold && b_q.size() > 0 && cycle >= b_q[0].due) begin
       bvalid <= 1'b1;
       bid    <= AXI_ID_W'(b_q[0].id);
-      bresp  <= claim_wr_fails(b_q[0]) ? 2'b10 : 2'b00;
+      bresp  <= wr_fails(b_q[0]) ? 2'b10 : 2'b00;
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (awvalid) begin
+      if (awvalid && awready) begin
         wr_t w;
         w.id    = awid;
         w.addr  = awaddr;
         w.beats = 0;
         w.aw_at = cycle;
         aw_q.push_back(w);
+        aw_log.push_back(w);
         if (awid == AXI_ID_W'(NUM_LINES) && (awqos != 4'd15 || awcache != 4'b0011)) begin
           fail("claim write without QOS 15 and CACHE 0b0011");
         end
@@ -414,7 +423,7 @@ module tb_scatter;
         for (int k = 0; k < w.beats; k++) begin
           for (int b = 0; b < GB; b++) begin
             if (w.strb[k][b]) begin
-              if (!claim_wr_fails(w)) mem[w.addr+ADDR_W'(k*GB+b)] = w.data[k][8*b+:8];
+              if (!wr_fails(w)) mem[w.addr+ADDR_W'(k*GB+b)] = w.data[k][8*b+:8];
               seen[k*GB+b] = 1'b1;
             end
           end
@@ -442,6 +451,8 @@ module tb_scatter;
   claim_rd_t         claim_reads[$];  // every read taken, in order
   logic [ADDR_W-1:0] claim_rd_err_addr = '1;
   int                claim_rd_pick;
+  bit                cr_hold = 1'b0;
+  bit                cr_steady = 1'b0;  // every beat in the first cycle it may go
 
   always @(negedge clk) begin
     int due[$];
@@ -451,7 +462,7 @@ module tb_scatter;
     due.delete();
     if (rst_n) begin
       foreach (claim_rd_open[i]) if (cycle >= claim_rd_open[i].due) due.push_back(i);
-      if (due.size() > 0 && $urandom_range(0, 4) != 0) begin
+      if (due.size() > 0 && !cr_hold && (cr_steady || $urandom_range(0, 4) != 0)) begin
         claim_rd_t rd;
         claim_rd_pick = due[$urandom_range(0, due.size() - 1)];
         rd = claim_rd_open[claim_rd_pick];
@@ -683,6 +694,7 @@ module tb_scatter;
   localparam int unsigned CL_RING = 8;  // free ring words
   localparam int unsigned CL_SHIFT = 12;  // page shift of every claim case
   localparam int unsigned CL_LINES = (1 << CL_SHIFT) / 64;
+  localparam int ROUNDS = 17;  // offsets of a claim completion against a fence
 
   function automatic void put_bytes(logic [ADDR_W-1:0] addr, logic [63:0] value, int bytes);
     for (int k = 0; k < bytes; k++) mem[addr+ADDR_W'(k)] = value[8*k+:8];
@@ -1198,8 +1210,202 @@ module tb_scatter;
       end
     end
 
+    // CLAIM WRITE BESIDE A STORE LINE
+    // AW is held with a copy write in its register until context 1's full store line and the
+    // next copy write both wait. The line goes next, because a claim write went last, then the
+    // copy write, and both the copy and the ring must be whole.
+    begin
+      logic [ADDR_W-1:0] store_base;
+      int held;
+      bit store_done;
+      store_base = 40'he0000;
+      n_wr       = claim_writes.size();
+      n_cpl      = cpls.size();
+      claim_prepare(60, 'h1d00, 2, 'h1d80, 2, 5);
+      claim_issue(0, 16 * 60 + 4, 13, 1000, c_rob, c_inum);
+      @(negedge clk);
+      while (!(awvalid && awid == AXI_ID_W'(NUM_LINES))) @(negedge clk);
+      awready <= 1'b0;
+      held = aw_log.size();
+      store_done = 1'b0;
+      fork
+        begin
+          do_store(0, store_base, 4096, 0, 64, 14, 1);
+          store_done = 1'b1;
+        end
+      join_none
+      repeat (150) @(negedge clk);
+      awready <= 1'b1;
+      wait (store_done);
+      claim_wait(0, c_rob, n_cpl, idx);
+      if (aw_log.size() < held + 3) begin
+        fail("too few writes after AW was let go");
+      end else begin
+        if (aw_log[held].id != int'(NUM_LINES)) fail("held write is not the claim's");
+        if (aw_log[held+1].id == int'(NUM_LINES) || aw_log[held+1].addr != store_base) begin
+          fail("store line not sent after the held claim write");
+        end
+        if (aw_log[held+2].id != int'(NUM_LINES)) fail("claim write not sent after the line");
+      end
+      expect_copy('h1d00, 'h1d80, n_wr, CL_LINES);
+      claim_commit(0, c_rob, c_inum, 'h1d80, 1'b1);
+      do_fence(fence_done, 1);
+      expect_ring(store_base, 4096, 0, 14, 64);
+      $display("claim write beside a store line: line sent at %0d, next claim write at %0d",
+               aw_log[held+1].aw_at, aw_log[held+2].aw_at);
+    end
+
+    // CLAIM ERROR BESIDE A LINE ERROR
+    // The entry write of context 0's claim and context 1's store line both answer SLVERR, on B
+    // in consecutive cycles. The engine's error waits one cycle behind the line's, and each is
+    // reported once, the line's first.
+    begin
+      logic [ADDR_W-1:0] store_base;
+      int my_inum;
+      bit store_done;
+      store_base = 40'he1000;
+      n_err      = wr_errs.size();
+      claim_prepare(61, 'h1e00, 2, 'h1e80, 3, 6);
+      claim_wr_err_addr = line_of(entry_addr(61));
+      line_wr_err_addr  = store_base;
+      claim_issue(0, 16 * 61 + 1, 14, 1000, c_rob, my_inum);
+      @(negedge clk);
+      while (!(awvalid && awid == AXI_ID_W'(NUM_LINES) && awaddr == claim_wr_err_addr)) begin
+        @(negedge clk);
+      end
+      b_hold     = 1'b1;
+      store_done = 1'b0;
+      fork
+        begin
+          do_store(1, store_base, 4096, 0, 64, 15, 1);
+          store_done = 1'b1;
+        end
+      join_none
+      for (int n = 0; n < 2000 && b_q.size() < 2; n++) @(negedge clk);
+      if (b_q.size() != 2) fail($sformatf("%0d writes wait for B, expected 2", b_q.size()));
+
+      // Claim write first, the line in the next cycle
+      @(posedge clk);
+      if (b_q[0].id != int'(NUM_LINES)) begin
+        wr_t w;
+        w      = b_q[0];
+        b_q[0] = b_q[1];
+        b_q[1] = w;
+      end
+      b_q[0].due = cycle;
+      b_q[1].due = cycle;
+      b_hold     = 1'b0;
+      wait (store_done);
+      claim_drain();
+      if (wr_errs.size() != n_err + 2) begin
+        fail($sformatf("%0d write errors reported, expected 2", wr_errs.size() - n_err));
+      end else begin
+        expect_value("first error context", 64'(wr_errs[n_err].ctx), 1);
+        expect_value("first error address", 64'(wr_errs[n_err].info), 64'(store_base));
+        expect_value("second error context", 64'(wr_errs[n_err+1].ctx), 0);
+        expect_value("second error address", 64'(wr_errs[n_err+1].info), 64'(claim_wr_err_addr));
+        expect_value("cycles between the errors",
+                     64'(wr_errs[n_err+1].cycle - wr_errs[n_err].cycle), 1);
+      end
+      do_flush(0);
+      inum[0] = my_inum;
+      expect_value("entry after its write error", get_bytes(entry_addr(61), 8),
+                   make_entry('h1e00, 1'b1));
+      expect_value("old count after an entry error", get_bytes(count_addr('h1e00), 2), 2);
+      line_wr_err_addr = '1;
+      $display("claim error beside a line error: reported at %0d and %0d", wr_errs[$-1].cycle,
+               wr_errs[$].cycle);
+    end
+
+    // CLAIM COMPLETION BESIDE A FENCE
+    // Context 1's fence waits for the B of its store line, and context 0's claim of count 1 for
+    // its count read. The two are let go at offsets from -8 to 8 cycles, so that in some round
+    // the fence is ready in the cycle the claim completes. The claim then goes first and the
+    // fence in the next cycle, and no fence waits longer than that.
+    begin
+      int fence_at[ROUNDS];
+      int claim_at[ROUNDS];
+      int b_at[ROUNDS];
+      int fastest;
+      int delayed;
+      for (int r = 0; r < ROUNDS; r++) begin
+        logic [ADDR_W-1:0] store_base;
+        elk_uop_t u;
+        int frame;
+        int fence_rob;
+        int fence_inum;
+        int offset;
+        int fence_idx;
+        offset     = r - ROUNDS / 2;
+        store_base = 40'he2000 + ADDR_W'(r) * 40'h1000;
+        frame      = 'h2000 + 16 * r;
+        n_rd       = claim_reads.size();
+        n_cpl      = cpls.size();
+        claim_prepare(64 + 2 * r, frame, 1, 'h2800, 4, 1);
+
+        b_hold = 1'b1;
+        do_store(1, store_base, 4096, 0, 64, 16, 1);
+        for (int n = 0; n < 2000 && b_q.size() == 0; n++) @(negedge clk);
+        fence_rob  = new_rob();
+        fence_inum = inum[1];
+        u          = make_uop(1, OP_FENCE, '0, 0, 0, fence_rob);
+        inum[1]++;
+        issue_si(u);
+
+        claim_issue(0, 16 * (64 + 2 * r) + 5, 15, 2000, c_rob, c_inum);
+        for (int n = 0; n < 2000 && claim_reads.size() < n_rd + 2; n++) @(negedge clk);
+        if (claim_reads.size() < n_rd + 2) fail("count read of a claim beside a fence not sent");
+        cr_hold   = 1'b1;
+        cr_steady = 1'b1;
+        while (claim_rd_open.size() == 0 || cycle < claim_rd_open[0].due + 1) @(posedge clk);
+        fork
+          begin
+            repeat ((offset > 0) ? offset : 0) @(posedge clk);
+            b_q[0].due = cycle;
+            b_hold     = 1'b0;
+          end
+          begin
+            repeat ((offset < 0) ? -offset : 0) @(posedge clk);
+            cr_hold = 1'b0;
+          end
+        join
+
+        claim_wait(0, c_rob, n_cpl, idx);
+        claim_at[r] = (idx >= 0) ? cpl_at[idx] : 0;
+        fence_idx   = find_cpl(1, fence_rob, n_cpl);
+        for (int n = 0; n < 2000 && fence_idx < 0; n++) begin
+          @(negedge clk);
+          fence_idx = find_cpl(1, fence_rob, n_cpl);
+        end
+        if (fence_idx < 0) fail("fence beside a claim never completed");
+        fence_at[r] = (fence_idx >= 0) ? cpl_at[fence_idx] : 0;
+        b_at[r]     = b_cycle[store_base];
+        cr_steady   = 1'b0;
+        claim_commit(0, c_rob, c_inum, frame, 1'b0);
+        commit(1, OP_FENCE, fence_rob, fence_inum);
+        expect_value("count after a claim beside a fence", get_bytes(count_addr(frame), 2), 1);
+      end
+
+      fastest = fence_at[0] - b_at[0];
+      for (int r = 1; r < ROUNDS; r++) begin
+        if (fence_at[r] - b_at[r] < fastest) fastest = fence_at[r] - b_at[r];
+      end
+      delayed = 0;
+      for (int r = 0; r < ROUNDS; r++) begin
+        if (fence_at[r] == claim_at[r]) fail("fence and claim completed in one cycle");
+        if (fence_at[r] - b_at[r] > fastest + 1) fail("fence waited more than a cycle for a claim");
+        if (fence_at[r] - b_at[r] == fastest + 1) begin
+          delayed++;
+          if (claim_at[r] != fence_at[r] - 1) fail("fence delayed with no claim completion");
+        end
+      end
+      if (delayed == 0) fail("no fence was ready in the cycle of a claim completion");
+      $display("claim completion beside a fence: %0d of %0d fences waited a cycle", delayed,
+               ROUNDS);
+    end
+
     if (claim_busy || fence_busy != '0 || !s_idle) fail("claim engine or fence busy at the end");
-    if (copy_pulses != 2) fail($sformatf("%0d copy events, expected 2", copy_pulses));
+    if (copy_pulses != 3) fail($sformatf("%0d copy events, expected 3", copy_pulses));
   endtask
 
   function automatic void expect_bytes(logic [ADDR_W-1:0] addr, int preg, int first, int count);
