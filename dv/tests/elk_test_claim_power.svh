@@ -416,6 +416,76 @@ class elk_test_claim_regs extends elk_test_claim_engine;
     sw.check_tables(name, 1);
   endtask
 
+  // FREE_HEAD WRITTEN AS THE HEAD ADVANCES
+  // Software writes FREE_HEAD back to its value before the claim while the B of the claim's
+  // count write is held, at offsets from -3 to 3 cycles around that B. An earlier write is
+  // advanced past, and one in the cycle of the advance or later wins, so the head read after
+  // the claim must step once from the advanced value to the written one as the offset grows.
+  // The writes bypass the model, whose head already counts the advance, and the head is put
+  // back to that value under hold before the end-of-program checks.
+  task head_write_case();
+    int gap = env.axi.b_gap_pct;
+    int first_kept = 99;
+    int last_advanced = -99;
+    for (int offset = -3; offset <= 3; offset++) begin
+      bit [63:0] words[$];
+      bit [31:0] head;
+      int log_first;
+      int model_first = env.model.claims.size();
+      int written = sw.head;
+      int next = (sw.head + 1 == sw.free_size) ? 0 : sw.head + 1;
+      elk_axi_burst count_write = null;
+      new_pair(16 + $urandom_range(15, 1));
+      prelude();
+      sw.top_up();
+      log_first = env.axi.claim_log.size();
+      words.push_back(enc_claim(seq.tokens));
+      words.push_back(encode(OP_FENCE));
+      env.issue_all(0, words);
+
+      // The first partial claim write is the new frame's count
+      for (int waited = 0; waited < 20000 && count_write == null; waited++) begin
+        @(posedge env.vif.clk);
+        foreach (env.axi.b_pending[i]) begin
+          elk_axi_burst burst = env.axi.b_pending[i];
+          if (burst.access != null && burst.access.strobe != '1) count_write = burst;
+        end
+      end
+      if (count_write == null) begin
+        env.fail($sformatf("%s: count write of the claim not seen", name));
+        return;
+      end
+      env.axi.b_gap_pct = 0;
+      count_write.ready_cycle = env.axi.cycle + 20;
+      while (longint'(env.axi.cycle) + 1 < longint'(count_write.ready_cycle) + offset) begin
+        @(posedge env.vif.clk);
+      end
+      env.apb.write(ADDR_FREE_HEAD, written);
+      env.axi.b_gap_pct = gap;
+
+      sw.hold();
+      env.apb.read(ADDR_FREE_HEAD, head);
+      if (head == written) begin
+        if (offset < first_kept) first_kept = offset;
+      end else if (head == next) begin
+        last_advanced = offset;
+      end else begin
+        env.fail($sformatf("%s: FREE_HEAD %0d after a write of %0d beside an advance", name, head,
+                           written));
+      end
+      env.apb.write(ADDR_FREE_HEAD, next);
+      sw.release_hold();
+      finish();
+      kit.check_since(model_first, log_first);
+      claimed(seq.tokens / 16);
+      $display("%s: FREE_HEAD write of %0d at offset %0d, head %0d after the claim", name, written,
+               offset, head);
+    end
+    if (first_kept == 99 || last_advanced == -99 || last_advanced > first_kept)
+      env.fail($sformatf("%s: head writes advanced up to offset %0d and kept from %0d", name,
+                         last_advanced, first_kept));
+  endtask
+
   // Claim transfers since log_first, if every one has its response.
   function int all_done(int log_first);
     int done = 0;
@@ -436,6 +506,7 @@ class elk_test_claim_regs extends elk_test_claim_engine;
     sw.program_registers($urandom_range(3));
     hold_case();
     append_and_read();
+    head_write_case();
     env.check_claim_regs();
     kit.require('{"hold_then_busy", "copy"});
   endtask
