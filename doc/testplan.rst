@@ -324,7 +324,7 @@ The AXI slave also checks every claim read for a 64-byte line of one burst on an
    * - ``claim_qchannel``
      - A quiescence request while a claim copies, and one while a claim flushed by an error on its second copy read drains the write of its first line with no read left on AXI (reads at a fixed 100 cycles, B after 1,500), must both be denied by the third edge with the command readies never dropped. Busy reads 1 while the claim drains, and once the engine is idle a request is accepted.
    * - ``claim_regs``
-     - Reset values, the fields of every claim register, ``FREE_HEAD`` and ``FREE_TAIL`` writes at or above the size ignored, read-only results and counter, and ``PSLVERR`` on the unlisted addresses around the claim registers and on the results of contexts the build lacks. A claim sent with hold set must put nothing on AXI and stay uncommitted for 600 cycles, start only after hold clears, and show busy while it runs. Hold set while a claim runs returns busy 0 only after its last response.
+     - Reset values, the fields of every claim register, ``FREE_HEAD`` and ``FREE_TAIL`` writes at or above the size ignored, read-only results and counter, and ``PSLVERR`` on the unlisted addresses around the claim registers and on the results of contexts the build lacks. A claim sent with hold set must put nothing on AXI and stay uncommitted for 600 cycles, start only after hold clears, and show busy while it runs. Hold set while a claim runs returns busy 0 only after its last response. A last case writes ``FREE_HEAD`` around a head advance, as described under Same-cycle cases below.
 
 Each test fails unless it reaches its cover points, which the tests count from the claims the model ran and from the monitors, and prints as ``cover claim:`` lines.
 
@@ -365,6 +365,37 @@ Each test fails unless it reaches its cover points, which the tests count from t
    * - ``qchannel_running``, ``qchannel_draining``, ``hold_then_busy``
      - ``claim_qchannel``, ``claim_regs``
      - a request met a running claim, or a flushed claim with only writes open, and busy read 1 after hold cleared
+
+Same-cycle cases
+~~~~~~~~~~~~~~~~
+
+Seven cover points of the claim paths need two events in one cycle that the programs above do not aim at. Directed cases set them up, six in the unit testbenches and one in ``claim_regs``. Each checks which event goes first and that neither is lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 20 54
+
+   * - Point
+     - Case
+     - Program and check
+   * - ``CoverClaimBesideLine``
+     - scatter unit, claim write beside a store line
+     - AW is held with a copy write in its register until a full store line of context 1 and the next copy write both wait. The line must go next, since a claim write went last, then the copy write, and the copy and the ring must be whole.
+   * - ``CoverClaimErrWaits``
+     - scatter unit, claim error beside a line error
+     - The claim's entry write and a store line of context 1 answer SLVERR on B in consecutive cycles. Each error must be reported once, the line's first and the claim's in the next cycle, and the claim must leave the entry and the old count unchanged.
+   * - ``CoverClaimCplBesideFence``
+     - scatter unit, claim completion beside a fence
+     - A fence of context 1 waits for the B of its line, and a claim of count 1 on context 0 for its count read. The two are let go at 17 offsets from -8 to 8 cycles. No fence may wait more than one cycle longer than the fastest, a fence that waits that cycle must follow a claim completion in the cycle before, and at least one must.
+   * - ``cover_walk_over_claim``, ``cover_claim_over_grant``
+     - scheduler unit, test 9
+     - Claim reads on the four slots compete with walks and bursts of five classes for AR over 6,000 cycles. The model puts a walk ahead of a waiting claim read and the claim read ahead of the grant of a pick, and AR must follow it. Every claim read must reach AR exactly once, and both points must be reached.
+   * - ``cover_inv_both``
+     - translator unit, invalidates in one cycle
+     - The engine's invalidate of one sequence must wait one cycle behind an APB invalidate of another. Both sequences must then miss, and a third must still hit on every block.
+   * - ``c_head_write_wins``
+     - ``claim_regs``
+     - The B of a claim's count write is held, and ``FREE_HEAD`` is written back to its value before the claim at offsets from -3 to 3 cycles around that B. An early write is advanced past and a later one kept, so the head read after the claim must step once, from the advanced value to the written one, as the offset grows.
 
 Random programs
 ---------------
