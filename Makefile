@@ -28,12 +28,12 @@ TOP_NAMES := formats smoke attn_bf16_1ctx attn_4ctx reset traps corner review_or
   r23_squash_read_source r24_trap_after_committed_alu r25_qchannel_committed_work \
   r27_bus_error_restart rand_release qscatter_int8 qscatter_fp8 qscatter_flush qscatter_sat qscatter_ring mixed_formats \
   qload_formats two_ring_order flush_store_read claim_fork claim_race claim_traps claim_errors \
-  claim_flush_older claim_reset claim_qchannel claim_regs
+  claim_flush_older claim_reset claim_qchannel claim_regs tree_mask tree_attn
 TOP_TESTS := $(foreach b,$(BUILDS),$(foreach t,$(TOP_NAMES),top-$(b)-$(t))) top-large-attn_perf \
   top-large-attn_perf250 top-small-room_blocked_class
 
 # NUMERIC CHECKS AGAINST NUMPY, on what the top-level tests wrote
-PY_TESTS := py-formats py-attn py-quant py-qattn
+PY_TESTS := py-formats py-attn py-quant py-qattn py-tree
 
 # FORMAL PROPERTIES RUN IN THE SIMULATOR
 FV_TESTS := fv-qos fv-gather
@@ -86,6 +86,9 @@ py-attn: $(filter %attn_bf16_1ctx %attn_4ctx %mixed_formats,$(TOP_TESTS))
 	@dv/run_test.sh $@ $(PYTHON) dv/py/check_attn.py \
 	  $(wildcard $(TEST_DIR)/top-*-attn_bf16_1ctx/*_ctx*.txt $(TEST_DIR)/top-*-attn_4ctx/*_ctx*.txt \
 	  $(TEST_DIR)/top-*-mixed_formats/*_ctx*.txt)
+
+py-tree: $(filter %tree_attn,$(TOP_TESTS))
+	@dv/run_test.sh $@ $(PYTHON) dv/py/check_attn.py $(wildcard $(TEST_DIR)/top-*-tree_attn/*_ctx*.txt)
 
 fv-%:
 	@dv/run_test.sh $@ $(SIM) $(SIM_FLAGS) -f dv/formal/tb_$*_fv.f --top tb_$*_fv --seed $(SEED)

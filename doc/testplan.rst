@@ -366,6 +366,57 @@ Each test fails unless it reaches its cover points, which the tests count from t
      - ``claim_qchannel``, ``claim_regs``
      - a request met a running claim, or a flushed claim with only writes open, and busy read 1 after hold cleared
 
+Tree masks
+----------
+
+These tests follow the mask operand of ``QK`` (``mk``, ``mo`` and ``vs2``). The reference model writes negative infinity for every clear bit of a masked ``QK``, checks ``mo + T > RB`` as an illegal instruction and reads ``vs2`` only when ``mk`` is set. The register monitor checks at dispatch that a ``QK`` has a one-register second source exactly when ``mk`` is set. Every ``QK`` that ``tree_mask`` sends is also checked inside the model against the model's own unmasked scores, so that an error in the model's mask path shows before any design is run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Test
+     - Program and check
+   * - ``tree_mask``
+     - Context 0 runs 24 random ``QK`` and six at the edges in each of BF16, FP8 E4M3 and INT8, on K groups of every legal size. Four in five are masked. The mask comes from a ``LOAD`` or a ``VMOV`` just before the ``QK`` (some with a short ``vl`` that leaves the upper bytes zero), from the register as it stands, from a register of the K group or from the scale register, and is overwritten by a ``LOAD`` right after some of them. Offsets are random, straddle an element group or end at the register end. K groups hold NaN and infinite elements and BF16 tokens that overflow to infinite scores, and INT8 scales of +0, -0, infinity and NaN. Masks of all clear and all set bits are included. The unmasked ``QK`` have random ``mo`` and ``vs2``. Each format then sends ``mo + T = RB + 1``, which must trap as an illegal instruction with the scatter behind it not run, and after ``RESUME`` the same ``QK`` at ``mo + T = RB`` and one at ``mo = 255``. In each format, runs of one to four ``PV`` are followed by four ``QK`` through the same slot entries, first unmasked and then masked, and a ``QK`` with every bit clear feeds ``EXP2B`` and a ``PV`` of V tokens with NaN and infinite elements or INT8 scales, so that the rows end NaN. A ``QK`` with ``mk`` clear whose ``vs2`` is written by a load of 3,000 cycles must raise ``CNT_MAC_BUSY`` by its group count within 400 cycles, and a masked ``QK`` on the same kind of load must not raise it, because its entry is ready only once the mask is fetched. An older gather that faults after a walk of 1,500 cycles must flush a masked ``QK`` that waits for a load of its mask of 3,000 cycles, and the words run again after ``RESUME``. The same fault then comes after walks of 4 to 66 cycles in steps of two, while a masked ``QK`` with its operands in place runs, so that the flush meets it at every stage. Last, every context runs random masked ``QK`` at once, each in its own format. Every score is checked at commit and scattered to a ring, and the first run without traps also checks ``CNT_MACS``.
+   * - ``tree_attn``
+     - Rounds of the attention kernel on every context, each in its own format, so that every format runs on both builds. A sequence is a prefix of 17 to 96 tokens followed by a tree of one to eight draft tokens with random parents, and the eight query rows stand for the nodes. Rows past the last node see the whole tree or none of it. Blocks that hold tree tokens load the mask register into the temporary and mask their ``QK``, the others run as before. One kernel of each round has its prefix end on a block boundary, so that a block holds only tree tokens. Outputs match the model, and ``py-tree`` holds them to 2^-7 of float64 masked attention, as ``py-attn`` does.
+   * - ``rand1`` to ``rand3``, ``rand_release``, ``rand_pressure``, ``large_tables``
+     - The generator masks three in ten of its ``QK`` with a legal offset, ends at the register end in a quarter of those, and gives half of the others random ``mo`` and ``vs2``. One planned illegal trap in three is a ``QK`` legal but for its offset. The mask fields come from a generator of their own, so that a seed draws the same program as before apart from them.
+
+``tree_mask`` fails unless it reaches each of its cover points, which it prints as ``cover tree_mask:`` lines.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Point
+     - Hit when
+   * - ``straddle``
+     - a masked ``QK`` reads mask bytes from two element groups of ``vs2``
+   * - ``offset_at_end``, ``illegal_offset``
+     - ``mo + T`` equals ``RB``, or exceeds it and the model traps
+   * - ``mask_zeros``, ``mask_ones``
+     - every mask byte that a ``QK`` reads is clear, or every one is set
+   * - ``masked_nan``, ``masked_inf``
+     - a clear bit covers a score that would be NaN or infinite
+   * - ``masked_scale_zero``, ``masked_scale_inf``, ``masked_scale_nan``
+     - a clear bit covers an INT8 token whose K scale is zero, infinite or NaN
+   * - ``mask_from_load``, ``mask_from_alu``
+     - the mask register was written by the word just before the ``QK``
+   * - ``mask_read_after_overwrite``
+     - a ``LOAD`` of the mask register directly follows the ``QK``
+   * - ``mask_in_k_group``, ``mask_is_scale_register``
+     - ``vs2`` is one of the K group's registers, or is ``vs3``
+   * - ``unmasked_after_pv``, ``masked_after_pv``, ``masked_v_nan``
+     - a ``QK`` follows a run of ``PV``, and a fully masked ``QK`` leads to NaN accumulators through ``PV``
+   * - ``unmasked_garbage``, ``unmasked_not_delayed``
+     - a ``QK`` with ``mk`` clear has nonzero ``mo`` or ``vs2``, and one starts on its K group while the load of its ``vs2`` is outstanding
+   * - ``mask_waits_on_producer``, ``flush_mask_pending``
+     - a masked ``QK`` is in the block while the load of its mask is outstanding and has not started, and the context is flushed at such a time
+   * - ``every_context``
+     - every context has run a masked ``QK`` in the last phase
+
 Random programs
 ---------------
 

@@ -21,9 +21,11 @@ def f32_to_float(codes):
     return np.array(codes, dtype=np.uint32).view(np.float32).astype(np.float64)
 
 
-# softmax(q K^T / sqrt(128)) V for every query head, in float64.
-def reference(query, keys, values):
+# softmax(q K^T / sqrt(128)) V for every query head, in float64. A token that a row does not
+# see scores negative infinity in that row.
+def reference(query, keys, values, visible):
     scores = query @ keys.T / np.sqrt(HEAD_DIM)
+    scores = np.where(visible, scores, -np.inf)
     scores -= scores.max(axis=1, keepdims=True)
     weights = np.exp(scores)
     weights /= weights.sum(axis=1, keepdims=True)
@@ -32,6 +34,7 @@ def reference(query, keys, values):
 
 def check(path):
     query, keys, values, output = [], [], [], []
+    masks = {}
     header = None
     quantized = False
     for line in path.read_text().split("\n"):
@@ -41,6 +44,8 @@ def check(path):
         if fields[0] in ("attn", "qattn"):
             quantized = fields[0] == "qattn"
             header = [int(field) for field in fields[1:]]
+        elif fields[0] == "m":
+            masks[int(fields[1])] = int(fields[2], 16)
         elif fields[0] == "q":
             query.append(int(fields[1], 16))
         elif fields[0] in ("k", "v"):
@@ -51,7 +56,10 @@ def check(path):
             output.append(int(fields[1], 16))
     context, kv_format, tokens = header
     query = bf16_to_float(query).reshape(QUERY_HEADS, HEAD_DIM)
-    expected = reference(query, np.array(keys), np.array(values))
+    visible = np.ones((QUERY_HEADS, tokens), dtype=bool)
+    for token, mask in masks.items():
+        visible[:, token] = [(mask >> row) & 1 == 1 for row in range(QUERY_HEADS)]
+    expected = reference(query, np.array(keys), np.array(values), visible)
     seen = f32_to_float(output).reshape(QUERY_HEADS, HEAD_DIM)
     if quantized:
         limit = QUANTIZED_LIMIT[kv_format]
@@ -63,7 +71,8 @@ def check(path):
         error = np.linalg.norm(seen - expected) / np.linalg.norm(expected)
         kind = "relative L2 error"
     passed = bool(np.isfinite(error) and error < limit)
-    print(f"{path.name}: context {context}, {FORMATS[kv_format]}, {tokens} tokens, "
+    masked = f", {len(masks)} masked" if masks else ""
+    print(f"{path.name}: context {context}, {FORMATS[kv_format]}, {tokens} tokens{masked}, "
           f"{kind} {error:.3e} (limit {limit:.3e}) {'ok' if passed else 'too large'}")
     return passed
 

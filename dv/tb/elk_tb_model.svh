@@ -31,6 +31,13 @@ function automatic bit [63:0] enc_cfg_rsize(int ring, int size, int wptr);
   return word;
 endfunction
 
+// QK with its mask fields, mk in bit 16 and the offset in 15:8
+function automatic bit [63:0] enc_qk(int vd, int vs1, int n, int vs3 = 0, int so = 0,
+                                     bit mk = 0, int mo = 0, int vs2 = 0);
+  return encode(OP_QK, .vd(vd), .vs1(vs1), .vs2(vs2), .vs3(vs3), .n(n),
+                .fields((36'(mk) << 16) | (36'(mo & 8'hff) << 8) | 36'(so & 7'h7f)));
+endfunction
+
 function automatic bit [63:0] enc_load(int vd, int n, longint unsigned addr);
   return encode(OP_LOAD, .vd(vd), .n(n), .fields(36'(addr >> 6)));
 endfunction
@@ -427,15 +434,21 @@ class elk_model;
       OP_QK: begin
         int tcap = capacity(c, n);
         int so = w[6:0];
+        int mo = w[15:8];
+        bit masked = w[16];
         if (!group_ok(vs1, n) || tcap == 0 || s.fmt != s.qfmt) return TRAP_ILLEGAL;
         if (s.fmt == KV_INT8 && so + tcap > REG_BYTES / 2) return TRAP_ILLEGAL;
+        if (masked && mo + tcap > REG_BYTES) return TRAP_ILLEGAL;
         read_group(c, vs1, n, src_a);
         src_c = s.vreg[vs3];
-        data  = new[REG_BYTES];
+        // The mask register is a source only when mk is set
+        if (masked) src_b = s.vreg[vs2];
+        data = new[REG_BYTES];
         foreach (data[i]) data[i] = 0;
         for (int j = 0; j < tcap; j++)
         for (int h = 0; h < QHEADS; h++)
-        put_f32(data, j * 8 + h, qk_score(c, src_a, src_c, j, h, so));
+        if (masked && !src_b[mo+j][h]) put_f32(data, j * 8 + h, F32_NINF);
+        else put_f32(data, j * 8 + h, qk_score(c, src_a, src_c, j, h, so));
         write_group(c, vd, 1, data);
       end
       OP_PV: begin

@@ -55,6 +55,8 @@ package elk_tb_pkg;
   `include "elk_test_claim.svh"
   `include "elk_test_claim_traps.svh"
   `include "elk_test_claim_power.svh"
+  `include "elk_test_tree_mask.svh"
+  `include "elk_test_tree_attn.svh"
 
   function automatic elk_test make_test(string name, elk_env env);
     elk_test_attn attn;
@@ -227,6 +229,14 @@ package elk_tb_pkg;
       end
       "claim_regs": begin
         elk_test_claim_regs test = new(env);
+        return test;
+      end
+      "tree_mask": begin
+        elk_test_tree_mask test = new(env);
+        return test;
+      end
+      "tree_attn": begin
+        elk_test_tree_attn test = new(env, name);
         return test;
       end
       "rob_full", "store_strict", "flush_every_tag", "fault_mid_gather": begin

@@ -379,6 +379,14 @@ class elk_attn;
     alu(OP_VADD, REG_SUM, REG_SUM, REG_TEMP);
   endfunction
 
+  // SCORES
+  virtual function void scores_start(int b);
+  endfunction
+
+  virtual function bit [63:0] qk_word(int i, int g);
+    return enc_qk(REG_SCORES + g, item_base(i), 4, REG_K_SCALES, g * tokens_per_step);
+  endfunction
+
   // Each KV group is read by one QK or PV, and the gather of the item prefetch places
   // ahead follows that instruction into the ring.
   function void build_loop();
@@ -398,15 +406,9 @@ class elk_attn;
       int nb = block_tokens_of(b);
       int groups = (nb + tokens_per_step - 1) / tokens_per_step;
 
+      scores_start(b);
       for (int g = 0; g < groups; g++, i++) begin
-        emit(encode(
-             OP_QK,
-             .vd(REG_SCORES + g),
-             .vs1(item_base(i)),
-             .n(4),
-             .vs3(scales[0]),
-             .fields(36'(g * tokens_per_step))
-             ));
+        emit(qk_word(i, g));
         gather_item(i + prefetch);
       end
       gather_scales(b + 1, 0);
@@ -496,11 +498,15 @@ class elk_attn;
     build_readout();
   endfunction
 
+  virtual function void dump_masks(int fd);
+  endfunction
+
   // Inputs as the kernel sees them and the output read back from out, for the NumPy check.
   function bit dump(string path, elk_mem mem, elk_mem out);
     int fd = $fopen(path, "w");
     if (fd == 0) return 0;
     $fdisplay(fd, "attn %0d %0d %0d", c, fmt, ntokens);
+    dump_masks(fd);
     for (int e = 0; e < HEAD_DIM * QHEADS; e++)
     $fdisplay(fd, "q %04h", {mem.read_byte(q_addr + 2 * e + 1), mem.read_byte(q_addr + 2 * e)});
     for (int t = 0; t < ntokens; t++) begin

@@ -39,6 +39,11 @@ class elk_rand_prog;
   int w_config = 4;
   int hot_regs = 0;  // when set, ALU results go to v0 upwards, so they overwrite each other
 
+  // Mask fields of QK are drawn from a generator of their own, seeded from earlier draws, so
+  // that a seed draws the same program as before apart from the masks and the traps they add.
+  int mask_pct = 30;  // QKs with mk set
+  bit [31:0] mask_state;
+
   bit [63:0] words[$];  // everything sent in the current phase
   trap_plan_e planned;
   int fault_block = -1;  // block made invalid for a planned fault
@@ -65,6 +70,47 @@ class elk_rand_prog;
     bt_base = region + 'h10_0000 + 64 * $urandom_range(15);
     data_base = region + 'h20_0000;
     foreach (ring_window[r]) ring_window[r] = region + 'h40_0000 + (longint'(r) << 20);
+    mask_state = 32'(ntokens * 7919) ^ 32'(bt_base >> 6) ^ (32'(page_shift) << 24) ^
+        (32'(qos) << 20) ^ (32'(c) << 28) ^ 32'h2545_f491;
+  endfunction
+
+  // Xorshift, 0 to high
+  function int mask_draw(int high);
+    mask_state ^= mask_state << 13;
+    mask_state ^= mask_state >> 17;
+    mask_state ^= mask_state << 5;
+    return int'(mask_state % (high + 1));
+  endfunction
+
+  // mk set with a legal offset, or mk clear with garbage in mo and vs2
+  function bit [63:0] mask_fields(bit [63:0] word, int tcap);
+    if (mask_draw(99) < mask_pct) begin
+      word[16] = 1;
+      word[15:8] = (mask_draw(3) == 0) ? REG_BYTES - tcap : mask_draw(REG_BYTES - tcap);
+      word[47:43] = mask_draw(NUM_AREGS - 1);
+    end else if (mask_draw(1) == 0) begin
+      word[15:8] = mask_draw(255);
+      word[47:43] = mask_draw(NUM_AREGS - 1);
+    end
+    return word;
+  endfunction
+
+  // A QK that is legal but for mo + T > RB, or 0 if no offset of eight bits is that large
+  function bit [63:0] illegal_masked_qk();
+    int choices[$];
+    int n;
+    int tcap;
+    int low;
+    if (state().fmt != state().qfmt) return 0;
+    for (int i = 1; i <= 4; i++)
+    if ((i * REG_BYTES) % token_bytes() == 0 && i * REG_BYTES >= token_bytes()) choices.push_back(i);
+    n = choices[mask_draw(choices.size() - 1)];
+    tcap = n * REG_BYTES / token_bytes();
+    low = REG_BYTES - tcap + 1;
+    if (low > 255) return 0;
+    return enc_qk(mask_draw(NUM_AREGS - 1), mask_draw(NUM_AREGS - n), n, mask_draw(NUM_AREGS - 1),
+                  (fmt == KV_INT8) ? mask_draw(REG_BYTES / 2 - tcap) : mask_draw(127), 1,
+                  low + mask_draw(255 - low), mask_draw(NUM_AREGS - 1));
   endfunction
 
   function int token_bytes();
@@ -260,8 +306,8 @@ class elk_rand_prog;
     int vs1 = $urandom_range(NUM_AREGS - n);
     case ($urandom_range(9))
       0, 1, 2, 3:
-      void'(send(encode(OP_QK, .vd($urandom_range(NUM_AREGS - 1)), .vs1(vs1), .n(n),
-                        .vs3($urandom_range(NUM_AREGS - 1)), .fields(36'(so)))));
+      void'(send(mask_fields(encode(OP_QK, .vd($urandom_range(NUM_AREGS - 1)), .vs1(vs1), .n(n),
+                                    .vs3($urandom_range(NUM_AREGS - 1)), .fields(36'(so))), tcap)));
       4, 5, 6: begin
         int po;
         if ((tcap * 16) > REG_BYTES) begin
@@ -333,7 +379,12 @@ class elk_rand_prog;
 
   function void trap_now();
     case (planned)
-      TRAP_PLAN_ILLEGAL: void'(send(64'hfc00_0000_0000_0000 | 64'($urandom)));
+      TRAP_PLAN_ILLEGAL: begin
+        bit [63:0] word = 64'hfc00_0000_0000_0000 | 64'($urandom);
+        bit [63:0] masked = illegal_masked_qk();
+        if (masked != 0 && mask_draw(2) == 0) word = masked;
+        void'(send(word));
+      end
       TRAP_PLAN_BT_FAULT, TRAP_PLAN_WALK_ERROR: begin
         // The first block translates and the next one faults
         int n = legal_gather_n();

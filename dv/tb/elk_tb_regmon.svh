@@ -303,6 +303,7 @@ class elk_reg_monitor;
   function void take_entry(elk_uop_t uop);
     elk_gather_rec rec;
     released_at_entry[entry_key(uop.dec.ctx, uop.dec.inum)] = released;
+    check_mask_source(uop);
     if (!uop.dec.dst.valid) return;
     if (is_drained(uop.dec.op)) begin
       rec = new();
@@ -318,6 +319,19 @@ class elk_reg_monitor;
       owner[p] = rec;
       if (rec != null) rec.pdst[r] = p;
     end
+  endfunction
+
+  // A QK names its mask register as a source exactly when mk is set, so that a QK without
+  // mask never waits on vs2 and never holds it from release.
+  longint unsigned masked_entries;
+
+  function void check_mask_source(elk_uop_t uop);
+    bit masked = uop.dec.word[16];
+    if (uop.dec.op != OP_QK) return;
+    masked_entries += masked;
+    if (uop.dec.src_b.valid != masked || (masked && uop.dec.src_b.n != 1))
+      fail($sformatf("ctx %0d inum %0d QK with mk %0d enters with a second source of valid %0d, %0d registers",
+                     uop.dec.ctx, uop.dec.inum, masked, uop.dec.src_b.valid, uop.dec.src_b.n));
   endfunction
 
   function void check_commit(elk_cmt_t cmt);
@@ -552,6 +566,7 @@ class elk_reg_monitor;
              total, mapped_writes);
     $display("regmon: %0d mappings committed, %0d registers of discarded instructions kept mapped",
              map_commits, kept_mapped);
+    if (masked_entries != 0) $display("regmon: %0d masked QK entries checked", masked_entries);
   endfunction
 
   task run(virtual elk_tb_if vif);
