@@ -35,6 +35,8 @@ module elk_decoder
   logic      [       7:0] nt;
   logic      [       6:0] scale_off;
   logic      [       3:0] prob_off;
+  logic                   mask_on;
+  logic      [       7:0] mask_off;
   logic      [       1:0] es;
   logic      [RING_W-1:0] ring_sel;
   elk_ring_t              ring;
@@ -48,6 +50,8 @@ module elk_decoder
   assign nt        = word_i[23:16];
   assign scale_off = word_i[6:0];
   assign prob_off  = word_i[11:8];
+  assign mask_on   = word_i[16];
+  assign mask_off  = word_i[15:8];
   assign es        = word_i[33:32];
   assign ring_sel  = word_i[35:34];
   assign ring      = cfg_i.rings[ring_sel];
@@ -73,6 +77,7 @@ module elk_decoder
   logic                       acc_slice_bad;
   logic                       scale_off_bad;
   logic                       prob_off_bad;
+  logic                       mask_bad;
   logic [SCATTER_BYTES_W-1:0] scatter_bytes;
   logic                       scatter_bad;
   logic                       qscatter_bad;
@@ -94,6 +99,7 @@ module elk_decoder
   assign scale_off_bad   = (cfg_i.fmt == KV_INT8)
                         && ((9'(scale_off) + 9'(tokens)) > 9'(REG_BYTES / 2));
   assign prob_off_bad = (6'(prob_off) + 6'(tokens)) > 6'(REG_BYTES / 16);
+  assign mask_bad = mask_on && ((9'(mask_off) + 9'(tokens)) > 9'(REG_BYTES));
 
   // A QSCATTER writes one byte for each element, so its ring is checked as with es = 0.
   assign ring_es = (op == OP_QSCATTER) ? 2'd0 : es;
@@ -158,9 +164,10 @@ module elk_decoder
       OP_QK: begin
         vd_one    = 1'b1;
         vs1_grp   = 1'b1;
+        vs2_one   = mask_on;
         vs3_one   = (cfg_i.fmt == KV_INT8);
         mac       = 1'b1;
-        limit_bad = !tokens_whole || (cfg_i.fmt != cfg_i.query_fmt) || scale_off_bad;
+        limit_bad = !tokens_whole || (cfg_i.fmt != cfg_i.query_fmt) || scale_off_bad || mask_bad;
       end
       OP_PV: begin
         vs1_grp   = 1'b1;
@@ -271,8 +278,11 @@ module elk_decoder
   `ELK_ASSERT(a_queue_matches, valid_i && trap_o == TRAP_NONE |-> queue_o == op_queue(op))
   `ELK_ASSERT(a_dst_in_range, valid_i && dst_o.valid |-> 6'(dst_o.base) + 6'(dst_o.n) <= 6'd32)
   `ELK_ASSERT(a_mac_arith, valid_i && is_mac_o |-> queue_o == Q_ARITH)
+  `ELK_ASSERT(a_qk_mask_src,
+              valid_i && op == OP_QK && trap_o == TRAP_NONE |-> src_b_o.valid == mask_on)
   `ELK_COVER(c_illegal, valid_i && trap_o == TRAP_ILLEGAL)
   `ELK_COVER(c_head_off_bad, valid_i && op == OP_GATHER && head_off_bad)
+  `ELK_COVER(c_mask_bad, valid_i && op == OP_QK && mask_bad)
   `ELK_COVER(c_ring, valid_i && trap_o == TRAP_RING)
 
 endmodule

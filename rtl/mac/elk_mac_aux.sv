@@ -235,6 +235,7 @@ module elk_mac_aux
   /* verilator lint_on UNUSEDSIGNAL */
   logic       [MAX_TOKENS-1:0][       8:0] prob_byte;
   logic       [MAX_TOKENS-1:0][       8:0] scale_byte;
+  logic       [MAX_TOKENS-1:0][       8:0] mask_byte;
   logic       [MAX_TOKENS-1:0][     127:0] prob_pick;
   logic       [MAX_TOKENS-1:0][GB_LOG-2:0] scale_word;
 
@@ -245,6 +246,7 @@ module elk_mac_aux
       prob_byte[j]  = 9'({ret_instr.po, 4'd0}) + 9'(j * 16);
       scale_byte[j] = 9'({ret_instr.so, 1'b0}) + 9'(j * 2);
       scale_word[j] = scale_byte[j][GB_LOG-1:1];
+      mask_byte[j]  = 9'(ret_instr.mo) + 9'(j);
     end
   end
 
@@ -278,6 +280,10 @@ module elk_mac_aux
           if (GRP_W'(prob_byte[j] >> GB_LOG) == ret_grp) begin
             prob_o[ret_entry][j] <= prob_pick[j];
           end
+        end else if (ret_instr.kind == SLOT_QK) begin
+          if (GRP_W'(mask_byte[j] >> GB_LOG) == ret_grp) begin
+            prob_o[ret_entry][j][0][QHEADS-1:0] <= aux_rdata_i[32'(mask_byte[j][GB_LOG-1:0])*8+:8];
+          end
         end
       end
       if (!ret_b && ret_instr.kind == SLOT_RESCALE) begin
@@ -301,5 +307,56 @@ module elk_mac_aux
       enq_i |-> !a_todo_q[enq_entry_i] && !b_todo_q[enq_entry_i] && inflight_q[enq_entry_i] == 2'd0)
   `ELK_ASSERT_KNOWN(AuxValidKnown, aux_valid_o)
   `ELK_COVER(CoverAuxRefused, aux_valid_o && !aux_gnt_i)
+
+`ifndef SYNTHESIS
+  // Every mask byte of a queued QK is latched before the entry turns ready. Entries are checked
+  // from the cycle after their enqueue until a flush of their context.
+  logic [NUM_ENTRIES-1:0][MAX_TOKENS-1:0] mask_seen_q;
+  logic [NUM_ENTRIES-1:0]                 mask_check_q;
+  logic [    NUM_CTX-1:0]                 mask_wait;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mask_seen_q  <= '0;
+      mask_check_q <= '0;
+    end else begin
+      if (ret_valid && !ret_b && ret_instr.kind == SLOT_QK) begin
+        for (int j = 0; j < MAX_TOKENS; j++) begin
+          if (GRP_W'(mask_byte[j] >> GB_LOG) == ret_grp) begin
+            mask_seen_q[ret_entry][j] <= 1'b1;
+          end
+        end
+      end
+      if (flush_valid_i) begin
+        for (int e = 0; e < NUM_ENTRIES; e++) begin
+          if (e / MAC_SLOT_DEPTH == int'(flush_ctx_i)) begin
+            mask_check_q[e] <= 1'b0;
+          end
+        end
+      end
+      if (enq_i) begin
+        mask_seen_q[enq_entry_i]  <= '0;
+        mask_check_q[enq_entry_i] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_mask_check
+    logic [MAX_TOKENS-1:0] need;
+
+    assign need = MAX_TOKENS'((1 << entry_i[e].ntok) - 1);
+
+    `ELK_ASSERT(MaskBeforeReady,
+                mask_check_q[e] && entry_i[e].mk && ready_o[e] |-> (need & ~mask_seen_q[e]) == '0)
+  end
+
+  // A masked QK at the front of the fetch whose mask group is not yet written
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_mask_wait
+    assign mask_wait[c] = cand_valid[c] && !cand_b[c] && entry_i[cand_entry[c]].mk &&
+        look_addr_q[c] == cand_addr[c] && !look_ok_q[c];
+  end
+
+  `ELK_COVER(CoverMaskWait, mask_wait != '0)
+`endif
 
 endmodule

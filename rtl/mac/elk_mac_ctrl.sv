@@ -117,18 +117,25 @@ module elk_mac_ctrl
     new_instr.slice = (mi_i.dec.op == OP_ACCRD) ? word[5:0] : {1'b0, word[4:0]};
     new_instr.so = word[6:0];
     new_instr.po = word[11:8];
+    new_instr.mk = mi_i.dec.op == OP_QK && word[16];
+    new_instr.mo = word[15:8];
     new_instr.src = mi_i.psrc_a;
     new_instr.prob_reg = mi_i.psrc_b[0];
     new_instr.scale_reg = mi_i.psrc_c;
     new_instr.dst = mi_i.pdst;
 
-    // Auxiliary groups: probabilities or rescale exponents from vs2, INT8 scales from vs3.
+    // Auxiliary groups: probabilities, masks or rescale exponents from vs2, INT8 scales from vs3.
     new_a = 1'b0;
     new_a_first = '0;
     new_a_last = '0;
-    byte_first = 9'({new_instr.po, 4'd0});
-    byte_end = 9'({new_instr.po, 4'd0}) + 9'({new_instr.ntok, 4'd0}) - 9'd1;
-    if (new_instr.kind == SLOT_PV) begin
+    if (new_instr.mk) begin
+      byte_first = 9'(new_instr.mo);
+      byte_end   = 9'(new_instr.mo) + 9'(new_instr.ntok) - 9'd1;
+    end else begin
+      byte_first = 9'({new_instr.po, 4'd0});
+      byte_end   = 9'({new_instr.po, 4'd0}) + 9'({new_instr.ntok, 4'd0}) - 9'd1;
+    end
+    if (new_instr.kind == SLOT_PV || new_instr.mk) begin
       new_a = 1'b1;
       new_a_first = GRP_W'(byte_first >> GB_LOG);
       new_a_last = GRP_W'(byte_end >> GB_LOG);
@@ -275,6 +282,9 @@ module elk_mac_ctrl
         s.grp = TGRP_W'(cnt);
       end
       s.kscale = scale_q[head_entry[c]][s.token];
+
+      // The latch of an unmasked entry holds stale probabilities, so its mask is forced to ones.
+      s.mask = head[c].mk ? prob_q[head_entry[c]][s.token][0][QHEADS-1:0] : '1;
 
       // Query load and readout place a run of dimensions of one head. Every query group is
       // loaded twice, in the BF16 layout and then in the 8-bit one, because the lanes keep the
@@ -500,6 +510,9 @@ module elk_mac_ctrl
       PvFormat,
       take_any && head[pick_ctx].kind == SLOT_PV |-> head[pick_ctx].fmt == acc_fmt_q[pick_ctx])
   `ELK_ASSERT(SlotContext, has[pick_ctx] && pick != '0 |-> head[pick_ctx].ctx == pick_ctx)
+  `ELK_ASSERT(MaskInRegister,
+              enq && new_instr.mk |-> 9'(new_instr.mo) + 9'(new_instr.ntok) <= 9'(REG_BYTES))
+  `ELK_ASSERT(MaskOnlyQk, enq && new_instr.mk |-> new_instr.kind == SLOT_QK && new_a)
   `ELK_ASSERT(RdCredit, rd_cred_q <= RDC_W'(RD_CREDITS))
   `ELK_ASSERT(LcCredit, lc_cred_q <= LCC_W'(LC_CREDITS))
 
@@ -510,5 +523,6 @@ module elk_mac_ctrl
   `ELK_COVER(CoverSwitch, take_any && issue_q.valid && issue_q.ctx != pick_ctx)
   `ELK_COVER(CoverStalledWhileOtherGoes, take_any && (has & needs_kv & ~kv_ok_q) != '0)
   `ELK_COVER(CoverBubble, bubble != '0 && pick != '0)
+  `ELK_COVER(CoverMaskStraddle, enq && new_instr.mk && new_a_first != new_a_last)
 
 endmodule

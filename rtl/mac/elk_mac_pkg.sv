@@ -68,6 +68,7 @@ package elk_mac_pkg;
     logic [PREG_W-1:0]  preg;       // destination register of the slot
     logic [GRP_W-1:0]   dgroup;     // destination group of a readout slot
     logic [15:0]        kscale;     // INT8 K scale of the token
+    logic [QHEADS-1:0]  mask;       // rows that keep the token's score
   } mac_slot_t;
 
   // Queued instruction
@@ -82,6 +83,8 @@ package elk_mac_pkg;
     logic [5:0]                            slice;
     logic [6:0]                            so;
     logic [3:0]                            po;
+    logic                                  mk;         // QK scores masked by vs2
+    logic [7:0]                            mo;
     logic [MAX_GROUP_REGS-1:0][PREG_W-1:0] src;
     logic [PREG_W-1:0]                     prob_reg;
     logic [PREG_W-1:0]                     scale_reg;
@@ -116,6 +119,7 @@ package elk_mac_pkg;
 
   localparam logic [31:0] FP32_QNAN = 32'h7fc0_0000;
   localparam logic [15:0] BF16_QNAN = 16'h7fc0;
+  localparam logic [31:0] FP32_NEG_INF = 32'hff80_0000;
 
   // KV UNPACK
   function automatic logic [15:0] fp8_to_bf16(input logic [7:0] v);

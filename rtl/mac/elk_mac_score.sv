@@ -141,7 +141,7 @@ module elk_mac_score
   logic      [  SBUF_W-1:0]                   scale_sbuf_q;
   logic      [   TOK_W-1:0]                   scale_token_q;
   logic      [   CTX_W-1:0]                   scale_ctx_q;
-  logic                                       scale_int8_q;
+  logic      [  QHEADS-1:0]                   scale_int8_q;  // rows that take the scaled score
   mul_raw_t  [  QHEADS-1:0]                   scale_raw_q;  // INT8 score times the K scale
   logic      [  QHEADS-1:0][      31:0]       scale_plain_q;  // score of another format
 
@@ -159,7 +159,7 @@ module elk_mac_score
       scale_sbuf_q  <= '0;
       scale_token_q <= '0;
       scale_ctx_q   <= '0;
-      scale_int8_q  <= 1'b0;
+      scale_int8_q  <= '0;
     end else begin
       scale_valid_q <= token_done && !(flush_valid_i && flush_ctx_i == token_slot.ctx);
       if (token_done) begin
@@ -167,18 +167,19 @@ module elk_mac_score
         scale_sbuf_q  <= token_slot.sbuf;
         scale_token_q <= token_slot.token;
         scale_ctx_q   <= token_slot.ctx;
-        scale_int8_q  <= token_slot.fmt == KV_INT8;
+        scale_int8_q  <= {QHEADS{token_slot.fmt == KV_INT8}} & token_slot.mask;
       end
     end
   end
 
   // The product is rounded in the write cycle, because the whole multiply in one cycle was the
-  // latest path of the array.
+  // latest path of the array. A masked row is settled here as the plain value, which keeps the
+  // mask out of the write select.
   always_ff @(posedge clk_i) begin
     if (token_done) begin
       for (int h = 0; h < QHEADS; h++) begin
         scale_raw_q[h]   <= fp32_mul_bf16_raw(node_in[LEVELS][h], token_slot.kscale);
-        scale_plain_q[h] <= node_in[LEVELS][h];
+        scale_plain_q[h] <= token_slot.mask[h] ? node_in[LEVELS][h] : FP32_NEG_INF;
       end
     end
   end
@@ -186,7 +187,7 @@ module elk_mac_score
   always_ff @(posedge clk_i) begin
     if (scale_valid_q) begin
       for (int h = 0; h < QHEADS; h++) begin
-        score_q[scale_sbuf_q][32'(scale_token_q)*QHEADS+h] <= scale_int8_q ?
+        score_q[scale_sbuf_q][32'(scale_token_q)*QHEADS+h] <= scale_int8_q[h] ?
             fp32_mul_round(scale_raw_q[h]) : scale_plain_q[h];
       end
     end
@@ -357,6 +358,16 @@ module elk_mac_score
       end
     end
   end
+
+  // A NaN or infinite root under a clear mask bit
+  logic [QHEADS-1:0] mask_special;
+
+  for (genvar h = 0; h < QHEADS; h++) begin : g_mask_special
+    assign mask_special[h] = !token_slot.mask[h] && node_in[LEVELS][h][30:23] == 8'hff;
+  end
+
+  `ELK_COVER(CoverMaskedSpecial, token_done && mask_special != '0)
+  `ELK_COVER(CoverMaskedInt8, token_done && token_slot.fmt == KV_INT8 && token_slot.mask != '1)
 
   `ELK_ASSERT(TokenOrder,
               token_done |-> (TOK_W + 1)'(token_slot.token) == tokens_q[token_slot.sbuf])

@@ -176,8 +176,9 @@ module tb_mac;
     endfunction
 
     // Scores as register bytes
+    // An empty mask list leaves every score as it is.
     function void qk(int ctx, elk_kv_fmt_e fmt, ref byte unsigned kbytes[$], input int ntok,
-                     ref bit [15:0] kscale[$], ref byte unsigned result[$]);
+                     ref bit [15:0] kscale[$], ref bit [7:0] mask[$], ref byte unsigned result[$]);
       int esize;
       int elems;
       result.delete();
@@ -201,6 +202,7 @@ module tb_mac;
           end
           token = tree_sum(parts);
           if (fmt == KV_INT8) token = mul(token, {kscale[j], 16'd0});
+          if (mask.size() > 0 && !mask[j][h]) token = 32'hff80_0000;
           for (int b = 0; b < 4; b++) result[(j*8+h)*4+b] = token[8*b+:8];
         end
       end
@@ -867,6 +869,37 @@ module tb_mac;
     drive(it, make_uop(OP_QLOAD, ctx, fmt, it.rob, nreg, no_regs, src, 0, 0, 36'(slice)));
   endtask
 
+  // MASKED QK
+  // A QK is masked with mask_pct percent, at offset mask_off if that is set and at random
+  // otherwise. mask_fill chooses the mask bytes: random, all clear, or a mix of clear, set and
+  // random bytes. The mask register is written mask_late cycles later, or at once for 0, and with
+  // mask_from_k set the mask is one of the QK's own K registers. An unmasked QK carries random
+  // bits in the offset field and a random register as vs2.
+  typedef enum int {
+    FILL_RANDOM,
+    FILL_CLEAR,
+    FILL_MIXED
+  } mask_fill_e;
+
+  int         mask_pct = 0;
+  int         mask_off = -1;
+  mask_fill_e mask_fill = FILL_MIXED;
+  int         mask_late = 0;
+  bit         mask_from_k = 1'b0;
+  int         masked_count = 0;
+
+  function automatic bit [7:0] mask_byte();
+    unique case (mask_fill)
+      FILL_CLEAR:  return 8'h00;
+      FILL_RANDOM: return 8'($urandom);
+      default: begin
+        int pick;
+        pick = $urandom_range(3);
+        return (pick == 0) ? 8'h00 : (pick == 1) ? 8'hff : 8'($urandom);
+      end
+    endcase
+  endfunction
+
   task automatic do_qk(int ctx, elk_kv_fmt_e fmt, int nreg, data_mode_e mode);
     mac_inst             it;
     int                  src         [$];
@@ -879,6 +912,11 @@ module tb_mac;
     int                  sreg;
     int                  dreg;
     byte unsigned        result_bytes[$];
+    bit                  masked;
+    int                  mo;
+    int                  mreg;
+    bit           [ 7:0] mask        [$];
+    bit           [35:0] fields;
     it   = new_inst(OP_QK, ctx, fmt, nreg);
     ntok = tokens(fmt, nreg);
     for (int r = 0; r < nreg; r++) begin
@@ -900,6 +938,47 @@ module tb_mac;
       scale.push_back(s);
     end
     put_bytes({sreg}, sbytes);
+    masked = $urandom_range(99) < mask_pct;
+    mo = $urandom_range(255);
+    mreg = $urandom_range(NUM_PREGS - 1);
+    if (masked) begin
+      masked_count++;
+      mo = (mask_off >= 0) ? mask_off : $urandom_range(RB - ntok);
+      if (mask_from_k) begin
+        int r;
+        r = $urandom_range(nreg - 1);
+        mreg = src[r];
+        for (int j = 0; j < ntok; j++) mask.push_back(bytes[r*RB+mo+j]);
+      end else begin
+        byte unsigned mbytes    [$];
+        int           keep_pct;
+        late_mode_e   keep_mode;
+        int           keep_lo;
+        int           keep_hi;
+        take_reg(0, ctx, mreg);
+        it.regs.push_back(mreg);
+        for (int i = 0; i < RB; i++) mbytes.push_back(8'($urandom));
+        for (int j = 0; j < ntok; j++) begin
+          mbytes[mo+j] = mask_byte();
+          mask.push_back(mbytes[mo+j]);
+        end
+        keep_pct  = late_pct;
+        keep_mode = late_mode;
+        keep_lo   = late_lo;
+        keep_hi   = late_hi;
+        if (mask_late > 0) begin
+          late_pct  = 100;
+          late_mode = LATE_SPACED;
+          late_lo   = mask_late;
+          late_hi   = 1;
+        end
+        put_bytes({mreg}, mbytes);
+        late_pct  = keep_pct;
+        late_mode = keep_mode;
+        late_lo   = keep_lo;
+        late_hi   = keep_hi;
+      end
+    end
     take_reg(1, ctx, dreg);
     it.regs.push_back(dreg);
     it.ndst = 1;
@@ -908,10 +987,11 @@ module tb_mac;
     owner[dreg] = it;
     it.macs = longint'(nreg) * 4 * GB / ((fmt == KV_BF16) ? 2 : 1) * 8;
     macs_expected += it.macs;
-    model.qk(ctx, fmt, bytes, ntok, scale, result_bytes);
+    model.qk(ctx, fmt, bytes, ntok, scale, mask, result_bytes);
     it.expect_bytes = result_bytes;
     take_rob(it.rob);
-    drive(it, make_uop(OP_QK, ctx, fmt, it.rob, nreg, {dreg}, src, 0, sreg, 36'(so)));
+    fields = 36'({masked, 8'(mo), 1'b0, 7'(so)});
+    drive(it, make_uop(OP_QK, ctx, fmt, it.rob, nreg, {dreg}, src, mreg, sreg, fields));
   endtask
 
   task automatic do_pv(int ctx, elk_kv_fmt_e fmt, int nreg, data_mode_e mode);
@@ -1542,7 +1622,98 @@ module tb_mac;
                errors - errors_before);
     end
 
+    // Masked QKs: offsets at both ends of the register and across group boundaries, masks all
+    // clear, special and INT8 scores under clear bits, masks read from a K register, and PVs and
+    // QKs of both kinds through the same slot entries
+    begin
+      int errors_before;
+      int masked_before;
+      errors_before = errors;
+      masked_before = masked_count;
+      mask_pct = 100;
+      foreach (fmts[f]) begin
+        int ntok;
+        int offsets[$];
+        ntok = tokens(fmts[f], 4);
+        offsets = '{0, RB - ntok, GB - 1, 3 * GB - 1, GB - ntok / 2};
+        set_up(0, fmts[f]);
+        foreach (offsets[i]) begin
+          mask_off = offsets[i];
+          do_qk(0, fmts[f], 4, MODE_NORMAL);
+        end
+        mask_off  = -1;
+        mask_fill = FILL_CLEAR;
+        do_qk(0, fmts[f], 4, MODE_NORMAL);
+        mask_fill = FILL_MIXED;
+        do_qk(0, fmts[f], 4, MODE_SPECIAL);
+        do_qk(0, fmts[f], 4, MODE_WIDE);
+        do_qk(0, fmts[f], legal_nreg(fmts[f]), MODE_CANCEL);
+        mask_from_k = 1'b1;
+        do_qk(0, fmts[f], 4, MODE_NORMAL);
+        do_qk(0, fmts[f], legal_nreg(fmts[f]), MODE_SPECIAL);
+        mask_from_k = 1'b0;
+        drain("masked qk");
+        for (int round = 0; round < 2; round++) begin
+          mask_pct = 0;
+          repeat (MAC_SLOT_DEPTH) do_pv(0, fmts[f], 4, MODE_NORMAL);
+          repeat (MAC_SLOT_DEPTH) do_qk(0, fmts[f], 4, MODE_NORMAL);
+          mask_pct = 100;
+          repeat (MAC_SLOT_DEPTH) do_qk(0, fmts[f], 4, MODE_NORMAL);
+          mask_pct = 0;
+          repeat (MAC_SLOT_DEPTH) do_qk(0, fmts[f], 4, MODE_NORMAL);
+          repeat (MAC_SLOT_DEPTH) do_pv(0, fmts[f], 4, MODE_NORMAL);
+          mask_pct = 100;
+          repeat (MAC_SLOT_DEPTH) do_qk(0, fmts[f], 4, MODE_NORMAL);
+        end
+        read_all(0, fmts[f]);
+        drain("masked qk entries");
+      end
+
+      // A masked QK waits for its mask while another context streams
+      set_up(0, fmts[2]);
+      set_up(1, fmts[1]);
+      drain("mask wait setup");
+      mask_late = 300;
+      do_qk(0, fmts[2], 4, MODE_NORMAL);
+      held = newest(0);
+      mask_late = 0;
+      mask_pct = 0;
+      for (int k = 0; k < 6; k++) do_qk(1, fmts[1], 4, MODE_NORMAL);
+      drain("mask wait");
+      if (!held.done || held.done_cycle - held.sent_cycle < 250)
+        fail("masked QK did not wait for its mask");
+
+      // Flush of a context whose masked QK waits for a mask that is never written. Neither
+      // instruction of the context reaches the array, so their MACs come off the expected count.
+      mask_pct  = 100;
+      mask_late = 100000;
+      do_qk(0, fmts[2], 4, MODE_NORMAL);
+      others.delete();
+      others.push_back(newest(0));
+      mask_late = 0;
+      mask_pct  = 0;
+      do_pv(0, fmts[2], 4, MODE_NORMAL);
+      others.push_back(newest(0));
+      do_qk(1, fmts[1], 4, MODE_NORMAL);
+      repeat (30) @(posedge clk);
+      @(negedge clk);
+      flush_now(0);
+      drain("flush mask wait");
+      retire_killed();
+      ctx_dead[0] = 1'b0;
+      if (credits[0] != MAC_SLOT_DEPTH) fail("credits of the flushed context not full");
+      foreach (others[i]) macs_expected -= others[i].macs;
+      mask_pct = 100;
+      set_up(0, fmts[2]);
+      do_qk(0, fmts[2], 4, MODE_NORMAL);
+      mask_pct = 0;
+      drain("after flush mask wait");
+      $display("phase masked qk: %0d masked, %0d errors", masked_count - masked_before,
+               errors - errors_before);
+    end
+
     // Random and extreme operands, grants and late source groups
+    mask_pct  = 30;
     aux_pct   = 60;
     wr_pct    = 60;
     late_pct  = 30;
@@ -1556,6 +1727,7 @@ module tb_mac;
       run_programs();
     end
     drain("random");
+    mask_pct = 0;
     $display("phase random: %0d sent, %0d errors, %0d cycles waited on groups", sent, errors,
              wait_cycles);
     if (wait_cycles == 0) fail("no slot ever waited on an unwritten group");
@@ -1860,6 +2032,7 @@ module tb_mac;
              killed_count, stale_writes, errors);
 
     // Flush one context in the middle of its instructions, with late groups
+    mask_pct  = 30;
     aux_pct   = 80;
     wr_pct    = 70;
     gap_max   = 2;
@@ -1885,6 +2058,8 @@ module tb_mac;
     for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_SPECIAL, 2, 1'b1);
     run_programs();
     drain("after flush");
+
+    mask_pct = 0;
 
     // R32: roots of trees of different depths. The last groups of two QKs in different formats
     // are written from 8 cycles apart in one order to 8 in the other, which puts their reads at
@@ -2043,6 +2218,7 @@ module tb_mac;
     $display("%0d instructions sent, %0d completed, %0d flushed, %0d MACs counted", sent,
              completed, killed_count, macs_counted);
     $display("%0d stale writes dropped by the register-file model", stale_writes);
+    $display("%0d masked QKs", masked_count);
     $display("checked words: %0d NaN, %0d infinite, %0d zero, %0d near the flush limit", seen_nan,
              seen_inf, seen_zero, seen_tiny);
     if (errors == 0) begin
