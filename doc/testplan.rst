@@ -380,7 +380,7 @@ These tests follow the mask operand of ``QK`` (``mk``, ``mo`` and ``vs2``). The 
    * - ``tree_mask``
      - Context 0 runs 24 random ``QK`` and six at the edges in each of BF16, FP8 E4M3 and INT8, on K groups of every legal size. Four in five are masked. The mask comes from a ``LOAD`` or a ``VMOV`` just before the ``QK`` (some with a short ``vl`` that leaves the upper bytes zero), from the register as it stands, from a register of the K group or from the scale register, and is overwritten by a ``LOAD`` right after some of them. Offsets are random, straddle an element group or end at the register end. K groups hold NaN and infinite elements and BF16 tokens that overflow to infinite scores, and INT8 scales of +0, -0, infinity and NaN. Masks of all clear and all set bits are included. The unmasked ``QK`` have random ``mo`` and ``vs2``. Each format then sends ``mo + T = RB + 1``, which must trap as an illegal instruction with the scatter behind it not run, and after ``RESUME`` the same ``QK`` at ``mo + T = RB`` and one at ``mo = 255``. In each format, runs of one to four ``PV`` are followed by four ``QK`` through the same slot entries, first unmasked and then masked, and a ``QK`` with every bit clear feeds ``EXP2B`` and a ``PV`` of V tokens with NaN and infinite elements or INT8 scales, so that the rows end NaN. A ``QK`` with ``mk`` clear whose ``vs2`` is written by a load of 3,000 cycles must raise ``CNT_MAC_BUSY`` by its group count within 400 cycles, and a masked ``QK`` on the same kind of load must not raise it, because its entry is ready only once the mask is fetched. An older gather that faults after a walk of 1,500 cycles must flush a masked ``QK`` that waits for a load of its mask of 3,000 cycles, and the words run again after ``RESUME``. The same fault then comes after walks of 4 to 66 cycles in steps of two, while a masked ``QK`` with its operands in place runs, so that the flush meets it at every stage. Last, every context runs random masked ``QK`` at once, each in its own format. Every score is checked at commit and scattered to a ring, and the first run without traps also checks ``CNT_MACS``.
    * - ``tree_attn``
-     - Rounds of the attention kernel on every context, each in its own format, so that every format runs on both builds. A sequence is a prefix of 17 to 96 tokens followed by a tree of one to eight draft tokens with random parents, and the eight query rows stand for the nodes. Rows past the last node see the whole tree or none of it. Blocks that hold tree tokens load the mask register into the temporary and mask their ``QK``, the others run as before. One kernel of each round has its prefix end on a block boundary, so that a block holds only tree tokens. Outputs match the model, and ``py-tree`` holds them to 2^-7 of float64 masked attention, as ``py-attn`` does.
+     - Rounds of the attention kernel on every context, each in its own format, so that every format runs on both builds. A sequence is a prefix of 17 to 96 tokens followed by a tree of one to eight draft tokens with random parents, and the eight query rows stand for the nodes. Rows past the last node see the whole tree or none of it. Blocks that hold tree tokens load the mask register into the temporary and mask their ``QK``, the others run as before. One kernel of each round has its prefix end on a block boundary, so that a block holds only tree tokens, and in the first round that kernel has fewer than eight nodes and rows past them that see no tree token, so that those rows have a block with every score masked. Outputs match the model, and ``py-tree`` holds them to 2^-7 of float64 masked attention, as ``py-attn`` does.
    * - ``rand1`` to ``rand3``, ``rand_release``, ``rand_pressure``, ``large_tables``
      - The generator masks three in ten of its ``QK`` with a legal offset, ends at the register end in a quarter of those, and gives half of the others random ``mo`` and ``vs2``. One planned illegal trap in three is a ``QK`` legal but for its offset. The mask fields come from a generator of their own, so that a seed draws the same program as before apart from them.
 

@@ -14,7 +14,7 @@ top_tests="formats smoke attn_bf16_1ctx attn_4ctx reset traps corner rand1 rand2
   power_regs power_wake streams_first_group streams_flush_qk streams_flush_drain rob_full store_strict
   flush_every_tag fault_mid_gather large_tables qscatter_int8 qscatter_fp8 qscatter_flush qscatter_sat
   qscatter_ring claim_fork claim_race claim_traps claim_errors claim_flush_older claim_reset
-  claim_qchannel claim_regs"
+  claim_qchannel claim_regs tree_mask tree_attn"
 
 fail() {
   echo "coverage: FAIL: $*" >&2

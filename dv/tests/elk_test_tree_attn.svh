@@ -71,7 +71,8 @@ class elk_tree_attn extends elk_attn;
 endclass
 
 // Rounds of tree attention on every context, each context in its own format, so that every
-// format runs on both builds. One kernel of each round has its prefix end on a block boundary.
+// format runs on both builds. One kernel of each round has its prefix end on a block boundary,
+// and in the first round its rows past the last node see no token of the tree's blocks.
 class elk_test_tree_attn extends elk_test_attn;
   int rounds = (NUM_CTX == 4) ? 2 : 3;
   int masked_qks;
@@ -95,7 +96,9 @@ class elk_test_tree_attn extends elk_test_attn;
       int prefix = $urandom_range(96, 17);
       elk_tree_attn kernel;
       if (c == boundary) prefix = block * ((prefix + block - 1) / block);
+      if (c == boundary && round == 0) nodes = $urandom_range(QHEADS - 1, 1);
       kernel = new(c, fmt, prefix, nodes);
+      if (c == boundary && round == 0) kernel.rest_visible = 0;
       kernel.build_memory(env.mem);
       kernel.write_masks(env.mem);
       kernel.build_program();
@@ -134,5 +137,6 @@ class elk_test_tree_attn extends elk_test_attn;
     $display("cover tree_attn: masked QK %0d", masked_qks);
     $display("cover tree_attn: rows without a visible tree token in a block %0d", blocks_all_clear);
     if (masked_qks == 0) env.fail("no masked QK in the kernels");
+    if (blocks_all_clear == 0) env.fail("no block in which a row sees no token");
   endtask
 endclass
