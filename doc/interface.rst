@@ -462,7 +462,7 @@ MAC array
      - ``vs1``, ``n``, slice in 4:0
    * - 0x11
      - ``QK``
-     - ``vd`` (one register), ``vs1``, ``n``, ``vs3`` (one register, INT8 scales), scale offset ``so`` in 6:0
+     - ``vd`` (one register), ``vs1``, ``n``, ``vs2`` (one register, masks), ``vs3`` (one register, INT8 scales), mask enable ``mk`` in 16, mask offset ``mo`` in 15:8, scale offset ``so`` in 6:0
    * - 0x12
      - ``PV``
      - ``vs1``, ``n``, ``vs2`` (one register, probabilities), ``vs3`` (one register, INT8 scales), probability offset ``po`` in 11:8, scale offset ``so`` in 6:0
@@ -481,6 +481,8 @@ The query image holds query head ``h``, dimension ``d`` at BF16 element ``h * 12
 ``QLOAD`` copies the group into query-image bytes ``slice * RB`` onwards, and records the current ``fmt`` as the query's format. ``(slice + n) * RB > 2048`` is illegal.
 
 ``QK`` computes, for every token ``j < T`` of the K group in ``vs1`` and every head ``h``, the score defined under Numerics and writes it as FP32 element ``j * 8 + h`` of ``vd``. Later elements of ``vd`` are zero. If ``fmt`` differs from the query's format the instruction is illegal. In INT8, ``so + T > RB / 2`` is illegal.
+
+With ``mk = 1`` the scores are masked. Byte ``mo + j`` of ``vs2`` is the mask of token ``j``, and its bit ``h`` belongs to row ``h``. Where that bit is clear, the score of token ``j`` and row ``h`` is written as negative infinity (0xFF800000), whatever the dot product would be, a NaN included. A set bit leaves the score unchanged. ``mk = 1`` with ``mo + T > RB`` is illegal, so a register holds the masks of 256 tokens in the large build and 64 in the small one. With ``mk = 0``, ``vs2`` is not a source of the instruction, and ``vs2`` and ``mo`` are ignored.
 
 The first score write of a ``QK`` is requested 19 cycles (large build) or 23 cycles (small build) after the register file grants the read of its last K group, in every format. The array takes one K group a cycle, so a ``QK`` costs no more cycles of the array than it has groups.
 
@@ -596,7 +598,7 @@ The token's dot product adds its ``N = 128 * element_bytes / GB`` group sums as 
      - 4
      - 16
 
-In INT8 the tree's root is then multiplied by the K scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded.
+In INT8 the tree's root is then multiplied by the K scale of the token, BF16 element ``so + j`` of ``vs3``, and rounded. A score that a mask clears is negative infinity in every format and is not multiplied by the K scale.
 
 Quantization
 ~~~~~~~~~~~~
@@ -1649,4 +1651,5 @@ We kept to the architecture except in these points, each of which the microarchi
 - A register's count of readers falls when a reading instruction completes, for all its sources together, and not after the last group it reads of each. A flush clears the counts of every register of its context rather than taking off the unread sources of each discarded reader. Only a context's own instructions read its registers, and after a flush none of them is still running, so no done bit per source is needed.
 - A register is also held until the instruction that took it commits, and not only until its MAC or ALU writes are done. A MAC or ALU instruction completes with its last write, so one bit per register covers the pending writes of the architecture, and every result stays in place until its instruction commits.
 - MAC and ALU writes keep the flush epoch of their context and do not carry the instruction number. A precise trap is taken only when the trapping instruction is its context's oldest, when every older instruction has completed and written its last group. A bus error discards every uncommitted instruction of its context, including those whose mapping is committed, and leaves their destinations undefined (Traps and restart). Every write in flight at a flush therefore comes from an instruction numbered at or after the flush's number, and dropping the writes of the old epoch drops exactly those. The epoch also tells a discarded write from one of a restarted instruction with the same number, which a number alone cannot.
+- The mask of ``QK`` (``mk``, ``mo`` and ``vs2``) is a feature that the architecture does not describe. Those fields of ``QK`` were ignored before, so a program written earlier that sets bit 16 now gets masked scores.
 - Shared pages (``CLAIM``, the count table and the free ring) are a feature that the architecture does not describe. They follow a plan of our own, reviewed in the same way (design review, rows R37 to R47).

@@ -209,7 +209,7 @@ The register fields go to the group slots of ``elk_dec_t`` as below. Slots that 
      -
    * - ``QK``
      - ``vs1``, n
-     -
+     - ``vs2``, 1 with ``mk``
      - ``vs3`` in INT8
      - ``vd``, 1
    * - ``PV``
@@ -259,6 +259,8 @@ The register fields go to the group slots of ``elk_dec_t`` as below. Slots that 
      -
 
 ``RMAX`` and ``RSUM`` are still decoded with a destination of ``n`` registers, because the ALU on this design writes the whole group. The specification's one-register destination is a change of two table rows here, made together with the ALU.
+
+A ``QK`` with ``mk = 0`` leaves ``src_b`` invalid, so it creates no dependency on ``vs2`` and is not counted among its readers. With ``mk = 1`` the mask register is an ordinary one-register source, renamed and counted like the probabilities of ``PV``, and released when the ``QK`` completes or is discarded. The offset rule ``mo + T <= RB`` is checked beside the scale-offset rule.
 
 The head-offset rule of ``GATHER`` needs no shifter of full width. Only the bits of ``head << head_shift`` below the element-group size matter, so the decoder shifts the 4-bit head into a field of ``log2(GB) + 4`` bits and tests the low ``log2(GB)`` bits for zero.
 
@@ -1050,7 +1052,7 @@ The MAC array (``elk_mac``) streams one element group of K or V a cycle from the
    * - ``elk_mac_reduce``
      - one head's block-aligned group sum, one instance per head
    * - ``elk_mac_score``
-     - tree of each token's group sums, INT8 K scale, score buffers (two more than contexts) and their writes
+     - tree of each token's group sums, INT8 K scale and masks, score buffers (two more than contexts) and their writes
    * - ``elk_mac_out``
      - readout crossbar and queue, lane-state completion queue, write register, completions
    * - ``elk_mac_pkg``
@@ -1117,9 +1119,11 @@ Of the eligible slots the one whose head arrived first is picked, and its step g
 Auxiliary fetch
 ~~~~~~~~~~~~~~~
 
-``elk_mac_aux`` fills the operand latches of each entry: probabilities (``vs2``, bytes ``po*16`` onwards) and INT8 scales (``vs3``, bytes ``so*2`` onwards) for ``PV``, INT8 scales for ``QK``, and ``vs2`` elements 0 to 7 for ``RESCALE``. Each context offers the first entry from its head that still needs a group. The written bit of that group is looked up a cycle ahead and kept with its address, and the context requests only while its candidate still has that address. Contexts take the auxiliary port in turn. The port has the lowest priority but one, so a request is often refused. It is then offered again, or changed, in the next cycle. Each returning group fills all tokens or heads whose bytes it holds, and the rescale exponent is converted as it is latched. Operands of the next instructions are fetched while the head streams, so they cost no KV cycles.
+``elk_mac_aux`` fills the operand latches of each entry: probabilities (``vs2``, bytes ``po*16`` onwards) and INT8 scales (``vs3``, bytes ``so*2`` onwards) for ``PV``, INT8 scales and, with ``mk``, masks (``vs2``, bytes ``mo`` to ``mo + T - 1``) for ``QK``, and ``vs2`` elements 0 to 7 for ``RESCALE``. Each context offers the first entry from its head that still needs a group. The written bit of that group is looked up a cycle ahead and kept with its address, and the context requests only while its candidate still has that address. Contexts take the auxiliary port in turn. The port has the lowest priority but one, so a request is often refused. It is then offered again, or changed, in the next cycle. Each returning group fills all tokens or heads whose bytes it holds, and the rescale exponent is converted as it is latched. Operands of the next instructions are fetched while the head streams, so they cost no KV cycles.
 
-Every step carries its context, epoch, format, token, group, head, offset, destination and the token's K scale. The token's probabilities and V scale ride in a parallel operand pipeline, where the INT8 probability is multiplied by the V scale one stage after issue.
+A masked ``QK`` takes the fetch stream that ``PV`` uses for probabilities, one group of ``vs2``, or two when its mask bytes cross a group boundary. Token ``j``'s mask byte goes into the low byte of head 0 of the entry's probability latch for token ``j``, which a ``QK`` does not otherwise use, so the masks need no storage of their own. The entry turns ready only when both streams are done, as for ``PV``, so its first step never issues before its masks are in. Mask reads count in ``CNT_VRF_RD`` as probability reads do, and a wait for an unwritten mask register is a wait for an auxiliary operand, which ``cnt_wait_o`` does not count. A flush discards the entry with its latched masks and kills its reads in flight like any other.
+
+Every step carries its context, epoch, format, token, group, head, offset, destination, the token's K scale and its mask. The pick reads the mask from the latch beside the K scale. It forces all eight bits set unless the entry is a ``QK`` with ``mk = 1``, because an unmasked entry's latch still holds the probabilities of an earlier ``PV``. That gate sits on the candidate's data beside the K scale's token select, not on the pick's decision. The token's probabilities and V scale ride in a parallel operand pipeline, where the INT8 probability is multiplied by the V scale one stage after issue.
 
 Pipeline
 ~~~~~~~~
@@ -1154,9 +1158,9 @@ Stages are counted in cycles after the KV request. The pick is one cycle before 
    * - 12 + 2k
      - level ``k`` add completed, normalized and rounded
    * - 11 + 2L
-     - INT8 K scale multiplied into a significand product register
+     - INT8 K scale multiplied into a significand product register, root or negative infinity registered by mask bit
    * - 12 + 2L
-     - the product rounded to FP32 and written to the score buffer, the buffer ready after the token's last score
+     - the product or the registered value written to the score buffer, the buffer ready after the token's last score
 
 ``L`` is the depth of the build's deepest tree, 2 in the large build and 4 in the small one.
 
@@ -1207,11 +1211,18 @@ A token has 2 or 4 groups in the large build and 8 or 16 in the small one, alway
 
 Level ``k`` of the tree handles the step whose group index has every bit below ``k`` set. If bit ``k`` is clear, the value is a left half and waits in ``left_q`` for its context, level and head. If it is set, the value is added to that left half. The adder is the lanes' pair of halves, ``fp32_add_prepare`` into ``mid_q`` and ``fp32_add_complete`` into ``node_q``, so each level takes one addition a cycle and no adder's output returns to its own input. Contexts interleave at group granularity, and every level sees at most one value a cycle, because the level before it does.
 
-A token of a shallower tree (INT8 and FP8, and in the small build also the depths in between) passes the levels it does not use as a known value through the same two registers. Every root therefore leaves the last level ``2L`` cycles after its last group sum, and two contexts in different formats never bring roots to the K-scale stage in one cycle. The tree has no sideband of its own. Each level reads its step from the array's slot pipeline at the matching stage, so context, token, score buffer, K scale and last flag run beside the values. The left halves are 2,048 flops in either build (4 contexts, 2 levels and 8 heads, or 2 contexts, 4 levels and 8 heads, at 32 bits).
+A token of a shallower tree (INT8 and FP8, and in the small build also the depths in between) passes the levels it does not use as a known value through the same two registers. Every root therefore leaves the last level ``2L`` cycles after its last group sum, and two contexts in different formats never bring roots to the K-scale stage in one cycle. The tree has no sideband of its own. Each level reads its step from the array's slot pipeline at the matching stage, so context, token, score buffer, K scale, mask and last flag run beside the values. The left halves are 2,048 flops in either build (4 contexts, 2 levels and 8 heads, or 2 contexts, 4 levels and 8 heads, at 32 bits).
 
 A flush clears its context's waiting marks, and its sums still in the tree go on beside slots that are no longer live, so the scale stage drops them. Stale left halves are never read, because a context's next token starts with a left half at every level. Assertions check that a right half always finds its left half waiting and a left half never overwrites one (``RightAfterLeft``, ``LeftOnce``), that a node reaches each level in the cycle its slot does (``NodeBesideSlot``), and that the tokens of a score buffer reach the scale stage once each, in order, and all of them (``TokenOrder``, ``TokenCount``).
 
 The tree adds ``2L - 1`` cycles to the ``QK`` latency (3 in the large build, 7 in the small) and none to its throughput. ``make top-large-attn_perf`` still gives a read-beat busy fraction of 0.916.
+
+Score masks
+~~~~~~~~~~~
+
+The mask of a token is applied where its root is registered for the scale stage. A row whose mask bit is clear registers negative infinity as its plain value, and the row's select of the scaled value is the INT8 flag ANDed with the mask bit, so a masked INT8 score skips the K scale. The score buffer's write keeps one two-way select a row, as without masks, and a masked ``QK`` has the latency of any other.
+
+The masks cost 8 bits in the issue register and in each stage of the slot pipeline up to the root, 128 flops in the large build and 160 in the small one. The per-row select adds 7 flops, and the latch fill adds a byte select for each token. An assertion (``MaskBeforeReady``) checks that every mask byte of a queued ``QK`` is latched before its entry turns ready, and cover points mark masks that cross a group boundary, a mask register that is not yet written, and NaN or infinite roots under a clear bit.
 
 Flush, writes and completions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

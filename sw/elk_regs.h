@@ -220,6 +220,8 @@ static inline uint64_t elk_bt_entry(uint32_t frame, uint16_t k_scale, uint16_t v
 #define ELK_F_QF_SHIFT        32u
 #define ELK_F_QM_MASK         0xffffull
 #define ELK_F_PO_SHIFT        8u
+#define ELK_F_MO_SHIFT        8u
+#define ELK_F_MK_SHIFT        16u
 #define ELK_F_SO_MASK         0x7full
 
 /* Frame of every word; n is the number of registers in the group, 1 to 4. */
@@ -334,6 +336,14 @@ static inline uint64_t elk_qload(uint32_t vs1, uint32_t n, uint32_t slice)
 static inline uint64_t elk_qk(uint32_t vd, uint32_t vs1, uint32_t n, uint32_t vs3, uint32_t so)
 {
     return elk_word(ELK_OP_QK, vd, vs1, 0, vs3, n) | ((uint64_t)so & ELK_F_SO_MASK);
+}
+
+/* QK with scores masked by byte mo + j of vs2 */
+static inline uint64_t elk_qk_mask(uint32_t vd, uint32_t vs1, uint32_t n, uint32_t vs2,
+                                   uint32_t vs3, uint32_t mo, uint32_t so)
+{
+    return elk_word(ELK_OP_QK, vd, vs1, vs2, vs3, n) | ((uint64_t)1u << ELK_F_MK_SHIFT) |
+           ((uint64_t)(mo & 0xffu) << ELK_F_MO_SHIFT) | ((uint64_t)so & ELK_F_SO_MASK);
 }
 
 static inline uint64_t elk_pv(uint32_t vs1, uint32_t n, uint32_t vs2, uint32_t vs3, uint32_t po,

@@ -2059,7 +2059,8 @@ module tb_mac;
     run_programs();
     drain("after flush");
 
-    mask_pct = 0;
+    // Half the QKs of the tree cases are masked, so masked and unmasked roots meet.
+    mask_pct = 50;
 
     // R32: roots of trees of different depths. The last groups of two QKs in different formats
     // are written from 8 cycles apart in one order to 8 in the other, which puts their reads at
@@ -2169,9 +2170,10 @@ module tb_mac;
       $display("phase tree flush: survivor's second half read at%s cycles from the flush",
                distances);
     end
-    aux_pct = 80;
-    wr_pct  = 70;
-    gap_max = 2;
+    aux_pct  = 80;
+    wr_pct   = 70;
+    gap_max  = 2;
+    mask_pct = 0;
 
     // Reset in the middle of traffic, then an instruction in the first cycle out of reset
     for (int c = 0; c < NUM_CTX; c++) plan_run(c, fmts[c%3], MODE_NORMAL, 2, 1'b0);
