@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, a review of the register, lane-state and translator revision rows R22 to R27, a review of quantize-on-write rows R28 to R31, a review of the token sums as a pairwise tree row R32, and a review of shared pages rows R37 to R47. Rows R33 to R36 are defects found in the signed-off design by directed cases, each with its input and cause. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
+The plan was reviewed against the requirements before design work started, by working concrete cases through it: operations that meet on the same state, full queues, errors and resets in mid-operation, and the budgets recomputed. A second review of the revised plan added rows R15 and R16, a review of the execution-stream redesign rows R17 to R21, a review of the register, lane-state and translator revision rows R22 to R27, a review of quantize-on-write rows R28 to R31, a review of the token sums as a pairwise tree row R32, a review of shared pages rows R37 to R47, and a review of tree masks rows R48 to R54. Rows R33 to R36 are defects found in the signed-off design by directed cases, each with its input and cause. Each row is a case the plan got wrong, and the architecture carries its fix. The tests are described in the test plan, and the model switches in the protocol models document.
 
 .. list-table::
    :header-rows: 1
@@ -287,3 +287,39 @@ The plan was reviewed against the requirements before design work started, by wo
      - medium
      - Each is stated in the specification (Shared pages, Registers, Memory interface). The ``CLAIM``'s sequence fields share the store-queue entry's ring field, which a ``CLAIM`` does not use.
      - ``claim_race``, ``claim_traps``, ``claim_fork`` and the register checks of ``claim_reset``
+   * - R48
+     - A tree that does not start on a K-group boundary (a prefix of 37 tokens) put node 1's mask on prefix token 33 when mask byte ``t`` stood for node ``t``, and the zero tokens of a short ``GATHER`` scored 0 rather than negative infinity.
+     - medium
+     - Mask bytes are positional: byte ``mo + j`` belongs to token ``j`` of the K group. Software writes 0xFF for prefix tokens and 0x00 past the tree (specification, Attention kernel, Tree masks).
+     - ``tree_attn``, prefixes of 17 to 96 tokens, one per round ending on a block boundary
+   * - R49
+     - The kernel's register map has no free register, so a mask built once per tree pass had nowhere to live.
+     - medium
+     - The mask is loaded into the temporary ``v26`` before the scores of each masked block.
+     - ``tree_attn``
+   * - R50
+     - A masked token's probability is +0, but +0 times an infinite or NaN V element is NaN, so one bad draft branch made every row NaN where the plan said a masked token adds nothing.
+     - low
+     - The specification states that V of a masked block must be finite. The model does not skip masked tokens in ``PV``.
+     - ``tree_mask``, cover point ``masked_v_nan``
+   * - R51
+     - An unmasked ``QK`` in a slot entry that an earlier ``PV`` had used would read stale probability bits as its mask.
+     - medium
+     - The pick forces all mask bits set unless the entry is a ``QK`` with ``mk = 1``.
+     - * MAC unit test, ``PV`` then unmasked and masked ``QK`` through every entry
+       * ``tree_mask``, cover points ``unmasked_after_pv`` and ``masked_after_pv``
+   * - R52
+     - The plan counted ``QK`` as a reader of its mask only until the mask bytes were read, where registers are released when the reader completes.
+     - low
+     - The mask register is released like every source, when the ``QK`` completes or is discarded.
+     - ``tree_mask``, cover point ``mask_read_after_overwrite``
+   * - R53
+     - Bits 16, 15:8 and ``vs2`` of ``QK`` were ignored, so an older program with bit 16 set changes meaning, and an ``mo`` that was harmless becomes illegal.
+     - low
+     - Stated among the departures. With ``mk = 0`` the fields stay ignored and ``vs2`` is no source.
+     - ``tree_mask``, cover points ``unmasked_garbage`` and ``unmasked_not_delayed``
+   * - R54
+     - The plan costed the masks at 8 flops, but the mask rides the slot pipeline to the token's root (128 flops large, 160 small), and the latch fill needs a byte select per token. Several points were undefined for a verifier: when a masked ``QK`` may start, its counters, and a register named as mask and K.
+     - low
+     - The microarchitecture gives the cost (MAC array, Score masks). A masked ``QK`` starts only when its mask is in, mask reads count in ``CNT_VRF_RD``, and a register may be both mask and K or scale.
+     - ``tree_mask``, cover points ``mask_waits_on_producer``, ``mask_in_k_group`` and ``mask_is_scale_register``

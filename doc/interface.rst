@@ -328,7 +328,7 @@ Each context has its own copy of the following state.
 
 A register group is one to four consecutive registers ``v[b]`` to ``v[b+n-1]``, seen as one byte array with ``v[b]`` first. A group that would run past v31 is an illegal instruction. Byte ``k`` of an element group is byte ``k`` of the AXI beat and bytes are little-endian, so element ``e`` of size ``s`` occupies bytes ``e*s`` to ``e*s+s-1`` of the group.
 
-A row is one query head. Wherever FP32 elements of an ALU operand stand for scores or probabilities, element ``e`` belongs to row ``e mod 8``.
+A row is one query head, or under tree masks one node of the draft tree (see Attention kernel, Tree masks). Wherever FP32 elements of an ALU operand stand for scores or probabilities, element ``e`` belongs to row ``e mod 8``.
 
 Instruction encoding
 --------------------
@@ -1634,6 +1634,18 @@ One block of one context, tokens ``t0`` to ``t0 + 31``. The reductions and ``EXP
      - 0
 
 The block takes 57 ALU beats, within the budget of 64 a block and context. Before the first block, ``-m`` holds 126 for every head and ``l`` holds zero. After the last block the accumulators hold ``l`` times the attention output of each head. The ALU cannot move data between rows, so the division is done by one more ``PV`` in BF16. The accumulators are read out with ``ACCRD``, converted to BF16 with ``CVTFB`` and used as eight V tokens, one per head, with probabilities that hold ``1/l`` of head ``h`` at token ``h`` and zero elsewhere (``RECIP`` of ``l``, ``VMULR`` of a diagonal mask loaded from memory, ``CVTFB``).
+
+Tree masks
+~~~~~~~~~~
+
+In tree speculative decoding the draft tokens form a tree, and the K and V of every node are appended to the sequence after the accepted prefix, in a fixed node order. The query of a node must see every prefix token and, among the tree's tokens, only its ancestors and itself. Software loads the queries of up to eight nodes of one query head into the eight rows with ``QLOAD`` (row ``h`` holds node ``h``), and runs the kernel above with a masked ``QK`` on every K group that holds a tree token.
+
+- The mask register is built in memory and read with ``LOAD`` before the first masked block. Byte ``i`` of it belongs to the ``i``-th token counted from the first token of the first masked K group, so ``mo`` is ``8k`` for the ``k``-th masked K group in the large build's INT8 layout. Bytes of prefix tokens are 0xFF. The byte of a tree node has bit ``h`` set when that node is row ``h``'s node or one of its ancestors. Bytes of tokens past the tree, the zero tokens of a ``GATHER`` with ``nt < T`` included, are 0x00.
+- The kernel's register map has no free register, so the mask is loaded into the temporary ``v26`` before the scores of each masked block. Renaming keeps the earlier readers of ``v26`` apart from it.
+- A fully masked row of a block keeps its running maximum, and ``d = 0`` for that row. Its probabilities are +0, so it adds nothing to the running sum.
+- A masked token still reaches ``PV`` with probability +0, and +0 times an infinite or NaN V element is NaN. The V of every token in a masked block must therefore be finite.
+- A tree of more than eight nodes, or several query heads of one KV head, needs a pass for each eight rows, each with its own ``QLOAD``, ``ACCCLR``, mask and a full read of the prefix. The prefix traffic therefore grows with the number of passes.
+- The mask costs one ``LOAD`` and one or two auxiliary reads for each masked ``QK``, and no ALU beat. Adding a mask of 0 and negative infinity with ``VADD`` instead would cost 16 ALU beats a block, past the budget of 64.
 
 Departures from the architecture
 --------------------------------

@@ -1708,6 +1708,26 @@ module tb_mac;
       do_qk(0, fmts[2], 4, MODE_NORMAL);
       mask_pct = 0;
       drain("after flush mask wait");
+
+      // An instruction of context 1 is sent in the flush cycle of context 0 and must be taken.
+      begin
+        int gap_saved;
+        gap_saved = gap_max;
+        gap_max = 0;
+        @(negedge clk);
+        fork
+          begin
+            @(negedge clk);
+            flush_now(0);
+          end
+        join_none
+        do_qk(1, fmts[1], 4, MODE_NORMAL);
+        if (newest(1).sent_cycle != cycle) fail("QK of context 1 not sent in the flush cycle");
+        gap_max = gap_saved;
+        drain("send beside a flush");
+        retire_killed();
+        ctx_dead[0] = 1'b0;
+      end
       $display("phase masked qk: %0d masked, %0d errors", masked_count - masked_before,
                errors - errors_before);
     end

@@ -50,6 +50,7 @@ Elkhorn-VPU is an out-of-order vector unit for language-model decode attention. 
 - Ring-buffer scatter with wrap inside a burst, write combining of committed bytes, and store-to-gather ordering in both directions.
 - Quantize-on-write: `QSCATTER` converts BF16 tokens to INT8 or FP8 E4M3 on their way to the ring, at the source read rate, and counts saturated elements at commit.
 - Copy-on-write shared prefix pages: frames carry reference counts in a table in memory, and `CLAIM` makes a sequence's block private before it is written, copying a shared frame into one taken from a free ring, remapping the block table and moving the count, with the result readable per context.
+- Tree masks for speculative decoding: `QK` takes an optional mask register with one byte a token and one bit a row, and writes negative infinity for the scores a row must not see, so eight nodes of a draft tree run in the eight rows with no extra ALU pass.
 - Credit-aware weighted fair queueing over bytes, and a two-level arbitration table mode.
 - Precise traps on block-table fault, bounds, ring misalignment and illegal instructions, imprecise bus errors, and restart by instruction number.
 - Lane-group clock enables, idle retention requests and an AMBA Q-channel whose answers leave from registers of their own.
