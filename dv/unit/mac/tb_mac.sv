@@ -1728,6 +1728,30 @@ module tb_mac;
         retire_killed();
         ctx_dead[0] = 1'b0;
       end
+
+      // The probability fetch of a PV of context 1 meets a flush of context 0 at some offset
+      // of the sweep, and the fetch must still fill its latch.
+      for (int offset = 0; offset < 12; offset++) begin
+        int aux_saved;
+        int gap_saved;
+        aux_saved = aux_pct;
+        gap_saved = gap_max;
+        aux_pct = 100;
+        gap_max = 0;
+        @(negedge clk);
+        fork
+          begin
+            repeat (offset) @(negedge clk);
+            flush_now(0);
+          end
+        join_none
+        do_pv(1, fmts[1], 4, MODE_NORMAL);
+        drain($sformatf("fetch beside a flush, offset %0d", offset));
+        retire_killed();
+        ctx_dead[0] = 1'b0;
+        aux_pct = aux_saved;
+        gap_max = gap_saved;
+      end
       $display("phase masked qk: %0d masked, %0d errors", masked_count - masked_before,
                errors - errors_before);
     end
