@@ -49,4 +49,4 @@ Weaknesses and open points
 - Each context holds at most 8 configuration instructions and scatters that have not committed.
 - The rename register and the reorder buffer's dispatch register keep the fields of all three issue queues side by side, so a gather still carries the 88-bit ring and a scatter the 84 bits of sequence and geometry. Only the issue queue entries keep the fields of one unit (see the microarchitecture, section Issue queues).
 - The small build is 1,419,762 cells in the synthesis of the present layout (microarchitecture, Layout of the small build), and three fifths of its 281,517 registers are in the four MAC lanes (41,161 each), because the accumulator rows and the query stay in flops and the row stages add pipeline registers. The microarchitecture's Cell count and Timing sections list the units with the suggested changes.
-- Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 42 rows, of which 40 are killed and these 2 waived.
+- Mutants m25 and m40 are waived, which uses both of the waivers the rules allow, because their equivalence proofs gave no answer within 15 minutes. m25 narrows the cast of a one-bit push in the count of the MAC array's readout queue, and the sum widens it again with zeros. eqy proved the partition of the changed count (``rd_cnt_q``) and 24 others of 39, none unequal, but was still on that of the queue's register array when it was stopped (``dv/formal/elk_mac_out_m25.eqy``). m40 weakens a simulation-only check of rename that synthesis never reads, and the netlists that eqy reads for it differ only in their source attributes. Its proof had settled 80 of 107 partitions, none of them unequal, and was still running when it was stopped (``dv/formal/elk_rename_m40.eqy``). Another survivor needs a new test or a finished proof. The table holds 50 rows, of which 48 are killed and these 2 waived.
