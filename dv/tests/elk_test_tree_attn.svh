@@ -78,9 +78,10 @@ class elk_test_tree_attn extends elk_test_attn;
   int masked_qks;
   int blocks_all_clear;
 
+  static int no_formats[$];  // build_round sets the formats of every round
+
   function new(elk_env env, string name);
-    int none[$];
-    super.new(env, name, none, 0);
+    super.new(env, name, no_formats, 0);
     void'($value$plusargs("rounds=%d", rounds));
   endfunction
 
