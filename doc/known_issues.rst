@@ -20,7 +20,7 @@ Weaknesses and open points
 - An error response on an update write of a ``CLAIM`` can leave a frame out of the free ring with no mapping, or a count one too high. Software finds such frames only by recounting the tables.
 - ``claim_flush_older`` never reaches a flush by an older access's error while a ``CLAIM`` is running, because in this design the error reaches commit before the claim's first read is sent. The scatter unit test sets the case directly, and ``claim_errors`` covers a claim stopped by its own error.
 - ``claim_fork`` uses 4 KiB pages with K and V in one place (``k_off`` and ``v_off`` both 0), to keep within the frame-layout rule, so its attention runs with K equal to V. Separate K and V are exercised only on the 16 KiB pages of ``claim_race``.
-- The seven cover points on claim paths that need two events in one cycle are reached only by directed cases (test plan, Copy-on-write claims, Same-cycle cases), not by the claim tests' own programs. In the coverage build of one unit with seed 1 (``dv/coverage.mk``), the scatter unit test hits ``CoverClaimBesideLine``, ``CoverClaimErrWaits`` and ``CoverClaimCplBesideFence`` once each, the scheduler's hits ``cover_walk_over_claim`` 181 times and ``cover_claim_over_grant`` 285 times, and the translator's hits ``cover_inv_both`` once. ``claim_regs`` hits ``c_head_write_wins`` once in the same build of the large top level. The cases pass in ``make unit-scatter-large``, ``make unit-scatter-small``, ``make unit-qos-large``, ``make unit-qos-small``, ``make unit-xlate-large``, ``make unit-xlate-small``, ``make top-large-claim_regs`` and ``make top-small-claim_regs``. The fence case and the ``FREE_HEAD`` case find their cycle by sweeping offsets, and a change of a few cycles in those paths can move it outside the sweep, which fails the case. We have not run the whole ``make coverage`` since.
+- The seven cover points of the claim paths that need two events in one cycle are reached only by directed cases (test plan, Copy-on-write claims, Same-cycle cases), not by the claim tests' own programs. The fence case and the ``FREE_HEAD`` case find their cycle by sweeping offsets, so a change of a few cycles in those paths can move it outside the sweep, which fails the case.
 - Tree masks have had no whole-block synthesis, layout or netlist sign-off. The synthesis, layout and sign-off figures in the README are of the design before them (6eaa906).
 - The mask reads of a masked ``QK`` counting in ``CNT_VRF_RD``, and masked and unmasked roots of two contexts in consecutive cycles, are checked only in the MAC unit test, not at the top level.
 - A masked token's probability is +0 but still reaches ``PV``, so an infinite or NaN V element of a token that a row must not see makes that row NaN (the specification, Attention kernel, Tree masks).

@@ -578,7 +578,9 @@ The table gives each step alone on eight cores, and the coverage step twice. The
 
 The proofs took 203 s (``qos_weights``), 161 s (``qos``), 103 s (``qos_table``) and 4 s (``gather``) when run alone. The FP32 adder's proof (``fp32_add``) is a single SAT call on a miter without state. The lanes' accumulate adder and the score buffer's adders are both built from ``fp32_add_prepare`` and ``fp32_add_complete``, and the proof shows the pair equal to the earlier two-stage add of the lanes for every operand pair. It also shows that a value passed through ``fp32_add_known`` leaves ``fp32_add_complete`` unchanged. The earlier add is kept as a reference package beside the proof (``elk_fp32_ref_pkg``). The proof took 44 s in 91 MB at a load average near 6, and earlier proofs of the adders took 38 to 149 s. None of their depths or scopes was changed. The formal step is therefore not the one that bounds the run. Coverage is, and within it the top level's model: its verilation is one thread of about 2.5 minutes (5.7 minutes in the second run, when the machine was busier), and its 2,100 files are most of the step's compile. The steps above add up to 24 to 29 minutes, with the proofs run beside the tests rather than after them. Without other jobs, 3,871 s of processor time on eight cores would make the coverage step about eight minutes, which we have not measured.
 
-On the present design, with shared pages, ``.ci/run`` passed on a clean clone of 65233dd with an empty home folder in 1,309 s (22 minutes) on eight cores. Its steps printed lint 152 s, test 256 s (the two known failures only), elab 3 s, mutants 125 s (46 rows, 44 killed and 2 waived), the proofs 625 s beside those four, and coverage 678 s (99.3% of lines, 97.9% of branches, 148 of 155 cover points hit, the seven missed listed in the known issues). The machine's used memory, sampled every five seconds, peaked at 8.4 GB.
+On the present design, with tree masks, ``.ci/run`` on a clean clone of d72d1f7 with an empty home folder printed lint 245 s, test 317 s (the two known failures only), elab 6 s, mutants 205 s (50 rows, 48 killed and 2 waived) and the proofs 918 s beside those four, and then failed at coverage, whose check found the line ranges of ``dv/coverage.vlt`` no longer on their functions. After that fix and a fix of ``tree_attn`` for the coverage build's C++, ``make coverage`` alone on a clean clone of d2116ad passed in 1,188 s with 99.3% of lines, 97.9% of branches and all 160 cover points hit. The machine's used memory, sampled every five seconds, peaked at 8.3 GB. The whole run on the present design has not been measured as one.
+
+On the design with shared pages, ``.ci/run`` passed on a clean clone of 65233dd with an empty home folder in 1,309 s (22 minutes) on eight cores. Its steps printed lint 152 s, test 256 s (the two known failures only), elab 3 s, mutants 125 s (46 rows, 44 killed and 2 waived), the proofs 625 s beside those four, and coverage 678 s (99.3% of lines, 97.9% of branches, 148 of 155 cover points hit, the seven missed listed in the known issues). The machine's used memory, sampled every five seconds, peaked at 8.4 GB.
 
 On the design before shared pages, with the query in both lane layouts, ``.ci/run`` passed on a clean clone of 20d47b4 with an empty home folder in 1,601 s (27 minutes) on eight cores, with nothing else running. Its steps printed lint 182 s, test 299 s (the two known failures only), elab 6 s, mutants 153 s (42 rows, 40 killed and 2 waived), the five proofs 749 s beside those four, and coverage 844 s (99.3% of lines, 97.9% of branches, 133 cover points hit). The machine's used memory, sampled every five seconds, peaked at 7.9 GB. The run before it, on the design with the token sums as a tree, took 2,791 s on a machine that ran the scheduler's proof alone about three times slower (598 s against 203 s).
 

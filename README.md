@@ -77,23 +77,24 @@ make signoff-equiv-units   # equivalence of the routed netlist one unit at a tim
 
 ## Measured results
 
-Every unit of the architecture is in both builds, quantize-on-write and shared pages included. Release 1.0 is commit f6bc11f: its large build met its clock by 15 ps by the layout estimate (synthesis on fa3aa5f), and the small build's layout met setup and hold at both corners with its routed netlist proved equal to the RTL module by module (layout and sign-off on 4917e6c). Shared pages (`CLAIM`) came after the release. The synthesis, layout and netlist sign-off figures below are of the design with them (6eaa906). The test, coverage, mutant and continuous-integration figures are those of one `.ci/run` on a clean clone of 65233dd, which holds shared pages, and the commits after it change documents and the lint waivers only.
+Every unit of the architecture is in both builds, quantize-on-write and shared pages included. Release 1.0 is commit f6bc11f: its large build met its clock by 15 ps by the layout estimate (synthesis on fa3aa5f), and the small build's layout met setup and hold at both corners with its routed netlist proved equal to the RTL module by module (layout and sign-off on 4917e6c). Shared pages (`CLAIM`) came after the release. The synthesis, layout and netlist sign-off figures below are of the design with them (6eaa906). Tree masks came after that sign-off and have had no whole-block synthesis, layout or netlist sign-off (see the known issues). The test, mutant and coverage figures are of the design with tree masks, from the `.ci/run` steps listed in the last row.
 
 | Target | Requirement | Measured | Make target | Commit |
 | --- | --- | --- | --- | --- |
 | Attention output, BF16, FP8 and INT8 KV | bit-exact to the model, 2^-7 relative L2 for BF16 | bit-exact; relative L2 2.0e-3 to 3.4e-3, BF16 2.3e-3 to 3.1e-3; query slices loaded under mixed formats bit-exact | `make test` (top-*-attn_*, top-*-mixed_formats, top-*-qload_formats, py-attn) | 65233dd |
 | Quantize-on-write (`QSCATTER`), INT8 and FP8 E4M3 | bytes and saturation count bit-exact to the model; attention over quantized tokens within the specification's bound of float64 | bit-exact; worst head's relative L2 error 1.6e-2 for INT8 (bound 7.0e-2) and 5.8e-2 for FP8 (bound 0.133) | `make test` (top-*-qscatter_*, py-quant, py-qattn) | 20d47b4 |
 | Shared pages (`CLAIM`), both builds | outputs, frames, block tables, counts and claim registers bit-exact to the model; no frame mapped more often than its count | as required in all eight claim tests, with forks, races, every trap cause, an error on each access kind, flushes, reset and quiescence | `make test` (top-*-claim_*) | 65233dd |
+| Tree masks (`QK` with `mk`), both builds | scores bit-exact to the model; tree attention within the bound of the NumPy reference | as required in tree_mask and tree_attn; worst relative L2 error about 7e-3 against 2^-7 | `make test` (top-*-tree_mask, top-*-tree_attn, py-tree) | d72d1f7 |
 | Read-beat busy fraction, 4,096 INT8 tokens, four contexts, latency 100 to 250 | at least 0.90 | 0.916 (0.899 at a fixed latency of 250) | `make test` (top-large-attn_perf, top-large-attn_perf250) | 65233dd |
 | Register-file reads per MAC | at most 1/8 | 0.0035 | `make test` (top-large-attn_perf) | 20d47b4 |
 | Single-switch case, byte-metered mode | each class within 0.02 of the port | every class within 0.0001 | `make test` (unit-qos-large) | 20d47b4 |
 | Q-channel answer | within 64 cycles | accept and deny within 64; `qacceptn_o` and `qdeny_o` driven by registers | `make test` (top-*-qchannel, unit-power-*), `make elab` (elab-qchannel) | 20d47b4 |
 | Lane clocks | every enable down within 16 cycles of the last commit | no violation in any top-level test | `make test` (every top-* test, bound monitor) | 20d47b4 |
-| Line and branch coverage | 90% | 99.3% lines, 97.9% branches; 148 of 155 cover points hit, the 7 missed all on claim paths (four functions of the MAC package left out; both in the known issues) | `make coverage` | 65233dd |
-| Mutants | every one caught, at most two waived | 46 rows: 44 killed, 2 waived | `make mutants` | 65233dd |
+| Line and branch coverage | 90% | 99.3% lines, 97.9% branches; 160 of 160 cover points hit (four functions of the MAC package left out, see the known issues) | `make coverage` | d2116ad |
+| Mutants | every one caught, at most two waived | 50 rows: 48 killed, 2 waived | `make mutants` | d72d1f7 |
 | Read-tag reuse; scheduler memorylessness, quota and credit, table limits | proved at small sizes | read tags and the WFQ scheduler by k-induction (three classes with weights that are powers of two, two classes with every weight); the table mode to a depth of 14 | `make formal` | 20d47b4 |
 | FP32 adder of the lanes and the score buffer (`fp32_add_prepare`, `fp32_add_complete`) | equal to the reference add of the specification's numerics; a value already known passes unchanged | proved for every operand pair and every value | `make formal` (formal-fp32_add) | 20d47b4 |
-| Continuous-integration run, clean clone, empty home folder | under thirty minutes and 16 GiB | passed in 22 minutes, 8.4 GB of used memory | `.ci/run` | 65233dd |
+| Continuous-integration run, clean clone, empty home folder | under thirty minutes and 16 GiB | not measured as one run on the present design: on d72d1f7 every step up to coverage passed in 15 minutes and coverage failed on a stale line range; `make coverage` alone then passed on d2116ad in 20 minutes; 8.3 GB of used memory at most | `.ci/run` | d72d1f7, d2116ad |
 | Protocol models of the read-tag, store-ordering and claim rules | no error with every rule, a counterexample without each | as required; the claim model in 35,871 states | `make model` | 979cf09 |
 | Clock, large build | 360 MHz at the slow corner, by the layout estimate | met by 7 ps (a scheduler class queue's head into the granted burst); -313.4 ps under an ideal clock, information only; 3,456,336 cells, 515,107 um2 | `make synth` | 6eaa906 |
 | Layout, small build | routed, no DRC, no negative slack | all 1,558,763 nets routed, no router DRC violation, setup +175.4 ps (slow corner) and +336.4 ps (fast), hold +35.1 ps (slow) and +9.1 ps (fast); 1,419,762 cells | `make pnr` | 6eaa906 |
